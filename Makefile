@@ -1,0 +1,58 @@
+# Rosella-DCOH build and check targets
+
+include tools/tools.mk
+
+BUILD      := build
+RTL_F      := rtl/rdc_top.f
+MACROS_F   := rtl/rdc_macros_sim.f
+TOP        := rdc_top
+VERILATOR  ?= verilator
+SLANG      ?= slang
+JOBS       ?= $(shell nproc)
+
+.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model synth mutants clean
+
+all: ci
+
+ci: lint elab test
+
+# Lint the shipped file list
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@echo "lint: verilator -Wall on $(RTL_F)"
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) -f $(MACROS_F) -f $(RTL_F)
+
+lint-slang:
+	@echo "lint: slang on $(RTL_F)"
+	$(SLANG) --top $(TOP) -f $(MACROS_F) -f $(RTL_F)
+
+# Synthesis read of the whole design
+elab:
+	@echo "elab: synthesis lint of $(TOP)"
+	$(ELAB_CMD) --ours rtl/macros/fakeram7_256x256.sv --ours rtl/macros/fakeram7_64x256.sv \
+	  --ours rtl/macros/fakeregfile_64x64.sv -f $(RTL_F)
+
+# Unit and top-level tests in both simulators
+test: test-unit test-top
+
+test-unit:
+	dv/unit/run_unit.sh
+
+test-top:
+	dv/run_tests.sh all
+
+# Protocol models, outside CI
+model:
+	model/run_models.sh
+
+# Full-size synthesis and timing at 575 MHz
+synth:
+	tools/synth.sh
+
+# Planted-fault runs
+mutants:
+	dv/mutants/run_mutants.sh
+
+clean:
+	rm -rf $(BUILD)

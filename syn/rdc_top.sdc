@@ -1,0 +1,14 @@
+# Rosella-DCOH timing constraints, 575 MHz, ASAP7 units (ps)
+
+set clock_period 1739
+set io_delay 520
+
+create_clock -name core_clk -period $clock_period [get_ports i_clk]
+
+# Data pins: 30 % of the period is spent outside the block on each side
+set data_inputs [remove_from_collection [all_inputs] [get_ports {i_clk i_rst_n}]]
+set_input_delay $io_delay -clock core_clk $data_inputs
+set_output_delay $io_delay -clock core_clk [all_outputs]
+
+# The reset net is not buffered before placement, so it is left untimed here
+set_false_path -from [get_ports i_rst_n]
