@@ -7,11 +7,11 @@ build=build/unit
 mkdir -p "$build"
 pass=0
 fail=0
-for tb in dv/unit/*_tb.sv; do
-  top=$(basename "$tb" .sv)
+for flist in dv/unit/*_tb.f; do
+  top=$(basename "$flist" .f)
 
   echo "unit: $top in the simulator"
-  if $SIM_RUN -f rtl/rdc_macros_sim.f -f rtl/rdc_top.f "$tb" --top "$top" --seed 1 \
+  if $SIM_RUN -f rtl/rdc_macros_sim.f -f "$flist" --top "$top" --seed 1 \
       >"$build/$top.sim.log" 2>&1 && grep -q '^PASS' "$build/$top.sim.log" \
       && ! grep -q '^FAIL' "$build/$top.sim.log"; then
     pass=$((pass + 1))
@@ -24,7 +24,7 @@ for tb in dv/unit/*_tb.sv; do
 
   echo "unit: $top in Verilator"
   if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j 0 \
-      --top-module "$top" -Mdir "$build/$top.vl" -f rtl/rdc_macros_sim.f -f rtl/rdc_top.f "$tb" \
+      --top-module "$top" -Mdir "$build/$top.vl" -f rtl/rdc_macros_sim.f -f "$flist" \
       >"$build/$top.vl.build.log" 2>&1 \
       && "$build/$top.vl/V$top" >"$build/$top.vl.log" 2>&1 && grep -q '^PASS' "$build/$top.vl.log" \
       && ! grep -q '^FAIL' "$build/$top.vl.log"; then

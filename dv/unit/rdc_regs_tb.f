@@ -1,0 +1,4 @@
+rtl/rdc_pkg.sv
+rtl/rdc_own.sv
+rtl/rdc_regs.sv
+dv/unit/rdc_regs_tb.sv

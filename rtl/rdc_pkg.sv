@@ -1,0 +1,354 @@
+// Rosella-DCOH shared types
+
+package rdc_pkg;
+
+  // Geometry
+  localparam int NUM_PORTS = 4;
+  localparam int NUM_BANKS = 4;
+  localparam int NUM_WAYS = 16;
+  localparam int NUM_SETS = 256;
+  localparam int ADDR_W = 52;
+  localparam int LINE_OFFSET_W = 6;
+  localparam int LINE_ADDR_W = ADDR_W - LINE_OFFSET_W;
+  localparam int BANK_W = 2;
+  localparam int SET_W = 8;
+  localparam int WAY_W = 4;
+  localparam int TAG_W = LINE_ADDR_W - BANK_W - SET_W;
+  localparam int BANK_LINE_W = TAG_W + SET_W;
+  localparam int DATA_W = 512;
+  localparam int STRB_W = DATA_W / 8;
+
+  // Port front end
+  localparam int PORT_W = 2;
+  localparam int SLOTS = 64;
+  localparam int SLOT_W = 6;
+  localparam int SPEC_IDS = 64;
+  localparam int SPEC_ID_W = 6;
+  localparam int RUSER_W = SPEC_ID_W + 1;
+  localparam int PART_W = 3;
+  localparam int NUM_PARTS = 8;
+
+  // Miss tracker and writeback buffer
+  localparam int MSHRS = 32;
+  localparam int MSHR_W = 5;
+  localparam int GMSHR_W = BANK_W + MSHR_W;
+  localparam int MERGE_DEPTH = 4;
+  localparam int SPEC_PER_PORT = 4;
+  localparam int ATTEMPT_W = 2;
+  localparam int WBBS = 4;
+  localparam int WBB_W = 2;
+  localparam int RETRY_BACKOFF = 16;
+  localparam int DM_WRITE_TRIES = 4;
+
+  // Host coherence port
+  localparam int HOST_TAG_W = 8;
+  localparam int SNP_ID_W = 8;
+  localparam int SNOOPS = 8;
+  localparam int SNOOP_W = 3;
+
+  // Device memory port
+  localparam int DM_ID_W = 7;
+
+  // Ownership and registers
+  localparam int REGIONS = 256;
+  localparam int REGION_W = 8;
+  localparam int HDM_BASE_W = ADDR_W - 29;
+  localparam int APB_ADDR_W = 12;
+  localparam int APB_DATA_W = 32;
+
+  // Tag SRAM row: 16 ways of 48 bits in three 256-bit macros
+  localparam int TAG_ENTRY_W = 48;
+  localparam int TAG_ROW_W = 768;
+
+  // AXI4 encodings
+  typedef enum logic [1:0] {
+    AXI_BURST_FIXED = 2'd0,
+    AXI_BURST_INCR  = 2'd1,
+    AXI_BURST_WRAP  = 2'd2
+  } axi_burst_e;
+
+  typedef enum logic [1:0] {
+    AXI_RESP_OKAY   = 2'd0,
+    AXI_RESP_EXOKAY = 2'd1,
+    AXI_RESP_SLVERR = 2'd2,
+    AXI_RESP_DECERR = 2'd3
+  } axi_resp_e;
+
+  localparam logic [2:0] AXI_SIZE_LINE = 3'd6;
+
+  // Device line states
+  typedef enum logic [1:0] {
+    LINE_I = 2'd0,
+    LINE_S = 2'd1,
+    LINE_E = 2'd2,
+    LINE_M = 2'd3
+  } line_state_e;
+
+  // Device request channel
+  typedef enum logic [1:0] {
+    REQ_RD_SHARED     = 2'd0,
+    REQ_RD_OWN        = 2'd1,
+    REQ_RD_OWN_NODATA = 2'd2
+  } req_rd_e;
+
+  typedef enum logic {
+    REQ_DIRTY_EVICT = 1'b0,
+    REQ_CLEAN_EVICT = 1'b1
+  } req_ev_e;
+
+  // Host response channel
+  typedef enum logic [1:0] {
+    GO_S     = 2'd0,
+    GO_E     = 2'd1,
+    GO_M     = 2'd2,
+    GO_RETRY = 2'd3
+  } go_kind_e;
+
+  // Host snoops and device responses
+  typedef enum logic [1:0] {
+    SNP_INV  = 2'd0,
+    SNP_DATA = 2'd1,
+    SNP_CUR  = 2'd2
+  } snp_op_e;
+
+  typedef enum logic [1:0] {
+    RSP_I       = 2'd0,
+    RSP_S       = 2'd1,
+    RSP_FWD_M   = 2'd2
+  } snp_rsp_e;
+
+  // Region bias
+  typedef enum logic [1:0] {
+    BIAS_HOST      = 2'd0,
+    BIAS_DEVICE    = 2'd1,
+    BIAS_TO_HOST   = 2'd2,
+    BIAS_TO_DEVICE = 2'd3
+  } bias_e;
+
+  // Address fields
+  function automatic logic [BANK_W-1:0] line_bank(input logic [LINE_ADDR_W-1:0] line);
+    return line[BANK_W-1:0];
+  endfunction
+
+  function automatic logic [SET_W-1:0] line_set(input logic [LINE_ADDR_W-1:0] line);
+    return line[BANK_W+:SET_W];
+  endfunction
+
+  function automatic logic [TAG_W-1:0] line_tag(input logic [LINE_ADDR_W-1:0] line);
+    return line[BANK_W+SET_W+:TAG_W];
+  endfunction
+
+  // Tag entry as stored in the tag SRAM
+  typedef struct packed {
+    logic [TAG_ENTRY_W-TAG_W-4:0] pad;
+    logic                         device;
+    line_state_e                  state;
+    logic [TAG_W-1:0]             tag;
+  } tag_entry_t;
+
+  // Line request from a port to a bank
+  typedef struct packed {
+    logic [PORT_W-1:0]      port;
+    logic [SLOT_W-1:0]      slot;
+    logic [LINE_ADDR_W-1:0] line;
+    logic                   write;
+    logic [PART_W-1:0]      part;
+  } bank_req_t;
+
+  // Write data carried one cycle behind a granted write
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
+  } wdata_t;
+
+  // Wait conditions of a parked request
+  typedef enum logic [2:0] {
+    WAIT_NOW      = 3'd0,
+    WAIT_MSHR_ANY = 3'd1,
+    WAIT_MSHR     = 3'd2,
+    WAIT_WBB_ANY  = 3'd3,
+    WAIT_WBB      = 3'd4
+  } wait_e;
+
+  // Result kinds returned to a port slot
+  typedef enum logic [1:0] {
+    RES_READ  = 2'd0,
+    RES_WRITE = 2'd1,
+    RES_PARK  = 2'd2
+  } res_kind_e;
+
+  // Pipeline result, fixed latency from dispatch, never back-pressured
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    logic [SLOT_W-1:0] slot;
+    res_kind_e         kind;
+    axi_resp_e         resp;
+    wait_e             wait_kind;
+    logic [MSHR_W-1:0] wait_key;
+  } bank_res_t;
+
+  // MSHR epoch: attempt count and GO seen
+  typedef struct packed {
+    logic [ATTEMPT_W-1:0] attempt;
+    logic                 go;
+  } epoch_t;
+
+  // Delivery from a miss tracker slice to a port
+  typedef struct packed {
+    logic [PORT_W-1:0] port;
+    logic [SLOT_W-1:0] slot;
+    res_kind_e         kind;
+    axi_resp_e         resp;
+    logic              spec;
+    logic [MSHR_W-1:0] mshr;
+    epoch_t            epoch;
+  } dlv_t;
+
+  // Response written into a port slot
+  typedef struct packed {
+    logic [SLOT_W-1:0]  slot;
+    res_kind_e          kind;
+    axi_resp_e          resp;
+    logic [RUSER_W-1:0] ruser;
+    wait_e              wait_kind;
+    logic [MSHR_W-1:0]  wait_key;
+  } port_res_t;
+
+  // Wake events of one bank, seen by every port
+  typedef struct packed {
+    logic              mshr_any;
+    logic [MSHRS-1:0]  mshr;
+    logic              wbb_any;
+    logic [WBBS-1:0]   wbb;
+  } wake_t;
+
+  // Per-MSHR status seen by the tag pipeline lookup
+  typedef struct packed {
+    logic                           hit;
+    logic [MSHR_W-1:0]              idx;
+    logic                           write;
+    logic                           upgrade;
+    logic                           has_data;
+    logic                           go;
+    logic                           poisoned;
+    logic                           full;
+    logic [NUM_PORTS-1:0]           spec_full;
+    logic                           device;
+  } mshr_cam_t;
+
+  // Tag pipeline command to the miss tracker slice
+  typedef enum logic [1:0] {
+    MCMD_ALLOC = 2'd0,
+    MCMD_MERGE = 2'd1
+  } mshr_op_e;
+
+  typedef struct packed {
+    mshr_op_e             op;
+    logic [MSHR_W-1:0]    idx;
+    logic [BANK_LINE_W-1:0] line;
+    logic [WAY_W-1:0]     way;
+    logic                 device;
+    logic                 upgrade;
+    req_rd_e              rd_op;
+    logic [PORT_W-1:0]    port;
+    logic [SLOT_W-1:0]    slot;
+    logic                 write;
+    logic [STRB_W-1:0]    strb;
+  } mshr_cmd_t;
+
+  // Fill operation from a miss tracker slice into the tag pipeline
+  typedef struct packed {
+    logic [MSHR_W-1:0]  idx;
+    logic [SET_W-1:0]   set;
+    logic [WAY_W-1:0]   way;
+    logic [TAG_W-1:0]   tag;
+    line_state_e        state;
+    logic               device;
+  } fill_t;
+
+  // Victim handed to the writeback buffer
+  typedef enum logic [1:0] {
+    VICT_DIRTY_EVICT = 2'd0,
+    VICT_CLEAN_EVICT = 2'd1,
+    VICT_DM_WRITE    = 2'd2
+  } vict_kind_e;
+
+  typedef struct packed {
+    logic [WBB_W-1:0]       idx;
+    logic [BANK_LINE_W-1:0] line;
+    vict_kind_e             kind;
+  } vict_t;
+
+  // Writeback buffer lookup
+  typedef struct packed {
+    logic             hit;
+    logic [WBB_W-1:0] idx;
+    logic             presented;
+    vict_kind_e       kind;
+  } wbb_cam_t;
+
+  // Snoop action applied by the bank pipeline
+  typedef struct packed {
+    logic [SNOOP_W-1:0]     tracker;
+    logic [LINE_ADDR_W-1:0] line;
+    snp_op_e                op;
+  } snp_op_t;
+
+  typedef struct packed {
+    logic [SNOOP_W-1:0] tracker;
+    logic               retry;
+    snp_rsp_e           rsp;
+  } snp_res_t;
+
+  // Snoop check against the MSHRs, in the cycle after acceptance
+  typedef enum logic [1:0] {
+    SCHK_LOOKUP    = 2'd0,
+    SCHK_ANSWERED  = 2'd1,
+    SCHK_WAIT_FILL = 2'd2,
+    SCHK_INV_TAGS  = 2'd3
+  } snp_chk_e;
+
+  typedef struct packed {
+    snp_chk_e          action;
+    snp_rsp_e          rsp;
+    logic [MSHR_W-1:0] idx;
+  } snp_chk_t;
+
+  // Device request messages
+  typedef struct packed {
+    req_rd_e                 op;
+    logic [LINE_ADDR_W-1:0]  line;
+    logic [HOST_TAG_W-1:0]   tag;
+  } req_rd_t;
+
+  typedef struct packed {
+    req_ev_e                op;
+    logic [LINE_ADDR_W-1:0] line;
+  } req_ev_t;
+
+  // Device-memory requests from one bank
+  typedef struct packed {
+    logic [MSHR_W-1:0]      idx;
+    logic [LINE_ADDR_W-1:0] line;
+  } dm_rd_t;
+
+  typedef struct packed {
+    logic [WBB_W-1:0]       idx;
+    logic [LINE_ADDR_W-1:0] line;
+  } dm_wr_t;
+
+  // Live configuration from the register block
+  typedef struct packed {
+    logic [HDM_BASE_W-1:0]                hdm_base;
+    logic [NUM_PORTS-1:0][PART_W-1:0]     port_part;
+    logic [NUM_PARTS-1:0][NUM_WAYS-1:0]   way_mask;
+    logic [2:0]                           walk_quota;
+  } cfg_t;
+
+  // Event counts per cycle for the counters
+  typedef struct packed {
+    logic [NUM_PORTS-1:0] hit;
+    logic [NUM_PORTS-1:0] miss;
+  } bank_evt_t;
+
+endpackage

@@ -1,0 +1,704 @@
+// APB4 register block
+
+module rdc_regs
+  import rdc_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // APB4 slave
+    input  logic                    i_apb_psel,
+    input  logic                    i_apb_penable,
+    input  logic                    i_apb_pwrite,
+    input  logic [  APB_ADDR_W-1:0] i_apb_paddr,
+    input  logic [  APB_DATA_W-1:0] i_apb_pwdata,
+    input  logic [APB_DATA_W/8-1:0] i_apb_pstrb,
+    input  logic [             2:0] i_apb_pprot,
+    output logic                    o_apb_pready,
+    output logic [  APB_DATA_W-1:0] o_apb_prdata,
+    output logic                    o_apb_pslverr,
+
+    // Live configuration and commit
+    output cfg_t                o_cfg,
+    output logic                o_commit,
+    output bias_e [REGIONS-1:0] o_bias_shadow,
+    input  bias_e [REGIONS-1:0] i_bias_live,
+
+    // Status
+    input logic i_init_done,
+    input logic i_busy,
+
+    // Errors
+    input logic                   i_proto_err,
+    input logic                   i_dm_rd_err,
+    input logic [LINE_ADDR_W-1:0] i_dm_rd_err_line,
+    input logic                   i_dm_wr_err,
+    input logic [LINE_ADDR_W-1:0] i_dm_wr_err_line,
+
+    // Counter events
+    input bank_evt_t [NUM_BANKS-1:0] i_bank_evt,
+    input logic      [NUM_PORTS-1:0] i_squash_evt,
+    input logic      [NUM_BANKS-1:0] i_retry_evt,
+
+    output logic o_irq
+);
+
+  // Widths
+  localparam int STRB_BYTES = APB_DATA_W / 8;
+  localparam int WORD_LSB = $clog2(STRB_BYTES);
+  localparam int INDEX_W = 4;
+  localparam int PART_IDX_W = $clog2(NUM_PARTS);
+  localparam int BIAS_PER_WORD = APB_DATA_W / $bits(bias_e);
+  localparam int CNT_W = 32;
+  localparam int EVT_W = $clog2(NUM_BANKS + 1);
+  localparam int QUOTA_W = 3;
+  localparam int LOG2_W = 6;
+  localparam int RANGE_OP_W = 2;
+  localparam int ERR_W = 4;
+  localparam int IRQ_W = 5;
+  localparam int HDM_LO_LSB = 29;
+  localparam int HDM_LO_W = APB_DATA_W - HDM_LO_LSB;
+  localparam int HDM_HI_W = HDM_BASE_W - HDM_LO_W;
+  localparam int LINE_LO_W = APB_DATA_W - LINE_OFFSET_W;
+  localparam int LINE_HI_W = LINE_ADDR_W - LINE_LO_W;
+
+  // Constant registers
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h5244_4348;
+  localparam logic [APB_DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
+
+  // Register offsets
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_VERSION = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h00C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HDM_BASE_LO = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HDM_BASE_HI = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PORT_PART = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] ADDR_WALK_QUOTA = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_WAY_MASK0 = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_WAY_MASK7 = 12'h03C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_FLIP_CMD = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RANGE_BASE_LO = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RANGE_BASE_HI = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RANGE_CMD = 12'h04C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_COMMIT = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERR_STATUS = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERR_ADDR_LO = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERR_ADDR_HI = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_EN = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HIT_P0 = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] ADDR_HIT_P3 = 12'h08C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MISS_P0 = 12'h090;
+  localparam logic [APB_ADDR_W-1:0] ADDR_MISS_P3 = 12'h09C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SQUASH = 12'h0A0;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RETRY = 12'h0A4;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BIAS0 = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BIAS15 = 12'h13C;
+
+  // Field positions
+  localparam int CTRL_CNT_EN = 0;
+  localparam int CTRL_CNT_CLR = 1;
+  localparam int STATUS_INIT_DONE = 0;
+  localparam int STATUS_BUSY = 1;
+  localparam int PORT_PART_STRIDE = 4;
+  localparam int FLIP_REGION_LSB = 0;
+  localparam int FLIP_TARGET = 8;
+  localparam int CMD_START = 31;
+  localparam int RANGE_LOG2_LSB = 0;
+  localparam int RANGE_OP_LSB = 8;
+  localparam int COMMIT_BIT = 0;
+  localparam int ERR_PROTOCOL = 0;
+  localparam int ERR_REFUSED = 1;
+  localparam int ERR_DM_READ = 2;
+  localparam int ERR_DM_WRITE = 3;
+
+  // Walker quota limits applied to the live copy
+  localparam logic [QUOTA_W-1:0] QUOTA_MIN = 3'd1;
+  localparam logic [QUOTA_W-1:0] QUOTA_MAX = 3'd4;
+
+  localparam cfg_t CFG_RESET = '{hdm_base: '0, port_part: '0, way_mask: '1, walk_quota: 3'd2};
+
+  typedef enum logic [4:0] {
+    REG_NONE,
+    REG_ID,
+    REG_VERSION,
+    REG_CTRL,
+    REG_STATUS,
+    REG_HDM_BASE_LO,
+    REG_HDM_BASE_HI,
+    REG_PORT_PART,
+    REG_WALK_QUOTA,
+    REG_WAY_MASK,
+    REG_FLIP_CMD,
+    REG_RANGE_BASE_LO,
+    REG_RANGE_BASE_HI,
+    REG_RANGE_CMD,
+    REG_COMMIT,
+    REG_ERR_STATUS,
+    REG_ERR_ADDR_LO,
+    REG_ERR_ADDR_HI,
+    REG_IRQ_EN,
+    REG_IRQ_STATUS,
+    REG_HIT,
+    REG_MISS,
+    REG_SQUASH,
+    REG_RETRY,
+    REG_BIAS
+  } reg_e;
+
+  typedef struct packed {
+    reg_e               sel;
+    logic [INDEX_W-1:0] index;
+  } reg_dec_t;
+
+  // APB phases
+  logic                                  ready_r;
+  logic                                  apb_capture;
+  logic                                  apb_done;
+  logic                                  apb_wr;
+  reg_dec_t                              dec;
+  reg_dec_t                              dec_r;
+  logic     [ APB_DATA_W-1:0]            rd_data;
+  logic     [ APB_DATA_W-1:0]            prdata_r;
+  logic                                  pslverr_r;
+  logic     [ APB_DATA_W-1:0]            wmask;
+
+  // Control
+  logic                                  cnt_en_r;
+  logic                                  cnt_en_nxt;
+  logic                                  cnt_clear;
+
+  // Shadow configuration
+  cfg_t                                  cfg_sh_r;
+  cfg_t                                  cfg_sh_nxt;
+  logic     [   REGION_W-1:0]            flip_region_sh_r;
+  logic     [   REGION_W-1:0]            flip_region_sh_nxt;
+  logic                                  flip_target_sh_r;
+  logic                                  flip_target_sh_nxt;
+  logic                                  flip_start_sh_r;
+  logic                                  flip_start_sh_nxt;
+  logic     [LINE_ADDR_W-1:0]            range_base_sh_r;
+  logic     [LINE_ADDR_W-1:0]            range_base_sh_nxt;
+  logic     [     LOG2_W-1:0]            range_log2_sh_r;
+  logic     [     LOG2_W-1:0]            range_log2_sh_nxt;
+  logic     [ RANGE_OP_W-1:0]            range_op_sh_r;
+  logic     [ RANGE_OP_W-1:0]            range_op_sh_nxt;
+  logic                                  range_start_sh_r;
+  logic                                  range_start_sh_nxt;
+  logic     [    REGIONS-1:0]            bias_target_sh_r;
+  logic     [    REGIONS-1:0]            bias_target_sh_nxt;
+
+  // Live configuration and commit
+  cfg_t                                  cfg_r;
+  cfg_t                                  cfg_nxt;
+  logic                                  commit_write;
+  logic                                  commit_refuse;
+  logic                                  way_mask_empty;
+  logic                                  live_not_host;
+  logic                                  hdm_base_change;
+
+  // Errors and interrupt
+  logic     [      ERR_W-1:0]            err_r;
+  logic     [      ERR_W-1:0]            err_nxt;
+  logic     [      ERR_W-1:0]            err_set;
+  logic     [      ERR_W-1:0]            err_clr;
+  logic     [LINE_ADDR_W-1:0]            err_line_r;
+  logic     [LINE_ADDR_W-1:0]            err_line_nxt;
+  logic                                  dm_err_held;
+  logic     [      IRQ_W-1:0]            irq_en_r;
+  logic     [      IRQ_W-1:0]            irq_en_nxt;
+  logic                                  irq_r;
+
+  // Counters
+  logic     [  NUM_PORTS-1:0][EVT_W-1:0] hit_inc_r;
+  logic     [  NUM_PORTS-1:0][EVT_W-1:0] miss_inc_r;
+  logic     [      EVT_W-1:0]            squash_inc_r;
+  logic     [      EVT_W-1:0]            retry_inc_r;
+  logic     [  NUM_PORTS-1:0][CNT_W-1:0] hit_cnt_r;
+  logic     [  NUM_PORTS-1:0][CNT_W-1:0] miss_cnt_r;
+  logic     [      CNT_W-1:0]            squash_cnt_r;
+  logic     [      CNT_W-1:0]            retry_cnt_r;
+
+  // Register images
+  logic     [ APB_DATA_W-1:0]            ctrl_image;
+  logic     [ APB_DATA_W-1:0]            status_image;
+  logic     [ APB_DATA_W-1:0]            hdm_lo_image;
+  logic     [ APB_DATA_W-1:0]            hdm_hi_image;
+  logic     [ APB_DATA_W-1:0]            port_part_image;
+  logic     [ APB_DATA_W-1:0]            walk_quota_image;
+  logic     [ APB_DATA_W-1:0]            way_mask_wr_image;
+  logic     [ APB_DATA_W-1:0]            flip_image;
+  logic     [ APB_DATA_W-1:0]            range_lo_image;
+  logic     [ APB_DATA_W-1:0]            range_hi_image;
+  logic     [ APB_DATA_W-1:0]            range_cmd_image;
+  logic     [ APB_DATA_W-1:0]            err_image;
+  logic     [ APB_DATA_W-1:0]            err_lo_image;
+  logic     [ APB_DATA_W-1:0]            err_hi_image;
+  logic     [ APB_DATA_W-1:0]            irq_en_image;
+  logic     [ APB_DATA_W-1:0]            irq_status_image;
+
+  // Protection type does not restrict any register
+  logic                                  unused_pprot;
+  assign unused_pprot = ^i_apb_pprot;
+
+  // Decode a byte address
+  function automatic reg_dec_t decode(input logic [APB_ADDR_W-1:0] addr);
+    reg_dec_t result;
+    result.sel   = REG_NONE;
+    result.index = addr[WORD_LSB+:INDEX_W];
+    if (addr[WORD_LSB-1:0] == '0) begin
+      case (addr) inside
+        ADDR_ID:                           result.sel = REG_ID;
+        ADDR_VERSION:                      result.sel = REG_VERSION;
+        ADDR_CTRL:                         result.sel = REG_CTRL;
+        ADDR_STATUS:                       result.sel = REG_STATUS;
+        ADDR_HDM_BASE_LO:                  result.sel = REG_HDM_BASE_LO;
+        ADDR_HDM_BASE_HI:                  result.sel = REG_HDM_BASE_HI;
+        ADDR_PORT_PART:                    result.sel = REG_PORT_PART;
+        ADDR_WALK_QUOTA:                   result.sel = REG_WALK_QUOTA;
+        [ADDR_WAY_MASK0 : ADDR_WAY_MASK7]: result.sel = REG_WAY_MASK;
+        ADDR_FLIP_CMD:                     result.sel = REG_FLIP_CMD;
+        ADDR_RANGE_BASE_LO:                result.sel = REG_RANGE_BASE_LO;
+        ADDR_RANGE_BASE_HI:                result.sel = REG_RANGE_BASE_HI;
+        ADDR_RANGE_CMD:                    result.sel = REG_RANGE_CMD;
+        ADDR_COMMIT:                       result.sel = REG_COMMIT;
+        ADDR_ERR_STATUS:                   result.sel = REG_ERR_STATUS;
+        ADDR_ERR_ADDR_LO:                  result.sel = REG_ERR_ADDR_LO;
+        ADDR_ERR_ADDR_HI:                  result.sel = REG_ERR_ADDR_HI;
+        ADDR_IRQ_EN:                       result.sel = REG_IRQ_EN;
+        ADDR_IRQ_STATUS:                   result.sel = REG_IRQ_STATUS;
+        [ADDR_HIT_P0 : ADDR_HIT_P3]:       result.sel = REG_HIT;
+        [ADDR_MISS_P0 : ADDR_MISS_P3]:     result.sel = REG_MISS;
+        ADDR_SQUASH:                       result.sel = REG_SQUASH;
+        ADDR_RETRY:                        result.sel = REG_RETRY;
+        [ADDR_BIAS0 : ADDR_BIAS15]:        result.sel = REG_BIAS;
+        default:                           result.sel = REG_NONE;
+      endcase
+    end
+    return result;
+  endfunction
+
+  // Replace the bytes selected by the write mask
+  function automatic logic [APB_DATA_W-1:0] merge(input logic [APB_DATA_W-1:0] old_word,
+                                                  input logic [APB_DATA_W-1:0] new_word,
+                                                  input logic [APB_DATA_W-1:0] mask);
+    return (old_word & ~mask) | (new_word & mask);
+  endfunction
+
+  // Count set bits of an event vector
+  function automatic logic [EVT_W-1:0] count_events(input logic [NUM_BANKS-1:0] events);
+    logic [EVT_W-1:0] total;
+    total = '0;
+    for (int i = 0; i < NUM_BANKS; i++) begin
+      total = total + EVT_W'(events[i]);
+    end
+    return total;
+  endfunction
+
+  // APB handshake
+  // The decode and the read data are captured in the setup phase (and in a
+  // wait state), so nothing from the APB address reaches the outputs or the
+  // write enables combinationally.
+  assign apb_capture   = i_apb_psel && !(i_apb_penable && ready_r);
+  assign apb_done      = i_apb_psel && i_apb_penable && ready_r;
+  assign apb_wr        = apb_done && i_apb_pwrite;
+  assign dec           = decode(i_apb_paddr);
+
+  assign o_apb_pready  = ready_r;
+  assign o_apb_prdata  = prdata_r;
+  assign o_apb_pslverr = pslverr_r;
+
+  always_comb begin
+    for (int i = 0; i < STRB_BYTES; i++) begin
+      wmask[8*i+:8] = {8{i_apb_pstrb[i]}};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r   <= 1'b0;
+      dec_r     <= '{sel: REG_NONE, index: '0};
+      prdata_r  <= '0;
+      pslverr_r <= 1'b0;
+    end else begin
+      ready_r   <= 1'b1;
+      prdata_r  <= '0;
+      pslverr_r <= 1'b0;
+      if (apb_capture) begin
+        dec_r     <= dec;
+        pslverr_r <= (dec.sel == REG_NONE);
+        if (!i_apb_pwrite) begin
+          prdata_r <= rd_data;
+        end
+      end
+    end
+  end
+
+  // Build register images
+  always_comb begin
+    ctrl_image                         = '0;
+    ctrl_image[CTRL_CNT_EN]            = cnt_en_r;
+
+    status_image                       = '0;
+    status_image[STATUS_INIT_DONE]     = i_init_done;
+    status_image[STATUS_BUSY]          = i_busy;
+
+    hdm_lo_image                       = '0;
+    hdm_lo_image[HDM_LO_LSB+:HDM_LO_W] = cfg_sh_r.hdm_base[HDM_LO_W-1:0];
+    hdm_hi_image                       = APB_DATA_W'(cfg_sh_r.hdm_base[HDM_LO_W+:HDM_HI_W]);
+
+    port_part_image                    = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_part_image[PORT_PART_STRIDE*p+:PART_W] = cfg_sh_r.port_part[p];
+    end
+
+    walk_quota_image = APB_DATA_W'(cfg_sh_r.walk_quota);
+    way_mask_wr_image = APB_DATA_W'(cfg_sh_r.way_mask[dec_r.index[PART_IDX_W-1:0]]);
+
+    flip_image = '0;
+    flip_image[FLIP_REGION_LSB+:REGION_W] = flip_region_sh_r;
+    flip_image[FLIP_TARGET] = flip_target_sh_r;
+    flip_image[CMD_START] = flip_start_sh_r;
+
+    range_lo_image = '0;
+    range_lo_image[LINE_OFFSET_W+:LINE_LO_W] = range_base_sh_r[LINE_LO_W-1:0];
+    range_hi_image = APB_DATA_W'(range_base_sh_r[LINE_LO_W+:LINE_HI_W]);
+
+    range_cmd_image = '0;
+    range_cmd_image[RANGE_LOG2_LSB+:LOG2_W] = range_log2_sh_r;
+    range_cmd_image[RANGE_OP_LSB+:RANGE_OP_W] = range_op_sh_r;
+    range_cmd_image[CMD_START] = range_start_sh_r;
+
+    err_image = APB_DATA_W'(err_r);
+    err_lo_image = '0;
+    err_lo_image[LINE_OFFSET_W+:LINE_LO_W] = err_line_r[LINE_LO_W-1:0];
+    err_hi_image = APB_DATA_W'(err_line_r[LINE_LO_W+:LINE_HI_W]);
+
+    irq_en_image = APB_DATA_W'(irq_en_r);
+    irq_status_image = APB_DATA_W'(err_r);
+  end
+
+  // Select read data
+  always_comb begin
+    unique case (dec.sel)
+      REG_ID:            rd_data = ID_VALUE;
+      REG_VERSION:       rd_data = VERSION_VALUE;
+      REG_CTRL:          rd_data = ctrl_image;
+      REG_STATUS:        rd_data = status_image;
+      REG_HDM_BASE_LO:   rd_data = hdm_lo_image;
+      REG_HDM_BASE_HI:   rd_data = hdm_hi_image;
+      REG_PORT_PART:     rd_data = port_part_image;
+      REG_WALK_QUOTA:    rd_data = walk_quota_image;
+      REG_WAY_MASK:      rd_data = APB_DATA_W'(cfg_sh_r.way_mask[dec.index[PART_IDX_W-1:0]]);
+      REG_FLIP_CMD:      rd_data = flip_image;
+      REG_RANGE_BASE_LO: rd_data = range_lo_image;
+      REG_RANGE_BASE_HI: rd_data = range_hi_image;
+      REG_RANGE_CMD:     rd_data = range_cmd_image;
+      REG_ERR_STATUS:    rd_data = err_image;
+      REG_ERR_ADDR_LO:   rd_data = err_lo_image;
+      REG_ERR_ADDR_HI:   rd_data = err_hi_image;
+      REG_IRQ_EN:        rd_data = irq_en_image;
+      REG_IRQ_STATUS:    rd_data = irq_status_image;
+      REG_HIT:           rd_data = hit_cnt_r[dec.index[PORT_W-1:0]];
+      REG_MISS:          rd_data = miss_cnt_r[dec.index[PORT_W-1:0]];
+      REG_SQUASH:        rd_data = squash_cnt_r;
+      REG_RETRY:         rd_data = retry_cnt_r;
+      REG_BIAS:          rd_data = i_bias_live[dec.index*BIAS_PER_WORD+:BIAS_PER_WORD];
+      default:           rd_data = '0;
+    endcase
+  end
+
+  // Write control and shadow registers
+  always_comb begin
+    logic [APB_DATA_W-1:0] word;
+    word               = '0;
+    cnt_en_nxt         = cnt_en_r;
+    cnt_clear          = 1'b0;
+    cfg_sh_nxt         = cfg_sh_r;
+    flip_region_sh_nxt = flip_region_sh_r;
+    flip_target_sh_nxt = flip_target_sh_r;
+    flip_start_sh_nxt  = flip_start_sh_r;
+    range_base_sh_nxt  = range_base_sh_r;
+    range_log2_sh_nxt  = range_log2_sh_r;
+    range_op_sh_nxt    = range_op_sh_r;
+    range_start_sh_nxt = range_start_sh_r;
+    bias_target_sh_nxt = bias_target_sh_r;
+    irq_en_nxt         = irq_en_r;
+    if (apb_wr) begin
+      unique case (dec_r.sel)
+        REG_CTRL: begin
+          word       = merge(ctrl_image, i_apb_pwdata, wmask);
+          cnt_en_nxt = word[CTRL_CNT_EN];
+          cnt_clear  = i_apb_pwdata[CTRL_CNT_CLR] && wmask[CTRL_CNT_CLR];
+        end
+        REG_HDM_BASE_LO: begin
+          word                              = merge(hdm_lo_image, i_apb_pwdata, wmask);
+          cfg_sh_nxt.hdm_base[HDM_LO_W-1:0] = word[HDM_LO_LSB+:HDM_LO_W];
+        end
+        REG_HDM_BASE_HI: begin
+          word                                    = merge(hdm_hi_image, i_apb_pwdata, wmask);
+          cfg_sh_nxt.hdm_base[HDM_LO_W+:HDM_HI_W] = word[HDM_HI_W-1:0];
+        end
+        REG_PORT_PART: begin
+          word = merge(port_part_image, i_apb_pwdata, wmask);
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            cfg_sh_nxt.port_part[p] = word[PORT_PART_STRIDE*p+:PART_W];
+          end
+        end
+        REG_WALK_QUOTA: begin
+          word                  = merge(walk_quota_image, i_apb_pwdata, wmask);
+          cfg_sh_nxt.walk_quota = word[QUOTA_W-1:0];
+        end
+        REG_WAY_MASK: begin
+          word = merge(way_mask_wr_image, i_apb_pwdata, wmask);
+          cfg_sh_nxt.way_mask[dec_r.index[PART_IDX_W-1:0]] = word[NUM_WAYS-1:0];
+        end
+        REG_FLIP_CMD: begin
+          word               = merge(flip_image, i_apb_pwdata, wmask);
+          flip_region_sh_nxt = word[FLIP_REGION_LSB+:REGION_W];
+          flip_target_sh_nxt = word[FLIP_TARGET];
+          flip_start_sh_nxt  = word[CMD_START];
+        end
+        REG_RANGE_BASE_LO: begin
+          word                             = merge(range_lo_image, i_apb_pwdata, wmask);
+          range_base_sh_nxt[LINE_LO_W-1:0] = word[LINE_OFFSET_W+:LINE_LO_W];
+        end
+        REG_RANGE_BASE_HI: begin
+          word                                    = merge(range_hi_image, i_apb_pwdata, wmask);
+          range_base_sh_nxt[LINE_LO_W+:LINE_HI_W] = word[LINE_HI_W-1:0];
+        end
+        REG_RANGE_CMD: begin
+          word               = merge(range_cmd_image, i_apb_pwdata, wmask);
+          range_log2_sh_nxt  = word[RANGE_LOG2_LSB+:LOG2_W];
+          range_op_sh_nxt    = word[RANGE_OP_LSB+:RANGE_OP_W];
+          range_start_sh_nxt = word[CMD_START];
+        end
+        REG_IRQ_EN: begin
+          word       = merge(irq_en_image, i_apb_pwdata, wmask);
+          irq_en_nxt = word[IRQ_W-1:0];
+        end
+        // Only bit 0 of each entry is stored: the shadow holds a target bias
+        REG_BIAS: begin
+          for (int i = 0; i < BIAS_PER_WORD; i++) begin
+            if (wmask[2*i]) begin
+              bias_target_sh_nxt[dec_r.index*BIAS_PER_WORD+i] = i_apb_pwdata[2*i];
+            end
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cnt_en_r         <= 1'b1;
+      cfg_sh_r         <= CFG_RESET;
+      flip_region_sh_r <= '0;
+      flip_target_sh_r <= 1'b0;
+      flip_start_sh_r  <= 1'b0;
+      range_base_sh_r  <= '0;
+      range_log2_sh_r  <= '0;
+      range_op_sh_r    <= '0;
+      range_start_sh_r <= 1'b0;
+      bias_target_sh_r <= '0;
+      irq_en_r         <= '0;
+    end else begin
+      cnt_en_r         <= cnt_en_nxt;
+      cfg_sh_r         <= cfg_sh_nxt;
+      flip_region_sh_r <= flip_region_sh_nxt;
+      flip_target_sh_r <= flip_target_sh_nxt;
+      flip_start_sh_r  <= flip_start_sh_nxt;
+      range_base_sh_r  <= range_base_sh_nxt;
+      range_log2_sh_r  <= range_log2_sh_nxt;
+      range_op_sh_r    <= range_op_sh_nxt;
+      range_start_sh_r <= range_start_sh_nxt;
+      bias_target_sh_r <= bias_target_sh_nxt;
+      irq_en_r         <= irq_en_nxt;
+    end
+  end
+
+  // Shadow bias table
+  always_comb begin
+    for (int i = 0; i < REGIONS; i++) begin
+      o_bias_shadow[i] = bias_target_sh_r[i] ? BIAS_DEVICE : BIAS_HOST;
+    end
+  end
+
+  // Check commit conditions
+  always_comb begin
+    way_mask_empty = 1'b0;
+    for (int n = 0; n < NUM_PARTS; n++) begin
+      way_mask_empty |= (cfg_sh_r.way_mask[n] == '0);
+    end
+    live_not_host = 1'b0;
+    for (int i = 0; i < REGIONS; i++) begin
+      live_not_host |= (i_bias_live[i] != BIAS_HOST);
+    end
+  end
+
+  // Refuse a commit that would start a flip or a range operation, because the
+  // block has no flip sequencer or range engine to run it.
+  assign hdm_base_change = (cfg_sh_r.hdm_base != cfg_r.hdm_base);
+  assign commit_write = apb_wr && (dec_r.sel == REG_COMMIT) && wmask[COMMIT_BIT] &&
+      i_apb_pwdata[COMMIT_BIT];
+  assign commit_refuse = !i_init_done || i_busy || way_mask_empty || flip_start_sh_r ||
+      range_start_sh_r || (hdm_base_change && live_not_host);
+  assign o_commit = commit_write && !commit_refuse;
+
+  // Copy shadow to live
+  always_comb begin
+    cfg_nxt = cfg_r;
+    if (o_commit) begin
+      cfg_nxt = cfg_sh_r;
+      if (cfg_sh_r.walk_quota < QUOTA_MIN) begin
+        cfg_nxt.walk_quota = QUOTA_MIN;
+      end else if (cfg_sh_r.walk_quota > QUOTA_MAX) begin
+        cfg_nxt.walk_quota = QUOTA_MAX;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_r <= CFG_RESET;
+    end else begin
+      cfg_r <= cfg_nxt;
+    end
+  end
+
+  assign o_cfg = cfg_r;
+
+  // Collect errors
+  always_comb begin
+    err_set               = '0;
+    err_set[ERR_PROTOCOL] = i_proto_err;
+    err_set[ERR_REFUSED]  = commit_write && commit_refuse;
+    err_set[ERR_DM_READ]  = i_dm_rd_err;
+    err_set[ERR_DM_WRITE] = i_dm_wr_err;
+
+    err_clr               = '0;
+    if (apb_wr && (dec_r.sel == REG_ERR_STATUS)) begin
+      err_clr = i_apb_pwdata[ERR_W-1:0] & wmask[ERR_W-1:0];
+    end
+    err_nxt = (err_r & ~err_clr) | err_set;
+
+    // Keep the first device-memory error address until both flags are cleared
+    dm_err_held = err_r[ERR_DM_READ] && !err_clr[ERR_DM_READ] ||
+        err_r[ERR_DM_WRITE] && !err_clr[ERR_DM_WRITE];
+    err_line_nxt = err_line_r;
+    if (!dm_err_held) begin
+      if (i_dm_rd_err) begin
+        err_line_nxt = i_dm_rd_err_line;
+      end else if (i_dm_wr_err) begin
+        err_line_nxt = i_dm_wr_err_line;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_r      <= '0;
+      err_line_r <= '0;
+      irq_r      <= 1'b0;
+    end else begin
+      err_r      <= err_nxt;
+      err_line_r <= err_line_nxt;
+      irq_r      <= |(IRQ_W'(err_nxt) & irq_en_nxt);
+    end
+  end
+
+  assign o_irq = irq_r;
+
+  // Count events
+  // Events are registered before the 32-bit add. A clear drops the pending
+  // increment too, so a count restarts with the events of the next cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hit_inc_r    <= '0;
+      miss_inc_r   <= '0;
+      squash_inc_r <= '0;
+      retry_inc_r  <= '0;
+      hit_cnt_r    <= '0;
+      miss_cnt_r   <= '0;
+      squash_cnt_r <= '0;
+      retry_cnt_r  <= '0;
+    end else if (cnt_clear) begin
+      hit_inc_r    <= '0;
+      miss_inc_r   <= '0;
+      squash_inc_r <= '0;
+      retry_inc_r  <= '0;
+      hit_cnt_r    <= '0;
+      miss_cnt_r   <= '0;
+      squash_cnt_r <= '0;
+      retry_cnt_r  <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        logic [NUM_BANKS-1:0] hits;
+        logic [NUM_BANKS-1:0] misses;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          hits[b]   = i_bank_evt[b].hit[p];
+          misses[b] = i_bank_evt[b].miss[p];
+        end
+        hit_inc_r[p]  <= cnt_en_r ? count_events(hits) : '0;
+        miss_inc_r[p] <= cnt_en_r ? count_events(misses) : '0;
+        hit_cnt_r[p]  <= hit_cnt_r[p] + CNT_W'(hit_inc_r[p]);
+        miss_cnt_r[p] <= miss_cnt_r[p] + CNT_W'(miss_inc_r[p]);
+      end
+      squash_inc_r <= cnt_en_r ? count_events(i_squash_evt) : '0;
+      retry_inc_r  <= cnt_en_r ? count_events(i_retry_evt) : '0;
+      squash_cnt_r <= squash_cnt_r + CNT_W'(squash_inc_r);
+      retry_cnt_r  <= retry_cnt_r + CNT_W'(retry_inc_r);
+    end
+  end
+
+`ifndef SYNTHESIS
+  // APB master protocol
+  a_enable_needs_select :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apb_penable |-> i_apb_psel);
+  a_setup_then_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_apb_psel && !i_apb_penable |=> i_apb_psel && i_apb_penable);
+  a_access_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_apb_psel && !(i_apb_penable && o_apb_pready) |=>
+      $stable(
+      i_apb_paddr
+  ) && $stable(
+      i_apb_pwrite
+  ) && (!i_apb_pwrite || ($stable(
+      i_apb_pwdata
+  ) && $stable(
+      i_apb_pstrb
+  ))));
+
+  // Slave responses
+  a_error_only_in_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_apb_pslverr |-> i_apb_psel && i_apb_penable);
+  a_no_unmapped_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    apb_wr && (dec_r.sel == REG_NONE) |-> o_apb_pslverr);
+
+  // Live configuration
+  a_cfg_only_at_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_commit |=> $stable(o_cfg));
+  a_commit_conditions :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_commit |-> i_init_done && !i_busy && !way_mask_empty);
+  a_live_way_masks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |=> o_cfg.way_mask == $past(
+      cfg_sh_r.way_mask
+  ));
+  a_live_quota_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cfg.walk_quota >= QUOTA_MIN && o_cfg.walk_quota <= QUOTA_MAX);
+
+  // Interrupt follows enabled sources
+  a_irq_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(IRQ_W'(err_r) & irq_en_r));
+`endif
+
+endmodule
