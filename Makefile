@@ -14,7 +14,7 @@ JOBS       ?= $(shell nproc)
 
 all: ci
 
-ci: lint elab test
+ci: lint elab test mutants
 
 # Lint the shipped file list
 lint: lint-verilator lint-slang
