@@ -1,0 +1,7 @@
+rtl/rdc_pkg.sv
+rtl/rdc_sram_sp.sv
+rtl/rdc_data_bank.sv
+rtl/rdc_tag_bank_victim.sv
+rtl/rdc_tag_bank_decide.sv
+rtl/rdc_tag_bank.sv
+dv/unit/rdc_tag_bank_tb.sv

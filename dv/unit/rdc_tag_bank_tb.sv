@@ -1,0 +1,1245 @@
+// Tag pipeline unit testbench
+
+module rdc_tag_bank_tb;
+  import rdc_pkg::*;
+
+  localparam int KEYS = NUM_PORTS * SLOTS;
+
+  logic                                        clk;
+  logic                                        rst_n;
+  int unsigned                                 cycle;
+  int                                          errors;
+
+  // DUT ports
+  logic                                        init_done;
+  logic        [  NUM_PARTS-1:0][NUM_WAYS-1:0] way_mask;
+  logic                                        req_valid;
+  bank_req_t                                   req;
+  logic                                        req_ready;
+  wdata_t                                      wdata;
+  logic                                        res_valid;
+  bank_res_t                                   res;
+  logic        [     DATA_W-1:0]               res_data;
+  logic        [LINE_ADDR_W-1:0]               bias_line;
+  bias_e                                       bias;
+  logic        [BANK_LINE_W-1:0]               cam_line;
+  mshr_cam_t                                   cam;
+  logic        [      SET_W-1:0]               rsv_set;
+  logic        [   NUM_WAYS-1:0]               rsv_ways;
+  logic                                        mshr_free_avail;
+  logic        [     MSHR_W-1:0]               mshr_free_idx;
+  logic                                        cmd_valid;
+  mshr_cmd_t                                   cmd;
+  logic        [     DATA_W-1:0]               cmd_wdata;
+  logic                                        fill_valid;
+  fill_t                                       fill;
+  logic        [     DATA_W-1:0]               fill_data;
+  logic                                        fill_ready;
+  logic                                        fill_done_valid;
+  logic        [     MSHR_W-1:0]               fill_done_idx;
+  logic        [BANK_LINE_W-1:0]               wbb_cam_line;
+  wbb_cam_t                                    wbb_cam;
+  logic                                        wbb_free_avail;
+  logic        [      WBB_W-1:0]               wbb_free_idx;
+  logic                                        vict_valid;
+  vict_t                                       vict;
+  logic                                        vict_data_valid;
+  logic        [      WBB_W-1:0]               vict_data_idx;
+  logic        [     DATA_W-1:0]               vict_data;
+  logic                                        wbb_snp_valid;
+  logic        [      WBB_W-1:0]               wbb_snp_idx;
+  snp_op_e                                     wbb_snp_op;
+  logic        [     DATA_W-1:0]               wbb_snp_data;
+  logic                                        snp_valid;
+  snp_op_t                                     snp;
+  logic                                        snp_ready;
+  logic                                        snp_res_valid;
+  snp_res_t                                    snp_res;
+  logic        [     DATA_W-1:0]               snp_res_data;
+  logic                                        data_en;
+  logic                                        data_we;
+  logic        [      SET_W-1:0]               data_set;
+  logic        [      WAY_W-1:0]               data_way;
+  logic        [     DATA_W-1:0]               data_wdata;
+  logic        [     DATA_W-1:0]               data_rdata;
+  bank_evt_t                                   evt;
+
+  rdc_tag_bank #(
+      .BANK(2'd0)
+  ) u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .o_init_done      (init_done),
+      .i_way_mask       (way_mask),
+      .i_req_valid      (req_valid),
+      .i_req            (req),
+      .o_req_ready      (req_ready),
+      .i_wdata          (wdata),
+      .o_res_valid      (res_valid),
+      .o_res            (res),
+      .o_res_data       (res_data),
+      .o_bias_line      (bias_line),
+      .i_bias           (bias),
+      .o_cam_line       (cam_line),
+      .i_cam            (cam),
+      .o_rsv_set        (rsv_set),
+      .i_rsv_ways       (rsv_ways),
+      .i_mshr_free_avail(mshr_free_avail),
+      .i_mshr_free_idx  (mshr_free_idx),
+      .o_mshr_cmd_valid (cmd_valid),
+      .o_mshr_cmd       (cmd),
+      .o_mshr_wdata     (cmd_wdata),
+      .i_fill_valid     (fill_valid),
+      .i_fill           (fill),
+      .i_fill_data      (fill_data),
+      .o_fill_ready     (fill_ready),
+      .o_fill_done_valid(fill_done_valid),
+      .o_fill_done_idx  (fill_done_idx),
+      .o_wbb_cam_line   (wbb_cam_line),
+      .i_wbb_cam        (wbb_cam),
+      .i_wbb_free_avail (wbb_free_avail),
+      .i_wbb_free_idx   (wbb_free_idx),
+      .o_vict_valid     (vict_valid),
+      .o_vict           (vict),
+      .o_vict_data_valid(vict_data_valid),
+      .o_vict_data_idx  (vict_data_idx),
+      .o_vict_data      (vict_data),
+      .o_wbb_snp_valid  (wbb_snp_valid),
+      .o_wbb_snp_idx    (wbb_snp_idx),
+      .o_wbb_snp_op     (wbb_snp_op),
+      .i_wbb_snp_data   (wbb_snp_data),
+      .i_snp_valid      (snp_valid),
+      .i_snp            (snp),
+      .o_snp_ready      (snp_ready),
+      .o_snp_res_valid  (snp_res_valid),
+      .o_snp_res        (snp_res),
+      .o_snp_res_data   (snp_res_data),
+      .o_data_en        (data_en),
+      .o_data_we        (data_we),
+      .o_data_set       (data_set),
+      .o_data_way       (data_way),
+      .o_data_wdata     (data_wdata),
+      .i_data_rdata     (data_rdata),
+      .o_evt            (evt)
+  );
+
+  rdc_data_bank u_data (
+      .i_clk  (clk),
+      .i_en   (data_en),
+      .i_we   (data_we),
+      .i_set  (data_set),
+      .i_way  (data_way),
+      .i_wdata(data_wdata),
+      .o_rdata(data_rdata)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fake miss tracker slice
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                   busy;
+    logic [BANK_LINE_W-1:0] line;
+    logic [WAY_W-1:0]       way;
+    logic                   upgrade;
+    logic                   has_data;
+    logic                   go;
+    logic                   full;
+    logic [NUM_PORTS-1:0]   spec_full;
+  } fake_mshr_t;
+
+  fake_mshr_t              mshr         [MSHRS];
+  logic       [ MSHRS-1:0] mshr_hold;
+  bit                      lag_free;
+  logic                    free_c_avail;
+  logic       [MSHR_W-1:0] free_c_idx;
+  logic                    free_r_avail;
+  logic       [MSHR_W-1:0] free_r_idx;
+
+  always_comb begin
+    cam = '0;
+    rsv_ways = '0;
+    for (int i = 0; i < MSHRS; i++) begin
+      if (mshr[i].busy && mshr[i].line == cam_line) begin
+        cam.hit       = 1'b1;
+        cam.idx       = MSHR_W'(i);
+        cam.upgrade   = mshr[i].upgrade;
+        cam.has_data  = mshr[i].has_data;
+        cam.go        = mshr[i].go;
+        cam.full      = mshr[i].full;
+        cam.spec_full = mshr[i].spec_full;
+      end
+      if (mshr[i].busy && mshr[i].line[SET_W-1:0] == rsv_set) begin
+        rsv_ways[mshr[i].way] = 1'b1;
+      end
+    end
+  end
+
+  // Free index that already excludes the command in flight
+  always_comb begin
+    free_c_avail = 1'b0;
+    free_c_idx   = '0;
+    for (int i = MSHRS - 1; i >= 0; i--) begin
+      if (!mshr[i].busy && !mshr_hold[i] &&
+          !(cmd_valid && cmd.op == MCMD_ALLOC && cmd.idx == MSHR_W'(i))) begin
+        free_c_avail = 1'b1;
+        free_c_idx   = MSHR_W'(i);
+      end
+    end
+  end
+
+  assign mshr_free_avail = lag_free ? free_r_avail : free_c_avail;
+  assign mshr_free_idx   = lag_free ? free_r_idx : free_c_idx;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < MSHRS; i++) begin
+        mshr[i] = '0;
+      end
+    end else begin
+      if (cmd_valid && cmd.op == MCMD_ALLOC) begin
+        if (mshr[cmd.idx].busy) begin
+          $error("ALLOC of busy MSHR %0d", cmd.idx);
+          errors++;
+        end
+        mshr[cmd.idx]         = '0;
+        mshr[cmd.idx].busy    = 1'b1;
+        mshr[cmd.idx].line    = cmd.line;
+        mshr[cmd.idx].way     = cmd.way;
+        mshr[cmd.idx].upgrade = cmd.upgrade;
+      end
+      if (cmd_valid && cmd.op == MCMD_MERGE && !mshr[cmd.idx].busy) begin
+        $error("MERGE into idle MSHR %0d", cmd.idx);
+        errors++;
+      end
+      if (fill_done_valid) begin
+        mshr[fill_done_idx].busy = 1'b0;
+      end
+    end
+    // Registered free index, one cycle behind the commands
+    free_r_avail = 1'b0;
+    free_r_idx   = '0;
+    for (int i = MSHRS - 1; i >= 0; i--) begin
+      if (!mshr[i].busy && !mshr_hold[i]) begin
+        free_r_avail = 1'b1;
+        free_r_idx   = MSHR_W'(i);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fake writeback buffer
+  // ---------------------------------------------------------------------------
+
+  typedef struct packed {
+    logic                   busy;
+    logic [BANK_LINE_W-1:0] line;
+    vict_kind_e             kind;
+    logic                   presented;
+    logic                   has_data;
+    logic [DATA_W-1:0]      data;
+  } fake_wbb_t;
+
+  fake_wbb_t              wbb            [WBBS];
+  logic      [  WBBS-1:0] wbb_hold;
+  logic      [DATA_W-1:0] wbb_snp_data_r;
+
+  always_comb begin
+    wbb_cam = '0;
+    for (int i = 0; i < WBBS; i++) begin
+      if (wbb[i].busy && wbb[i].line == wbb_cam_line) begin
+        wbb_cam.hit       = 1'b1;
+        wbb_cam.idx       = WBB_W'(i);
+        wbb_cam.presented = wbb[i].presented;
+        wbb_cam.kind      = wbb[i].kind;
+      end
+    end
+  end
+
+  always_comb begin
+    wbb_free_avail = 1'b0;
+    wbb_free_idx   = '0;
+    for (int i = WBBS - 1; i >= 0; i--) begin
+      if (!wbb[i].busy && !wbb_hold[i] && !(vict_valid && vict.idx == WBB_W'(i))) begin
+        wbb_free_avail = 1'b1;
+        wbb_free_idx   = WBB_W'(i);
+      end
+    end
+  end
+
+  assign wbb_snp_data = wbb_snp_data_r;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < WBBS; i++) begin
+        wbb[i] = '0;
+      end
+    end else begin
+      if (vict_valid) begin
+        if (wbb[vict.idx].busy) begin
+          $error("victim into busy WBB entry %0d", vict.idx);
+          errors++;
+        end
+        wbb[vict.idx]      = '0;
+        wbb[vict.idx].busy = 1'b1;
+        wbb[vict.idx].line = vict.line;
+        wbb[vict.idx].kind = vict.kind;
+      end
+      if (vict_data_valid) begin
+        wbb[vict_data_idx].has_data = 1'b1;
+        wbb[vict_data_idx].data     = vict_data;
+      end
+      if (wbb_snp_valid) begin
+        wbb_snp_data_r = wbb[wbb_snp_idx].data;
+        if (wbb[wbb_snp_idx].kind == VICT_DIRTY_EVICT && wbb_snp_op == SNP_CUR) begin
+          wbb[wbb_snp_idx].kind = VICT_CLEAN_EVICT;
+        end else if (wbb_snp_op != SNP_CUR) begin
+          wbb[wbb_snp_idx].busy = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Device bias for lines whose two top address bits are set
+  assign bias = (bias_line[LINE_ADDR_W-1-:2] == 2'b11) ? BIAS_DEVICE : BIAS_HOST;
+
+  // ---------------------------------------------------------------------------
+  // Monitors
+  // ---------------------------------------------------------------------------
+
+  int unsigned              grant_cyc      [     KEYS];
+  int                       res_n          [     KEYS];
+  int unsigned              res_cyc        [     KEYS];
+  bank_res_t                res_log        [     KEYS];
+  logic        [DATA_W-1:0] res_data_log   [     KEYS];
+  int                       cmd_n          [     KEYS];
+  int unsigned              cmd_cyc        [     KEYS];
+  mshr_cmd_t                cmd_log        [     KEYS];
+  logic        [DATA_W-1:0] cmd_wdata_log  [     KEYS];
+  int                       vict_n;
+  int unsigned              vict_cyc;
+  vict_t                    vict_last;
+  int                       vict_data_n;
+  int unsigned              vict_data_cyc;
+  logic        [DATA_W-1:0] vict_data_last;
+  int                       snp_n          [   SNOOPS];
+  int unsigned              snp_cyc        [   SNOOPS];
+  snp_res_t                 snp_log        [   SNOOPS];
+  logic        [DATA_W-1:0] snp_data_log   [   SNOOPS];
+  int unsigned              fill_done_cyc  [    MSHRS];
+  int                       hits           [NUM_PORTS];
+  int                       misses         [NUM_PORTS];
+
+  always @(posedge clk) begin
+    int key;
+    if (rst_n) begin
+      if (res_valid) begin
+        key = int'({res.port, res.slot});
+        res_n[key]++;
+        res_cyc[key]      = cycle;
+        res_log[key]      = res;
+        res_data_log[key] = res_data;
+      end
+      if (cmd_valid) begin
+        key = int'({cmd.port, cmd.slot});
+        cmd_n[key]++;
+        cmd_cyc[key]       = cycle;
+        cmd_log[key]       = cmd;
+        cmd_wdata_log[key] = cmd_wdata;
+      end
+      if (vict_valid) begin
+        vict_n++;
+        vict_cyc  = cycle;
+        vict_last = vict;
+      end
+      if (vict_data_valid) begin
+        vict_data_n++;
+        vict_data_cyc  = cycle;
+        vict_data_last = vict_data;
+      end
+      if (snp_res_valid) begin
+        snp_n[snp_res.tracker]++;
+        snp_cyc[snp_res.tracker]      = cycle;
+        snp_log[snp_res.tracker]      = snp_res;
+        snp_data_log[snp_res.tracker] = snp_res_data;
+      end
+      if (fill_done_valid) begin
+        fill_done_cyc[fill_done_idx] = cycle;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        hits[p] += int'(evt.hit[p]);
+        misses[p] += int'(evt.miss[p]);
+      end
+    end
+    cycle <= cycle + 1;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers: every task starts and ends just after a rising edge
+  // ---------------------------------------------------------------------------
+
+  task automatic step(input int n = 1);
+    repeat (n) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  function automatic logic [LINE_ADDR_W-1:0] mk_line(input int tag, input int set);
+    return {TAG_W'(tag), SET_W'(set), BANK_W'(0)};
+  endfunction
+
+  function automatic logic [BANK_LINE_W-1:0] bank_line(input logic [LINE_ADDR_W-1:0] line);
+    return line[LINE_ADDR_W-1:BANK_W];
+  endfunction
+
+  function automatic logic [DATA_W-1:0] pattern(input int seed);
+    logic [DATA_W-1:0] d;
+    for (int i = 0; i < DATA_W / 32; i++) begin
+      d[i*32+:32] = 32'(seed) * 32'h9e37_79b9 + 32'(i);
+    end
+    return d;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] merge(
+      input logic [DATA_W-1:0] old, input logic [DATA_W-1:0] wd, input logic [STRB_W-1:0] strb);
+    logic [DATA_W-1:0] m;
+    for (int b = 0; b < STRB_W; b++) begin
+      m[b*8+:8] = strb[b] ? wd[b*8+:8] : old[b*8+:8];
+    end
+    return m;
+  endfunction
+
+  task automatic check(input bit cond, input string what);
+    if (!cond) begin
+      $error("FAIL at cycle %0d: %s", cycle, what);
+      errors++;
+    end
+  endtask
+
+  // Port request in C1; write data follows in C2
+  task automatic send(input int port, input int slot, input logic [LINE_ADDR_W-1:0] line,
+                      input bit write = 1'b0, input int part = 0,
+                      input logic [DATA_W-1:0] data = '0, input logic [STRB_W-1:0] strb = '0);
+    int key;
+    key = port * SLOTS + slot;
+    res_n[key] = 0;
+    cmd_n[key] = 0;
+    while (!req_ready) begin
+      step();
+    end
+    req_valid = 1'b1;
+    req.port = PORT_W'(port);
+    req.slot = SLOT_W'(slot);
+    req.line = line;
+    req.write = write;
+    req.part = PART_W'(part);
+    grant_cyc[key] = cycle;
+    step();
+    req_valid  = 1'b0;
+    // Write data lines carry junk for a read
+    wdata.data = write ? data : ~data;
+    wdata.strb = write ? strb : '1;
+  endtask
+
+  task automatic send_fill(input int idx, input logic [LINE_ADDR_W-1:0] line, input int way,
+                           input line_state_e state, input bit device,
+                           input logic [DATA_W-1:0] data, output int unsigned c1);
+    fill_valid  = 1'b1;
+    fill.idx    = MSHR_W'(idx);
+    fill.set    = line_set(line);
+    fill.tag    = line_tag(line);
+    fill.way    = WAY_W'(way);
+    fill.state  = state;
+    fill.device = device;
+    fill_data   = data;
+    while (!fill_ready) begin
+      step();
+    end
+    c1 = cycle;
+    step();
+    fill_valid = 1'b0;
+  endtask
+
+  task automatic send_snp(input int tracker, input logic [LINE_ADDR_W-1:0] line, input snp_op_e op);
+    snp_n[tracker] = 0;
+    snp_valid      = 1'b1;
+    snp.tracker    = SNOOP_W'(tracker);
+    snp.line       = line;
+    snp.op         = op;
+    while (!snp_ready) begin
+      step();
+    end
+    step();
+    snp_valid = 1'b0;
+  endtask
+
+  // Result checks at the fixed pipeline latency
+  task automatic settle();
+    step(7);
+  endtask
+
+  task automatic expect_read(input int port, input int slot, input logic [DATA_W-1:0] data,
+                             input string what);
+    int key;
+    key = port * SLOTS + slot;
+    check(res_n[key] == 1 && cmd_n[key] == 0, {what, ": one result, no command"});
+    check(res_cyc[key] == grant_cyc[key] + 4, {what, ": result in C5"});
+    check(res_log[key].kind == RES_READ && res_log[key].resp == AXI_RESP_OKAY, {
+          what, ": RES_READ OKAY"});
+    check(res_data_log[key] == data, {what, ": read data"});
+  endtask
+
+  task automatic expect_write(input int port, input int slot, input string what);
+    int key;
+    key = port * SLOTS + slot;
+    check(res_n[key] == 1 && cmd_n[key] == 0, {what, ": one result, no command"});
+    check(res_cyc[key] == grant_cyc[key] + 4, {what, ": result in C5"});
+    check(res_log[key].kind == RES_WRITE && res_log[key].resp == AXI_RESP_OKAY, {what, ": RES_WRITE"
+          });
+  endtask
+
+  task automatic expect_park(input int port, input int slot, input wait_e kind, input int wait_key,
+                             input string what);
+    int key;
+    key = port * SLOTS + slot;
+    check(res_n[key] == 1 && cmd_n[key] == 0, {what, ": one result, no command"});
+    check(res_cyc[key] == grant_cyc[key] + 4, {what, ": result in C5"});
+    check(res_log[key].kind == RES_PARK && res_log[key].wait_kind == kind, {what, ": park kind"});
+    if (kind inside {WAIT_MSHR, WAIT_WBB}) begin
+      check(res_log[key].wait_key == MSHR_W'(wait_key), {what, ": wait key"});
+    end
+  endtask
+
+  task automatic expect_cmd(input int port, input int slot, input mshr_op_e op, output mshr_cmd_t c,
+                            input string what);
+    int key;
+    key = port * SLOTS + slot;
+    c   = cmd_log[key];
+    check(cmd_n[key] == 1 && res_n[key] == 0, {what, ": one command, no result"});
+    check(cmd_cyc[key] == grant_cyc[key] + 3, {what, ": command in C4"});
+    check(c.op == op, {what, ": command kind"});
+  endtask
+
+  // Miss then fill: installs a line and returns its way
+  task automatic install(input int port, input int slot, input logic [LINE_ADDR_W-1:0] line,
+                         input int part, input line_state_e state, input logic [DATA_W-1:0] data,
+                         output int way);
+    mshr_cmd_t   c;
+    int unsigned c1;
+    send(port, slot, line, 1'b0, part);
+    settle();
+    expect_cmd(port, slot, MCMD_ALLOC, c, "install miss");
+    check(!c.write && c.strb == '0 && !c.upgrade, "read miss command has no write bytes");
+    check(c.rd_op == REQ_RD_SHARED, "read miss sends RdShared");
+    way = int'(c.way);
+    send_fill(int'(c.idx), line, way, state, line[LINE_ADDR_W-1-:2] == 2'b11, data, c1);
+    settle();
+    check(fill_done_cyc[c.idx] == c1 + 3, "fill done in C4 of the fill");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  task automatic t_reset_walk();
+    int n;
+    $display("[%0d] reset walk", cycle);
+    n = 0;
+    while (!init_done) begin
+      check(!req_ready && !fill_ready && !snp_ready, "no op accepted during the walk");
+      step();
+      n++;
+    end
+    check(n == NUM_SETS, $sformatf("walk took %0d cycles", n));
+    check(req_ready, "port ready after the walk");
+  endtask
+
+  task automatic t_read_hit_after_fill();
+    int way;
+    logic [LINE_ADDR_W-1:0] l;
+    $display("[%0d] read miss, fill, read hit", cycle);
+    l = mk_line(100, 1);
+    install(0, 1, l, 0, LINE_E, pattern(1), way);
+    check(way == 0, "first way of an empty set is way 0");
+    send(1, 2, l);
+    settle();
+    expect_read(1, 2, pattern(1), "read hit");
+    check(hits[1] == 1 && misses[0] == 1, "hit and miss events");
+  endtask
+
+  // Fill followed by a read of the same line 1 to 4 cycles later
+  task automatic t_fill_bypass();
+    mshr_cmd_t c;
+    int unsigned c1;
+    logic [LINE_ADDR_W-1:0] l;
+    $display("[%0d] same-set bypass after fill", cycle);
+    for (int gap = 1; gap <= 4; gap++) begin
+      l = mk_line(200 + gap, 2);
+      send(0, 3, l);
+      settle();
+      expect_cmd(0, 3, MCMD_ALLOC, c, "bypass miss");
+      send_fill(int'(c.idx), l, int'(c.way), LINE_S, 1'b0, pattern(10 + gap), c1);
+      if (gap > 1) begin
+        step(gap - 1);
+      end
+      send(1, 4, l);
+      settle();
+      expect_read(1, 4, pattern(10 + gap), $sformatf("read %0d cycles after fill", gap));
+    end
+  endtask
+
+  // Invalid ways first, then pseudo-LRU, inside the mask and off reserved ways
+  task automatic t_victim_mask();
+    mshr_cmd_t c;
+    int way_a;
+    int way_b;
+    logic [LINE_ADDR_W-1:0] la;
+    logic [LINE_ADDR_W-1:0] lb;
+    logic [LINE_ADDR_W-1:0] lc;
+    $display("[%0d] victim choice under a way mask", cycle);
+    way_mask[1] = 16'h0030;
+    la = mk_line(300, 3);
+    lb = mk_line(301, 3);
+    lc = mk_line(302, 3);
+    install(0, 5, la, 1, LINE_S, pattern(20), way_a);
+    install(0, 6, lb, 1, LINE_S, pattern(21), way_b);
+    check(way_a == 4 && way_b == 5, "lowest invalid ways of the mask");
+    // Touch A, so B is the pseudo-LRU victim
+    send(2, 7, la);
+    settle();
+    expect_read(2, 7, pattern(20), "touch A");
+    send(0, 8, lc, 1'b0, 1);
+    settle();
+    expect_cmd(0, 8, MCMD_ALLOC, c, "miss under mask");
+    check(int'(c.way) == way_b, "pseudo-LRU victim is B");
+    check(vict_n == 0, "clean S victim dropped");
+    send(1, 9, lb, 1'b0, 1);
+    settle();
+    expect_cmd(1, 9, MCMD_ALLOC, c, "evicted line misses");
+    check(int'(c.way) == way_a, "only unreserved way in the mask");
+  endtask
+
+  // An invalid way in the mask wins over the pseudo-LRU way
+  task automatic t_invalid_first();
+    mshr_cmd_t c;
+    int way_a;
+    int way_b;
+    logic [LINE_ADDR_W-1:0] la;
+    $display("[%0d] invalid way before pseudo-LRU", cycle);
+    way_mask[7] = 16'h0003;
+    la = mk_line(350, 16);
+    install(0, 0, la, 7, LINE_E, pattern(25), way_a);
+    install(0, 1, mk_line(351, 16), 7, LINE_E, pattern(26), way_b);
+    send(1, 0, la);
+    settle();
+    expect_read(1, 0, pattern(25), "touch A");
+    send_snp(0, la, SNP_INV);
+    settle();
+    check(snp_log[0].rsp == RSP_I, "SnpInv on E: RspI");
+    send(2, 0, mk_line(352, 16), 1'b0, 7);
+    settle();
+    expect_cmd(2, 0, MCMD_ALLOC, c, "miss with an invalid way");
+    check(int'(c.way) == way_a, "invalid way chosen over the pseudo-LRU way");
+    check(vict_n == 0, "no victim for an invalid way");
+  endtask
+
+  // Own in-flight allocations reserve their ways; a full mask parks
+  task automatic t_reserved();
+    mshr_cmd_t c0;
+    mshr_cmd_t c1;
+    $display("[%0d] reserved ways and own allocations", cycle);
+    way_mask[2] = 16'h0003;
+    send(0, 10, mk_line(400, 4), 1'b0, 2);
+    send(1, 11, mk_line(401, 4), 1'b0, 2);
+    send(2, 12, mk_line(402, 4), 1'b0, 2);
+    settle();
+    expect_cmd(0, 10, MCMD_ALLOC, c0, "first miss");
+    expect_cmd(1, 11, MCMD_ALLOC, c1, "second miss, back to back");
+    check(c0.way != c1.way, "back-to-back misses take different ways");
+    check(c0.idx != c1.idx, "back-to-back misses take different MSHRs");
+    expect_park(2, 12, WAIT_MSHR_ANY, 0, "no way left in the mask");
+    // Same line twice back to back: the second sees the first allocation
+    send(0, 13, mk_line(403, 5));
+    send(1, 14, mk_line(403, 5));
+    settle();
+    expect_cmd(0, 13, MCMD_ALLOC, c0, "first of same line");
+    expect_park(1, 14, WAIT_NOW, 0, "second of same line looks again");
+    send(1, 14, mk_line(403, 5));
+    settle();
+    expect_cmd(1, 14, MCMD_MERGE, c1, "merge after retry");
+    check(c1.idx == c0.idx, "merge into the allocated MSHR");
+    send(2, 15, mk_line(403, 5), 1'b1, 0, pattern(30), '1);
+    settle();
+    expect_park(2, 15, WAIT_MSHR, int'(c0.idx), "write to a line with an MSHR");
+    mshr[c0.idx].full = 1'b1;
+    send(3, 16, mk_line(403, 5));
+    settle();
+    expect_park(3, 16, WAIT_MSHR, int'(c0.idx), "merge list full");
+    mshr[c0.idx].full = 1'b0;
+  endtask
+
+  // A registered free index still showing the index just allocated
+  task automatic t_free_lag();
+    mshr_cmd_t c;
+    $display("[%0d] free index one cycle late", cycle);
+    lag_free = 1'b1;
+    step();
+    send(0, 17, mk_line(500, 6));
+    send(1, 18, mk_line(501, 7));
+    settle();
+    expect_cmd(0, 17, MCMD_ALLOC, c, "first miss");
+    expect_park(1, 18, WAIT_NOW, 0, "stale free index");
+    lag_free  = 1'b0;
+    mshr_hold = '1;
+    send(1, 18, mk_line(501, 7));
+    settle();
+    expect_park(1, 18, WAIT_MSHR_ANY, 0, "no free MSHR");
+    mshr_hold = '0;
+  endtask
+
+  task automatic t_write_hits();
+    int way;
+    logic [LINE_ADDR_W-1:0] l;
+    logic [DATA_W-1:0] d;
+    logic [STRB_W-1:0] s1;
+    logic [STRB_W-1:0] s2;
+    $display("[%0d] write hits, E to M, RMW and its bypass", cycle);
+    l = mk_line(600, 8);
+    install(0, 19, l, 0, LINE_E, pattern(40), way);
+    send(1, 20, l, 1'b1, 0, pattern(41), '1);
+    settle();
+    expect_write(1, 20, "full write on E");
+    send(2, 21, l);
+    settle();
+    expect_read(2, 21, pattern(41), "read after E to M");
+    // Partial write, then read in the next cycle and two cycles later
+    s1 = 64'h0000_0000_0000_00ff;
+    s2 = 64'hff00_0000_0000_0000;
+    d  = merge(pattern(41), pattern(42), s1);
+    send(0, 22, l, 1'b1, 0, pattern(42), s1);
+    send(1, 23, l);
+    send(2, 24, l);
+    settle();
+    expect_write(0, 22, "partial write on M");
+    expect_read(1, 23, d, "read right after RMW");
+    expect_read(2, 24, d, "read two cycles after RMW");
+    // Two partial writes back to back, then a full write behind an RMW
+    send(0, 25, l, 1'b1, 0, pattern(43), s2);
+    send(1, 26, l, 1'b1, 0, pattern(44), s1);
+    d = merge(merge(d, pattern(43), s2), pattern(44), s1);
+    send(2, 27, l);
+    settle();
+    expect_write(0, 25, "RMW one");
+    expect_write(1, 26, "RMW two");
+    expect_read(2, 27, d, "both RMWs merged");
+    send(0, 28, l, 1'b1, 0, pattern(45), s1);
+    send(1, 29, l, 1'b1, 0, pattern(46), '1);
+    settle();
+    send(2, 30, l);
+    settle();
+    expect_read(2, 30, pattern(46), "full write after RMW lands last");
+  endtask
+
+  task automatic t_upgrade();
+    int way;
+    mshr_cmd_t c;
+    logic [LINE_ADDR_W-1:0] l;
+    $display("[%0d] S upgrade", cycle);
+    l = mk_line(700, 9);
+    install(0, 31, l, 0, LINE_S, pattern(50), way);
+    send(1, 32, l, 1'b1, 0, pattern(51), 64'h0f);
+    settle();
+    expect_cmd(1, 32, MCMD_ALLOC, c, "partial write on S");
+    check(c.upgrade && int'(c.way) == way && c.rd_op == REQ_RD_OWN, "upgrade, RdOwn, S way");
+    check(c.write && c.strb == 64'h0f && cmd_wdata_log[32+SLOTS] == pattern(51), "write data");
+    send(2, 33, l, 1'b1, 0, pattern(52), '1);
+    settle();
+    expect_park(2, 33, WAIT_MSHR, int'(c.idx), "second write waits for the upgrade");
+    send(3, 34, l);
+    settle();
+    expect_read(3, 34, pattern(50), "read of S line during upgrade hits");
+    send(0, 35, mk_line(701, 9), 1'b1, 0, pattern(53), '1);
+    settle();
+    expect_cmd(0, 35, MCMD_ALLOC, c, "full write miss");
+    check(!c.upgrade && c.rd_op == REQ_RD_OWN_NODATA, "RdOwnNoData");
+    check(int'(c.way) != way, "upgrade way reserved");
+  endtask
+
+  task automatic t_victims();
+    int way;
+    mshr_cmd_t c;
+    logic [LINE_ADDR_W-1:0] lx;
+    logic [LINE_ADDR_W-1:0] ly;
+    logic [LINE_ADDR_W-1:0] lz;
+    logic [LINE_ADDR_W-1:0] ld;
+    int n;
+    $display("[%0d] victim hand-off", cycle);
+    way_mask[3] = 16'h0100;
+    lx = mk_line(800, 10);
+    ly = mk_line(801, 10);
+    lz = mk_line(802, 10);
+    install(0, 36, lx, 3, LINE_E, pattern(60), way);
+    send(1, 37, lx, 1'b1, 0, pattern(61), '1);
+    settle();
+    expect_write(1, 37, "dirty X");
+    // Miss on Y evicts dirty X; a read of X right behind it sees the hand-off
+    n = vict_n;
+    send(2, 38, ly, 1'b0, 3);
+    send(3, 39, lx);
+    settle();
+    expect_cmd(2, 38, MCMD_ALLOC, c, "miss evicting X");
+    check(int'(c.way) == way, "victim way");
+    check(vict_n == n + 1 && vict_last.kind == VICT_DIRTY_EVICT && vict_last.line == bank_line(lx),
+          "DirtyEvict hand-off");
+    check(vict_cyc == grant_cyc[2*SLOTS+38] + 3, "victim in C4");
+    check(vict_data_cyc == grant_cyc[2*SLOTS+38] + 4 && vict_data_last == pattern(61),
+          "victim data in C5");
+    expect_park(3, 39, WAIT_WBB, int'(vict_last.idx), "read of X behind its eviction");
+    send(3, 40, lx);
+    settle();
+    expect_park(3, 40, WAIT_WBB, int'(vict_last.idx), "read of X in the buffer");
+    // Clean E host-bias victim: CleanEvict without data
+    send_fill(int'(c.idx), ly, way, LINE_E, 1'b0, pattern(62), n);
+    settle();
+    n = vict_data_n;
+    send(0, 41, lz, 1'b0, 3);
+    settle();
+    expect_cmd(0, 41, MCMD_ALLOC, c, "miss evicting clean E");
+    check(vict_last.kind == VICT_CLEAN_EVICT && vict_last.line == bank_line(ly), "CleanEvict");
+    check(vict_data_n == n, "no data for CleanEvict");
+    // Dirty device-bias victim goes to device memory
+    ld = mk_line(900, 11);
+    ld[LINE_ADDR_W-1-:2] = 2'b11;
+    way_mask[4] = 16'h0001;
+    send(1, 42, ld, 1'b0, 4);
+    settle();
+    expect_cmd(1, 42, MCMD_ALLOC, c, "device-bias miss");
+    check(c.device, "device bit in the command");
+    send_fill(int'(c.idx), ld, int'(c.way), LINE_M, 1'b1, pattern(63), n);
+    settle();
+    send(2, 43, mk_line(901, 11), 1'b0, 4);
+    settle();
+    expect_cmd(2, 43, MCMD_ALLOC, c, "miss evicting device line");
+    check(!c.device, "host-bias miss");
+    check(vict_last.kind == VICT_DM_WRITE && vict_data_last == pattern(63), "device-memory write");
+  endtask
+
+  task automatic t_wbb_full();
+    int way;
+    $display("[%0d] victim with no free buffer entry", cycle);
+    way_mask[5] = 16'h0001;
+    install(0, 45, mk_line(1000, 12), 5, LINE_M, pattern(70), way);
+    wbb_hold = '1;
+    send(1, 46, mk_line(1001, 12), 1'b0, 5);
+    settle();
+    expect_park(1, 46, WAIT_WBB_ANY, 0, "dirty victim, buffer full");
+    wbb_hold = '0;
+  endtask
+
+  task automatic t_snoops();
+    int way;
+    logic [LINE_ADDR_W-1:0] l;
+    logic [LINE_ADDR_W-1:0] lw;
+    logic [DATA_W-1:0] d;
+    mshr_cmd_t c;
+    $display("[%0d] snoops", cycle);
+    l = mk_line(1100, 13);
+    install(0, 47, l, 0, LINE_M, pattern(80), way);
+    send_snp(1, l, SNP_DATA);
+    settle();
+    check(snp_n[1] == 1 && snp_log[1].rsp == RSP_FWD_M && !snp_log[1].retry,
+          "SnpData on M: RspFwdM");
+    check(snp_data_log[1] == pattern(80), "RspFwdM data");
+    send(1, 48, l, 1'b1, 0, pattern(81), '1);
+    settle();
+    expect_cmd(1, 48, MCMD_ALLOC, c, "write after SnpData");
+    check(c.upgrade, "line went to S");
+    // Snoop right behind an RMW takes the merged line
+    lw = mk_line(1101, 14);
+    install(0, 49, lw, 0, LINE_M, pattern(82), way);
+    d = merge(pattern(82), pattern(83), 64'hf0);
+    send(2, 50, lw, 1'b1, 0, pattern(83), 64'hf0);
+    send_snp(2, lw, SNP_INV);
+    settle();
+    expect_write(2, 50, "RMW before snoop");
+    check(snp_log[2].rsp == RSP_FWD_M && snp_data_log[2] == d, "SnpInv sees the RMW bytes");
+    send(3, 51, lw);
+    settle();
+    expect_cmd(3, 51, MCMD_ALLOC, c, "line invalid after SnpInv");
+    send_snp(3, mk_line(1102, 14), SNP_CUR);
+    settle();
+    check(snp_log[3].rsp == RSP_I, "absent line: RspI");
+    // SnpCur keeps the line, M to E
+    l = mk_line(1103, 17);
+    install(0, 54, l, 0, LINE_M, pattern(84), way);
+    send_snp(4, l, SNP_CUR);
+    settle();
+    check(snp_log[4].rsp == RSP_FWD_M && snp_data_log[4] == pattern(84), "SnpCur on M: RspFwdM");
+    send_snp(5, l, SNP_CUR);
+    settle();
+    check(snp_log[5].rsp == RSP_S, "SnpCur on E: RspS");
+    send(1, 55, l, 1'b1, 0, pattern(85), '1);
+    settle();
+    expect_write(1, 55, "write hit on E after SnpCur");
+  endtask
+
+  task automatic t_snoop_wbb();
+    int way;
+    mshr_cmd_t c;
+    logic [LINE_ADDR_W-1:0] lx;
+    $display("[%0d] snoops on the writeback buffer", cycle);
+    way_mask[6] = 16'h0001;
+    lx = mk_line(1200, 15);
+    install(0, 52, lx, 6, LINE_M, pattern(90), way);
+    // Snoop right behind the eviction: retry
+    send(1, 53, mk_line(1201, 15), 1'b0, 6);
+    send_snp(4, lx, SNP_INV);
+    settle();
+    expect_cmd(1, 53, MCMD_ALLOC, c, "miss evicting dirty line");
+    check(snp_log[4].retry, "snoop behind hand-off retries");
+    // Presented evict: retry
+    wbb[vict_last.idx].presented = 1'b1;
+    send_snp(5, lx, SNP_INV);
+    settle();
+    check(snp_log[5].retry, "presented evict: retry");
+    wbb[vict_last.idx].presented = 1'b0;
+    send_snp(6, lx, SNP_INV);
+    settle();
+    check(!snp_log[6].retry && snp_log[6].rsp == RSP_FWD_M && snp_data_log[6] == pattern(90),
+          "evict not presented: RspFwdM with buffer data");
+    check(!wbb[vict_last.idx].busy, "evict cancelled");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Random traffic against a data model
+  // ---------------------------------------------------------------------------
+
+  typedef enum logic [1:0] {
+    K_IDLE,
+    K_WAIT,
+    K_FLIGHT,
+    K_MSHR
+  } key_state_e;
+
+  typedef struct {
+    int          idx;
+    int unsigned due;
+  } fill_job_t;
+
+  localparam int RND_SLOT = 56;
+  localparam int RND_SLOTS = 4;
+  localparam int RND_TAGS = 6;
+  localparam int RND_SETS = 3;
+
+  bit                            rnd_on;
+  bit                            rnd_drain;
+  bit                            fill_take_seen;
+  bit                            snp_take_seen;
+  bit                            req_take_seen;
+  int                            rkey;
+  int                            rnd_done;
+  int                            rnd_checked;
+  int                            snp_tracker;
+  key_state_e                    kst            [  KEYS];
+  int unsigned                   kdue           [  KEYS];
+  logic        [LINE_ADDR_W-1:0] kline          [  KEYS];
+  bit                            kwrite         [  KEYS];
+  logic        [     DATA_W-1:0] kdata          [  KEYS];
+  logic        [     STRB_W-1:0] kstrb          [  KEYS];
+  int                            kpart          [  KEYS];
+  int                            mreq           [ MSHRS]                     [$];
+  logic        [     DATA_W-1:0] mwdata         [ MSHRS];
+  logic        [     STRB_W-1:0] mstrb          [ MSHRS];
+  bit                            mwrite         [ MSHRS];
+  logic        [     DATA_W-1:0] mfill          [ MSHRS];
+  fill_job_t                     fillq          [     $];
+  logic        [LINE_ADDR_W-1:0] snp_line       [SNOOPS];
+  logic        [BANK_LINE_W-1:0] wbb_line       [  WBBS];
+  logic        [     DATA_W-1:0] latest         [logic    [BANK_LINE_W-1:0]];
+  logic        [     DATA_W-1:0] host_mem       [logic    [BANK_LINE_W-1:0]];
+
+  function automatic logic [DATA_W-1:0] latest_of(input logic [BANK_LINE_W-1:0] l);
+    return latest.exists(l) ? latest[l] : pattern(int'(l[31:0]));
+  endfunction
+
+  function automatic logic [DATA_W-1:0] host_of(input logic [BANK_LINE_W-1:0] l);
+    return host_mem.exists(l) ? host_mem[l] : pattern(int'(l[31:0]));
+  endfunction
+
+  function automatic logic [LINE_ADDR_W-1:0] rnd_line();
+    return mk_line(5000 + $urandom_range(RND_TAGS - 1), 20 + $urandom_range(RND_SETS - 1));
+  endfunction
+
+  always @(posedge clk) begin
+    fill_take_seen = fill_valid && fill_ready;
+    snp_take_seen  = snp_valid && snp_ready;
+    req_take_seen  = req_valid && req_ready;
+  end
+
+  // Model updates in decide-stage order: results (C5) before fills (C4)
+  always @(posedge clk) begin
+    int key;
+    logic [BANK_LINE_W-1:0] l;
+    if (rst_n && (rnd_on || rnd_drain)) begin
+      if (res_valid) begin
+        key = int'({res.port, res.slot});
+        l   = bank_line(kline[key]);
+        check(kst[key] == K_FLIGHT && cycle == grant_cyc[key] + 4, "random: result in C5");
+        if (res.kind == RES_READ) begin
+          check(res_data == latest_of(l), $sformatf("random: read data of line %h", l));
+          rnd_checked++;
+          kst[key] = K_IDLE;
+          rnd_done++;
+        end else if (res.kind == RES_WRITE) begin
+          latest[l] = merge(latest_of(l), kdata[key], kstrb[key]);
+          kst[key]  = K_IDLE;
+          rnd_done++;
+        end else begin
+          kst[key]  = K_WAIT;
+          kdue[key] = cycle + ((res.wait_kind == WAIT_NOW) ? 1 : $urandom_range(2, 12));
+        end
+      end
+      if (snp_res_valid && !snp_res.retry && snp_res.rsp == RSP_FWD_M) begin
+        l = bank_line(snp_line[snp_res.tracker]);
+        check(snp_res_data == latest_of(l), $sformatf("random: RspFwdM data of line %h", l));
+        host_mem[l] = snp_res_data;
+        rnd_checked++;
+      end
+      if (vict_valid) begin
+        wbb_line[vict.idx] = vict.line;
+      end
+      if (vict_data_valid) begin
+        l = wbb_line[vict_data_idx];
+        check(vict_data == latest_of(l), $sformatf("random: victim data of line %h", l));
+        rnd_checked++;
+      end
+      if (cmd_valid) begin
+        key = int'({cmd.port, cmd.slot});
+        kst[key] = K_MSHR;
+        if (cmd.op == MCMD_ALLOC) begin
+          mreq[cmd.idx].delete();
+          mwrite[cmd.idx] = cmd.write;
+          mwdata[cmd.idx] = cmd_wdata;
+          mstrb[cmd.idx]  = cmd.strb;
+          fillq.push_back('{idx: int'(cmd.idx), due: cycle + $urandom_range(3, 30)});
+        end
+        mreq[cmd.idx].push_back(key);
+      end
+      if (fill_done_valid) begin
+        latest[mshr[fill_done_idx].line] = mfill[fill_done_idx];
+        for (int i = 0; i < mreq[fill_done_idx].size(); i++) begin
+          kst[mreq[fill_done_idx][i]] = K_IDLE;
+          rnd_done++;
+        end
+        mreq[fill_done_idx].delete();
+      end
+    end
+  end
+
+  // Drivers of fills, snoops, buffer progress and port requests
+  always begin
+    int pick  [$];
+    int key;
+    bit clash;
+    @(posedge clk);
+    #1;
+    if (rnd_on || rnd_drain) begin
+      if (req_take_seen) begin
+        kst[rkey]  = K_FLIGHT;
+        wdata.data = kdata[rkey];
+        wdata.strb = kwrite[rkey] ? kstrb[rkey] : ~kstrb[rkey];
+      end
+      req_valid = 1'b0;
+
+      if (fill_take_seen) begin
+        fill_valid = 1'b0;
+      end
+      if (!fill_valid && fillq.size() > 0 && fillq[0].due <= cycle) begin
+        key = fillq[0].idx;
+        fillq.pop_front();
+        mfill[key] = mwrite[key] ? merge(host_of(mshr[key].line), mwdata[key], mstrb[key]) :
+            host_of(mshr[key].line);
+        fill_valid = 1'b1;
+        fill.idx = MSHR_W'(key);
+        fill.set = mshr[key].line[SET_W-1:0];
+        fill.tag = mshr[key].line[BANK_LINE_W-1:SET_W];
+        fill.way = mshr[key].way;
+        fill.state = (mwrite[key] || mshr[key].upgrade) ?
+            LINE_M : ($urandom_range(1) == 1) ? LINE_E : LINE_S;
+        fill.device = 1'b0;
+        fill_data = mfill[key];
+      end
+
+      if (snp_take_seen) begin
+        snp_valid = 1'b0;
+      end
+      if (rnd_on && !snp_valid && $urandom_range(7) == 0) begin
+        snp_tracker           = (snp_tracker + 1) % SNOOPS;
+        snp_line[snp_tracker] = rnd_line();
+        snp_valid             = 1'b1;
+        snp.tracker           = SNOOP_W'(snp_tracker);
+        snp.line              = snp_line[snp_tracker];
+        snp.op                = snp_op_e'($urandom_range(2));
+      end
+
+      // Evicts are presented, then accepted; dirty data reaches host memory
+      for (int i = 0; i < WBBS; i++) begin
+        if (wbb[i].busy && (wbb[i].has_data || wbb[i].kind == VICT_CLEAN_EVICT)) begin
+          if (wbb[i].presented && $urandom_range(3) == 0) begin
+            if (wbb[i].kind == VICT_DIRTY_EVICT) begin
+              host_mem[wbb[i].line] = wbb[i].data;
+            end
+            wbb[i].busy = 1'b0;
+          end else if ($urandom_range(7) == 0) begin
+            wbb[i].presented = 1'b1;
+          end
+        end
+      end
+
+      #1;
+      if (req_ready) begin
+        pick.delete();
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          for (int s = RND_SLOT; s < RND_SLOT + RND_SLOTS; s++) begin
+            key = p * SLOTS + s;
+            if ((kst[key] == K_IDLE && rnd_on) || (kst[key] == K_WAIT && kdue[key] <= cycle)) begin
+              pick.push_back(key);
+            end
+          end
+        end
+        if (pick.size() > 0) begin
+          rkey = pick[$urandom_range(pick.size()-1)];
+          if (kst[rkey] == K_IDLE) begin
+            // Same-line requests of one port stay in order
+            kline[rkey] = rnd_line();
+            clash = 1'b0;
+            for (int s = RND_SLOT; s < RND_SLOT + RND_SLOTS; s++) begin
+              key = (rkey / SLOTS) * SLOTS + s;
+              if (key != rkey && kst[key] != K_IDLE && kline[key] == kline[rkey]) begin
+                clash = 1'b1;
+              end
+            end
+            kwrite[rkey] = $urandom_range(2) == 0;
+            kdata[rkey]  = {16{$urandom()}} ^ pattern($urandom());
+            kstrb[rkey]  = ($urandom_range(1) == 0) ? '1 : {2{$urandom()}};
+            kpart[rkey]  = $urandom_range(2);
+          end else begin
+            clash = 1'b0;
+          end
+          if (!clash) begin
+            req_valid = 1'b1;
+            req.port = PORT_W'(rkey / SLOTS);
+            req.slot = SLOT_W'(rkey % SLOTS);
+            req.line = kline[rkey];
+            req.write = kwrite[rkey];
+            req.part = PART_W'(kpart[rkey]);
+            grant_cyc[rkey] = cycle;
+            if (kst[rkey] == K_IDLE) begin
+              kst[rkey]  = K_WAIT;
+              kdue[rkey] = cycle;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  task automatic t_random(input int cycles);
+    int busy;
+    $display("[%0d] random traffic for %0d cycles", cycle, cycles);
+    rst_n = 1'b0;
+    step(3);
+    rst_n = 1'b1;
+    while (!init_done) begin
+      step();
+    end
+    way_mask    = '1;
+    way_mask[1] = 16'h000f;
+    way_mask[2] = 16'h0003;
+    lag_free    = 1'b1;
+    rnd_done    = 0;
+    rnd_checked = 0;
+    snp_tracker = 0;
+    latest.delete();
+    host_mem.delete();
+    fillq.delete();
+    for (int k = 0; k < KEYS; k++) begin
+      kst[k] = K_IDLE;
+    end
+    rnd_on = 1'b1;
+    step(cycles);
+    rnd_on    = 1'b0;
+    rnd_drain = 1'b1;
+    for (int t = 0; t < 2000; t++) begin
+      busy = 0;
+      for (int k = 0; k < KEYS; k++) begin
+        busy += int'(kst[k] != K_IDLE);
+      end
+      if (busy == 0 && !snp_valid && !fill_valid) begin
+        break;
+      end
+      step();
+    end
+    check(busy == 0, $sformatf("random: %0d requests never finished", busy));
+    step(8);
+    rnd_drain = 1'b0;
+    $display("[%0d] random: %0d requests finished, %0d data checks", cycle, rnd_done, rnd_checked);
+    check(rnd_done > cycles / 4 && rnd_checked > cycles / 20, "random: too little traffic");
+  endtask
+
+  initial begin
+    errors      = 0;
+    cycle       = 0;
+    rst_n       = 1'b0;
+    lag_free    = 1'b0;
+    mshr_hold   = '0;
+    wbb_hold    = '0;
+    way_mask    = '1;
+    req_valid   = 1'b0;
+    req         = '0;
+    wdata       = '0;
+    fill_valid  = 1'b0;
+    fill        = '0;
+    fill_data   = '0;
+    snp_valid   = 1'b0;
+    snp         = '0;
+    vict_n      = 0;
+    vict_data_n = 0;
+    rnd_on      = 1'b0;
+    rnd_drain   = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      hits[p]   = 0;
+      misses[p] = 0;
+    end
+    step(3);
+    rst_n = 1'b1;
+    t_reset_walk();
+    t_read_hit_after_fill();
+    t_fill_bypass();
+    t_victim_mask();
+    t_invalid_first();
+    t_reserved();
+    t_free_lag();
+    t_write_hits();
+    t_upgrade();
+    t_victims();
+    t_wbb_full();
+    t_snoops();
+    t_snoop_wbb();
+    t_random(4000);
+    step(5);
+    if (errors == 0) begin
+      $display("PASS");
+    end else begin
+      $display("FAIL: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,797 @@
+// Tag pipeline of one bank
+
+module rdc_tag_bank
+  import rdc_pkg::*;
+#(
+    parameter logic [BANK_W-1:0] BANK = '0
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    output logic                               o_init_done,
+    input  logic [NUM_PARTS-1:0][NUM_WAYS-1:0] i_way_mask,
+
+    // Port requests
+    input  logic      i_req_valid,
+    input  bank_req_t i_req,
+    output logic      o_req_ready,
+    input  wdata_t    i_wdata,
+
+    // Pipeline results
+    output logic                   o_res_valid,
+    output bank_res_t              o_res,
+    output logic      [DATA_W-1:0] o_res_data,
+
+    // Region bias lookup
+    output logic  [LINE_ADDR_W-1:0] o_bias_line,
+    input  bias_e                   i_bias,
+
+    // Miss tracker lookup and commands
+    output logic      [BANK_LINE_W-1:0] o_cam_line,
+    // The write, upgrade, poisoned and device status do not change a decision
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mshr_cam_t                   i_cam,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      [      SET_W-1:0] o_rsv_set,
+    input  logic      [   NUM_WAYS-1:0] i_rsv_ways,
+    input  logic                        i_mshr_free_avail,
+    input  logic      [     MSHR_W-1:0] i_mshr_free_idx,
+    output logic                        o_mshr_cmd_valid,
+    output mshr_cmd_t                   o_mshr_cmd,
+    output logic      [     DATA_W-1:0] o_mshr_wdata,
+
+    // Fills
+    input  logic               i_fill_valid,
+    input  fill_t              i_fill,
+    input  logic  [DATA_W-1:0] i_fill_data,
+    output logic               o_fill_ready,
+    output logic               o_fill_done_valid,
+    output logic  [MSHR_W-1:0] o_fill_done_idx,
+
+    // Writeback buffer lookup and victims
+    output logic     [BANK_LINE_W-1:0] o_wbb_cam_line,
+    input  wbb_cam_t                   i_wbb_cam,
+    input  logic                       i_wbb_free_avail,
+    input  logic     [      WBB_W-1:0] i_wbb_free_idx,
+    output logic                       o_vict_valid,
+    output vict_t                      o_vict,
+    output logic                       o_vict_data_valid,
+    output logic     [      WBB_W-1:0] o_vict_data_idx,
+    output logic     [     DATA_W-1:0] o_vict_data,
+    output logic                       o_wbb_snp_valid,
+    output logic     [      WBB_W-1:0] o_wbb_snp_idx,
+    output snp_op_e                    o_wbb_snp_op,
+    input  logic     [     DATA_W-1:0] i_wbb_snp_data,
+
+    // Snoop operations
+    input  logic                  i_snp_valid,
+    input  snp_op_t               i_snp,
+    output logic                  o_snp_ready,
+    output logic                  o_snp_res_valid,
+    output snp_res_t              o_snp_res,
+    output logic     [DATA_W-1:0] o_snp_res_data,
+
+    // Data array
+    output logic              o_data_en,
+    output logic              o_data_we,
+    output logic [ SET_W-1:0] o_data_set,
+    output logic [ WAY_W-1:0] o_data_way,
+    output logic [DATA_W-1:0] o_data_wdata,
+    input  logic [DATA_W-1:0] i_data_rdata,
+
+    // Counter events
+    output bank_evt_t o_evt
+);
+
+  typedef enum logic [1:0] {
+    OP_PORT  = 2'd0,
+    OP_FILL  = 2'd1,
+    OP_SNOOP = 2'd2
+  } op_kind_e;
+
+  // One pipeline operation; fields unused by its kind are zero
+  typedef struct packed {
+    op_kind_e               kind;
+    logic [BANK_LINE_W-1:0] line;
+    logic [PORT_W-1:0]      port;
+    logic [SLOT_W-1:0]      slot;
+    logic                   write;
+    logic [PART_W-1:0]      part;
+    logic [MSHR_W-1:0]      mshr;
+    logic [WAY_W-1:0]       way;
+    line_state_e            state;
+    logic                   device;
+    logic [SNOOP_W-1:0]     tracker;
+    snp_op_e                snp;
+  } op_t;
+
+  typedef tag_entry_t [NUM_WAYS-1:0] tag_row_t;
+
+  // Reset walk
+  logic                         walk_r;
+  logic       [      SET_W-1:0] walk_set_r;
+
+  // Issue (C1)
+  logic                         slot_busy;
+  logic                         take_fill;
+  logic                         take_snp;
+  logic                         take_req;
+  logic                         issue;
+  op_t                          c1_op;
+
+  // Tag SRAM
+  logic                         tag_ce;
+  logic                         tag_we;
+  logic       [      SET_W-1:0] tag_addr;
+  tag_row_t                     tag_wrow;
+  tag_row_t                     tag_rrow;
+
+  // Tag read and compare (C2)
+  logic                         c2_valid_r;
+  op_t                          c2_op_r;
+  logic       [     DATA_W-1:0] c2_fill_data_r;
+  logic       [   NUM_WAYS-1:0] c2_hit;
+  logic       [      WAY_W-1:0] c2_hit_way;
+  wdata_t                       c2_wdata;
+
+  // Decide (C3)
+  logic                         c3_valid_r;
+  op_t                          c3_op_r;
+  tag_row_t                     c3_row_r;
+  logic       [   NUM_WAYS-1:0] c3_hit_r;
+  logic       [      WAY_W-1:0] c3_hit_way_r;
+  logic                         c3_mshr_hit_r;
+  logic       [     MSHR_W-1:0] c3_mshr_idx_r;
+  logic                         c3_merge_blocked_r;
+  logic       [   NUM_WAYS-1:0] c3_rsv_r;
+  wbb_cam_t                     c3_wbb_r;
+  bias_e                        c3_bias_r;
+  logic                         c3_seq_a_r;
+  logic                         c3_leq_a_r;
+  logic                         c3_seq_b_r;
+  logic                         c3_leq_b_r;
+  wdata_t                       c3_wdata_r;
+  logic                         a_tag;
+  logic                         b_tag;
+  tag_row_t                     row;
+  logic       [   NUM_WAYS-1:0] hit_b;
+  logic       [   NUM_WAYS-1:0] hit;
+  logic                         hit_any;
+  logic       [      WAY_W-1:0] hit_way;
+  logic                         own_a_mshr;
+  logic                         own_b_mshr;
+  logic                         own_mshr;
+  logic       [     MSHR_W-1:0] own_mshr_idx;
+  logic                         own_a_wbb;
+  logic                         own_b_wbb;
+  logic                         own_wbb;
+  logic       [      WBB_W-1:0] own_wbb_idx;
+  logic                         mshr_stale;
+  logic                         mshr_free;
+  logic                         wbb_stale;
+  logic                         wbb_free;
+  logic       [   NUM_WAYS-1:0] rsv;
+  logic       [   NUM_WAYS-1:0] row_valid;
+  logic       [   NUM_WAYS-1:0] eligible;
+  logic                         vic_found;
+  logic       [      WAY_W-1:0] vic_way;
+  logic                         a_rmw;
+  logic                         b_rmw;
+  logic                         rmw_pending;
+  tag_entry_t                   fill_entry;
+
+  // Decision
+  logic                         dec_res_valid;
+  bank_res_t                    dec_res;
+  logic                         dec_tag_we;
+  logic       [      WAY_W-1:0] dec_tag_way;
+  tag_entry_t                   dec_tag_entry;
+  logic                         dec_data_en;
+  logic                         dec_data_we;
+  logic                         dec_data_rd;
+  logic       [      WAY_W-1:0] dec_data_way;
+  logic                         dec_rmw;
+  logic                         dec_byp_c5;
+  logic                         dec_byp_c6;
+  logic                         dec_cmd_valid;
+  mshr_cmd_t                    dec_cmd;
+  logic                         dec_vict_valid;
+  vict_t                        dec_vict;
+  logic                         dec_vict_data;
+  logic                         dec_snp_valid;
+  snp_res_t                     dec_snp_res;
+  logic                         dec_snp_wbb;
+  logic                         dec_touch;
+  logic       [      WAY_W-1:0] dec_touch_way;
+  logic                         dec_fill_done;
+  bank_evt_t                    dec_evt;
+
+  // Data read and merge (C4)
+  logic       [BANK_LINE_W-1:0] c4_line_r;
+  logic       [     MSHR_W-1:0] c4_mshr_r;
+  logic                         c4_slot_r;
+  logic                         c4_tag_we_r;
+  logic       [      WAY_W-1:0] c4_tag_way_r;
+  tag_entry_t                   c4_tag_entry_r;
+  tag_row_t                     c4_row_r;
+  logic                         c4_rmw_r;
+  logic                         c4_data_rd_r;
+  logic       [      WAY_W-1:0] c4_data_way_r;
+  logic                         c4_byp_c5_r;
+  logic                         c4_byp_c6_r;
+  wdata_t                       c4_wdata_r;
+  logic                         c4_res_valid_r;
+  bank_res_t                    c4_res_r;
+  logic                         c4_cmd_valid_r;
+  mshr_cmd_t                    c4_cmd_r;
+  logic                         c4_vict_valid_r;
+  vict_t                        c4_vict_r;
+  logic                         c4_vict_data_r;
+  logic                         c4_snp_valid_r;
+  snp_res_t                     c4_snp_res_r;
+  logic                         c4_snp_wbb_r;
+  logic                         c4_fill_done_r;
+  bank_evt_t                    c4_evt_r;
+  logic       [     DATA_W-1:0] c4_rdata;
+  logic       [     DATA_W-1:0] c4_line;
+
+  // Result (C5) and RMW write (C6)
+  logic                         c5_tag_we_r;
+  logic       [      WAY_W-1:0] c5_tag_way_r;
+  tag_entry_t                   c5_tag_entry_r;
+  logic                         c5_rmw_r;
+  logic       [      WAY_W-1:0] c5_data_way_r;
+  logic       [      SET_W-1:0] c5_set_r;
+  logic                         c5_cmd_valid_r;
+  logic                         c5_alloc_r;
+  logic       [     MSHR_W-1:0] c5_cmd_idx_r;
+  logic       [      WAY_W-1:0] c5_cmd_way_r;
+  logic                         c5_vict_valid_r;
+  logic       [      WBB_W-1:0] c5_vict_idx_r;
+  logic                         c5_vict_data_r;
+  logic       [     DATA_W-1:0] c5_data_r;
+  logic                         c5_res_valid_r;
+  bank_res_t                    c5_res_r;
+  logic                         c5_snp_valid_r;
+  snp_res_t                     c5_snp_res_r;
+  logic                         c6_rmw_r;
+  logic       [      SET_W-1:0] c6_set_r;
+  logic       [      WAY_W-1:0] c6_way_r;
+  logic       [     DATA_W-1:0] c6_data_r;
+
+  // ---------------------------------------------------------------------------
+  // Reset walk
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_r     <= 1'b1;
+      walk_set_r <= '0;
+    end else if (walk_r) begin
+      walk_set_r <= walk_set_r + 1'b1;
+      if (walk_set_r == SET_W'(NUM_SETS - 1)) begin
+        walk_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_init_done  = !walk_r;
+
+  // ---------------------------------------------------------------------------
+  // C1: issue
+  // ---------------------------------------------------------------------------
+
+  // An op in C4 that writes its tag row, or whose RMW writes the data array in
+  // C6, takes this cycle's issue slot. Both flags are registered.
+  assign slot_busy    = c4_slot_r;
+
+  assign o_fill_ready = !walk_r && !slot_busy;
+  assign o_snp_ready  = !walk_r && !slot_busy && !i_fill_valid;
+  assign o_req_ready  = !walk_r && !slot_busy && !i_fill_valid && !i_snp_valid;
+
+  assign take_fill    = i_fill_valid && o_fill_ready;
+  assign take_snp     = i_snp_valid && o_snp_ready;
+  assign take_req     = i_req_valid && o_req_ready;
+  assign issue        = take_fill || take_snp || take_req;
+
+  // Select fill, snoop or port request
+  always_comb begin
+    c1_op = '0;
+    if (i_fill_valid) begin
+      c1_op.kind   = OP_FILL;
+      c1_op.line   = {i_fill.tag, i_fill.set};
+      c1_op.mshr   = i_fill.idx;
+      c1_op.way    = i_fill.way;
+      c1_op.state  = i_fill.state;
+      c1_op.device = i_fill.device;
+    end else if (i_snp_valid) begin
+      c1_op.kind    = OP_SNOOP;
+      c1_op.line    = i_snp.line[LINE_ADDR_W-1:BANK_W];
+      c1_op.tracker = i_snp.tracker;
+      c1_op.snp     = i_snp.op;
+    end else begin
+      c1_op.kind  = OP_PORT;
+      c1_op.line  = i_req.line[LINE_ADDR_W-1:BANK_W];
+      c1_op.port  = i_req.port;
+      c1_op.slot  = i_req.slot;
+      c1_op.write = i_req.write;
+      c1_op.part  = i_req.part;
+    end
+  end
+
+  // Tag SRAM port: walk, C4 row write, or C1 read
+  always_comb begin
+    tag_ce = issue;
+    tag_we = 1'b0;
+    tag_addr = c1_op.line[SET_W-1:0];
+    tag_wrow = c4_row_r;
+    tag_wrow[c4_tag_way_r] = c4_tag_entry_r;
+    if (walk_r) begin
+      tag_ce   = 1'b1;
+      tag_we   = 1'b1;
+      tag_addr = walk_set_r;
+      tag_wrow = '0;
+    end else if (c4_tag_we_r) begin
+      tag_ce   = 1'b1;
+      tag_we   = 1'b1;
+      tag_addr = c4_line_r[SET_W-1:0];
+    end
+  end
+
+  rdc_sram_sp #(
+      .ROWS (NUM_SETS),
+      .WIDTH(TAG_ROW_W)
+  ) u_tag_sram (
+      .i_clk  (i_clk),
+      .i_ce   (tag_ce),
+      .i_we   (tag_we),
+      .i_addr (tag_addr),
+      .i_wdata(tag_wrow),
+      .o_rdata(tag_rrow)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c2_valid_r <= 1'b0;
+    end else begin
+      c2_valid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      c2_op_r <= c1_op;
+    end
+    if (take_fill) begin
+      c2_fill_data_r <= i_fill_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // C2: tag compare and lookups in the other units
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      c2_hit[w] = (tag_rrow[w].state != LINE_I) &&
+                  (tag_rrow[w].tag == c2_op_r.line[BANK_LINE_W-1:SET_W]);
+    end
+  end
+
+  always_comb begin
+    c2_hit_way = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (c2_hit[w]) begin
+        c2_hit_way = WAY_W'(w);
+      end
+    end
+  end
+
+  assign o_cam_line     = c2_op_r.line;
+  assign o_rsv_set      = c2_op_r.line[SET_W-1:0];
+  assign o_wbb_cam_line = c2_op_r.line;
+  assign o_bias_line    = {c2_op_r.line, BANK};
+
+  // Fill data rides the write-data path
+  always_comb begin
+    c2_wdata = i_wdata;
+    if (c2_op_r.kind == OP_FILL) begin
+      c2_wdata.data = c2_fill_data_r;
+      c2_wdata.strb = '1;
+    end else if (!c2_op_r.write) begin
+      c2_wdata.strb = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c3_valid_r <= 1'b0;
+    end else begin
+      c3_valid_r <= c2_valid_r;
+    end
+  end
+
+  // Stage registers, with same-set and same-line flags against the two ops ahead
+  always_ff @(posedge i_clk) begin
+    c3_op_r <= c2_op_r;
+    c3_row_r <= tag_rrow;
+    c3_hit_r <= c2_hit;
+    c3_hit_way_r <= c2_hit_way;
+    c3_mshr_hit_r <= i_cam.hit;
+    c3_mshr_idx_r <= i_cam.idx;
+    c3_merge_blocked_r <= i_cam.full ||
+                          (i_cam.spec_full[c2_op_r.port] && i_cam.has_data && !i_cam.go);
+    c3_rsv_r <= i_rsv_ways;
+    c3_wbb_r <= i_wbb_cam;
+    c3_bias_r <= i_bias;
+    c3_seq_a_r <= c2_op_r.line[SET_W-1:0] == c3_op_r.line[SET_W-1:0];
+    c3_leq_a_r <= c2_op_r.line == c3_op_r.line;
+    c3_seq_b_r <= c2_op_r.line[SET_W-1:0] == c4_line_r[SET_W-1:0];
+    c3_leq_b_r <= c2_op_r.line == c4_line_r;
+    c3_wdata_r <= c2_wdata;
+  end
+
+  // ---------------------------------------------------------------------------
+  // C3: decide
+  // ---------------------------------------------------------------------------
+
+  // Apply the tag writes of the ops in C4 (a) and C5 (b), older first. Each
+  // writer changes one way, and a non-invalid entry it writes always holds its
+  // own line, so a same-line flag from C2 gives the hit.
+  assign a_tag = c4_tag_we_r && c3_seq_a_r;
+  assign b_tag = c5_tag_we_r && c3_seq_b_r;
+
+  always_comb begin
+    row   = c3_row_r;
+    hit_b = c3_hit_r;
+    if (b_tag) begin
+      row[c5_tag_way_r]   = c5_tag_entry_r;
+      hit_b[c5_tag_way_r] = c3_leq_b_r && (c5_tag_entry_r.state != LINE_I);
+    end
+    hit = hit_b;
+    if (a_tag) begin
+      row[c4_tag_way_r] = c4_tag_entry_r;
+      hit[c4_tag_way_r] = c3_leq_a_r && (c4_tag_entry_r.state != LINE_I);
+    end
+  end
+
+  assign hit_any = |hit;
+
+  always_comb begin
+    hit_way = c3_hit_way_r;
+    if (a_tag && hit[c4_tag_way_r]) begin
+      hit_way = c4_tag_way_r;
+    end else if (b_tag && hit[c5_tag_way_r]) begin
+      hit_way = c5_tag_way_r;
+    end
+  end
+
+  // Own MSHR commands not yet in the lookup
+  assign own_a_mshr = c4_cmd_valid_r && c3_leq_a_r;
+  assign own_b_mshr = c5_cmd_valid_r && c3_leq_b_r;
+  assign own_mshr = own_a_mshr || own_b_mshr;
+  assign own_mshr_idx = own_a_mshr ? c4_cmd_r.idx : c5_cmd_idx_r;
+
+  // Own victims not yet in the buffer lookup: this line sat in the victim way
+  assign own_a_wbb = c4_vict_valid_r && c3_seq_a_r && hit_b[c4_tag_way_r];
+  assign own_b_wbb = c5_vict_valid_r && c3_seq_b_r && c3_hit_r[c5_tag_way_r];
+  assign own_wbb = own_a_wbb || own_b_wbb;
+  assign own_wbb_idx = own_a_wbb ? c4_vict_r.idx : c5_vict_idx_r;
+
+  // Free entries; the C4 op's allocation may not have left the free index yet
+  assign mshr_stale = c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC) &&
+                      (c4_cmd_r.idx == i_mshr_free_idx);
+  assign mshr_free = i_mshr_free_avail && !mshr_stale;
+  assign wbb_stale = c4_vict_valid_r && (c4_vict_r.idx == i_wbb_free_idx);
+  assign wbb_free = i_wbb_free_avail && !wbb_stale;
+
+  // Reserved ways, own in-flight allocations included
+  always_comb begin
+    rsv = c3_rsv_r;
+    if (c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC) && c3_seq_a_r) begin
+      rsv[c4_cmd_r.way] = 1'b1;
+    end
+    if (c5_alloc_r && c3_seq_b_r) begin
+      rsv[c5_cmd_way_r] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      row_valid[w] = row[w].state != LINE_I;
+    end
+  end
+
+  assign eligible = i_way_mask[c3_op_r.part] & ~rsv;
+
+  rdc_tag_bank_victim u_victim (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_set      (c3_op_r.line[SET_W-1:0]),
+      .i_eligible (eligible),
+      .i_valid    (row_valid),
+      .o_found    (vic_found),
+      .o_way      (vic_way),
+      .i_touch    (dec_touch),
+      .i_touch_way(dec_touch_way)
+  );
+
+  // Pending RMW writes of the ops in C4 and C5
+  assign a_rmw = c4_rmw_r && c3_seq_a_r;
+  assign b_rmw = c5_rmw_r && c3_seq_b_r;
+  assign rmw_pending = (a_rmw && (c4_data_way_r == hit_way)) ||
+                       (b_rmw && (c5_data_way_r == hit_way));
+
+  assign fill_entry = '{
+          pad: '0,
+          device: c3_op_r.device,
+          state: c3_op_r.state,
+          tag: c3_op_r.line[BANK_LINE_W-1:SET_W]
+      };
+
+  rdc_tag_bank_decide u_decide (
+      .i_port_op      (c3_valid_r && (c3_op_r.kind == OP_PORT)),
+      .i_fill_op      (c3_valid_r && (c3_op_r.kind == OP_FILL)),
+      .i_snp_op       (c3_valid_r && (c3_op_r.kind == OP_SNOOP)),
+      .i_line         (c3_op_r.line),
+      .i_port         (c3_op_r.port),
+      .i_slot         (c3_op_r.slot),
+      .i_write        (c3_op_r.write),
+      .i_strb         (c3_wdata_r.strb),
+      .i_snp          (c3_op_r.snp),
+      .i_tracker      (c3_op_r.tracker),
+      .i_fill_way     (c3_op_r.way),
+      .i_fill_entry   (fill_entry),
+      .i_row          (row),
+      .i_hit          (hit_any),
+      .i_hit_way      (hit_way),
+      .i_rmw_pending  (rmw_pending),
+      .i_mshr_hit     (c3_mshr_hit_r),
+      .i_mshr_idx     (c3_mshr_idx_r),
+      .i_merge_blocked(c3_merge_blocked_r),
+      .i_own_mshr     (own_mshr),
+      .i_own_mshr_idx (own_mshr_idx),
+      .i_wbb          (c3_wbb_r),
+      .i_own_wbb      (own_wbb),
+      .i_own_wbb_idx  (own_wbb_idx),
+      .i_bias         (c3_bias_r),
+      .i_mshr_free    (mshr_free),
+      .i_mshr_stale   (mshr_stale),
+      .i_mshr_free_idx(i_mshr_free_idx),
+      .i_wbb_free     (wbb_free),
+      .i_wbb_stale    (wbb_stale),
+      .i_wbb_free_idx (i_wbb_free_idx),
+      .i_vic_found    (vic_found),
+      .i_vic_way      (vic_way),
+      .o_res_valid    (dec_res_valid),
+      .o_res          (dec_res),
+      .o_tag_we       (dec_tag_we),
+      .o_tag_way      (dec_tag_way),
+      .o_tag_entry    (dec_tag_entry),
+      .o_data_en      (dec_data_en),
+      .o_data_we      (dec_data_we),
+      .o_data_way     (dec_data_way),
+      .o_rmw          (dec_rmw),
+      .o_cmd_valid    (dec_cmd_valid),
+      .o_cmd          (dec_cmd),
+      .o_vict_valid   (dec_vict_valid),
+      .o_vict         (dec_vict),
+      .o_vict_data    (dec_vict_data),
+      .o_snp_res_valid(dec_snp_valid),
+      .o_snp_res      (dec_snp_res),
+      .o_snp_wbb_data (dec_snp_wbb),
+      .o_wbb_snp_valid(o_wbb_snp_valid),
+      .o_wbb_snp_idx  (o_wbb_snp_idx),
+      .o_touch        (dec_touch),
+      .o_touch_way    (dec_touch_way),
+      .o_fill_done    (dec_fill_done),
+      .o_evt          (dec_evt)
+  );
+
+  assign o_wbb_snp_op = c3_op_r.snp;
+
+  // Reads of a line whose RMW write is still pending take the merged line
+  assign dec_data_rd  = dec_data_en && !dec_data_we;
+  assign dec_byp_c5   = dec_data_rd && a_rmw && (c4_data_way_r == dec_data_way);
+  assign dec_byp_c6   = dec_data_rd && b_rmw && (c5_data_way_r == dec_data_way);
+
+  // ---------------------------------------------------------------------------
+  // C4: tag write, data read, merge
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c4_slot_r       <= 1'b0;
+      c4_tag_we_r     <= 1'b0;
+      c4_rmw_r        <= 1'b0;
+      c4_data_rd_r    <= 1'b0;
+      c4_res_valid_r  <= 1'b0;
+      c4_cmd_valid_r  <= 1'b0;
+      c4_vict_valid_r <= 1'b0;
+      c4_vict_data_r  <= 1'b0;
+      c4_snp_valid_r  <= 1'b0;
+      c4_snp_wbb_r    <= 1'b0;
+      c4_fill_done_r  <= 1'b0;
+      c4_evt_r        <= '0;
+    end else begin
+      c4_slot_r       <= dec_tag_we || dec_rmw;
+      c4_tag_we_r     <= dec_tag_we;
+      c4_rmw_r        <= dec_rmw;
+      c4_data_rd_r    <= dec_data_rd;
+      c4_res_valid_r  <= dec_res_valid;
+      c4_cmd_valid_r  <= dec_cmd_valid;
+      c4_vict_valid_r <= dec_vict_valid;
+      c4_vict_data_r  <= dec_vict_data;
+      c4_snp_valid_r  <= dec_snp_valid;
+      c4_snp_wbb_r    <= dec_snp_wbb;
+      c4_fill_done_r  <= dec_fill_done;
+      c4_evt_r        <= dec_evt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c4_line_r      <= c3_op_r.line;
+    c4_mshr_r      <= c3_op_r.mshr;
+    c4_row_r       <= row;
+    c4_tag_way_r   <= dec_tag_way;
+    c4_tag_entry_r <= dec_tag_entry;
+    c4_data_way_r  <= dec_data_way;
+    c4_byp_c5_r    <= dec_byp_c5;
+    c4_byp_c6_r    <= dec_byp_c6;
+    c4_wdata_r     <= c3_wdata_r;
+    c4_res_r       <= dec_res;
+    c4_cmd_r       <= dec_cmd;
+    c4_vict_r      <= dec_vict;
+    c4_snp_res_r   <= dec_snp_res;
+  end
+
+  // Merge the write bytes of an RMW into the line read
+  always_comb begin
+    c4_rdata = i_data_rdata;
+    if (c4_byp_c5_r) begin
+      c4_rdata = c5_data_r;
+    end else if (c4_byp_c6_r) begin
+      c4_rdata = c6_data_r;
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < STRB_W; b++) begin
+      c4_line[b*8+:8] = (c4_rmw_r && c4_wdata_r.strb[b]) ? c4_wdata_r.data[b*8+:8] :
+                                                           c4_rdata[b*8+:8];
+    end
+  end
+
+  assign o_mshr_cmd_valid  = c4_cmd_valid_r;
+  assign o_mshr_cmd        = c4_cmd_r;
+  assign o_mshr_wdata      = c4_wdata_r.data;
+  assign o_vict_valid      = c4_vict_valid_r;
+  assign o_vict            = c4_vict_r;
+  assign o_fill_done_valid = c4_fill_done_r;
+  assign o_fill_done_idx   = c4_mshr_r;
+  assign o_evt             = c4_evt_r;
+
+  // ---------------------------------------------------------------------------
+  // C5: results; C6: RMW write
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c5_tag_we_r     <= 1'b0;
+      c5_rmw_r        <= 1'b0;
+      c5_cmd_valid_r  <= 1'b0;
+      c5_alloc_r      <= 1'b0;
+      c5_vict_valid_r <= 1'b0;
+      c5_vict_data_r  <= 1'b0;
+      c5_res_valid_r  <= 1'b0;
+      c5_snp_valid_r  <= 1'b0;
+      c6_rmw_r        <= 1'b0;
+    end else begin
+      c5_tag_we_r     <= c4_tag_we_r;
+      c5_rmw_r        <= c4_rmw_r;
+      c5_cmd_valid_r  <= c4_cmd_valid_r;
+      c5_alloc_r      <= c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC);
+      c5_vict_valid_r <= c4_vict_valid_r;
+      c5_vict_data_r  <= c4_vict_data_r;
+      c5_res_valid_r  <= c4_res_valid_r;
+      c5_snp_valid_r  <= c4_snp_valid_r;
+      c6_rmw_r        <= c5_rmw_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c5_tag_way_r   <= c4_tag_way_r;
+    c5_tag_entry_r <= c4_tag_entry_r;
+    c5_data_way_r  <= c4_data_way_r;
+    c5_set_r       <= c4_line_r[SET_W-1:0];
+    c5_cmd_idx_r   <= c4_cmd_r.idx;
+    c5_cmd_way_r   <= c4_cmd_r.way;
+    c5_vict_idx_r  <= c4_vict_r.idx;
+    c5_res_r       <= c4_res_r;
+    c5_snp_res_r   <= c4_snp_res_r;
+    c6_set_r       <= c5_set_r;
+    c6_way_r       <= c5_data_way_r;
+    c6_data_r      <= c5_data_r;
+    if (c4_data_rd_r) begin
+      c5_data_r <= c4_line;
+    end else if (c4_snp_wbb_r) begin
+      c5_data_r <= i_wbb_snp_data;
+    end
+  end
+
+  assign o_res_valid       = c5_res_valid_r;
+  assign o_res             = c5_res_r;
+  assign o_res_data        = c5_data_r;
+  assign o_snp_res_valid   = c5_snp_valid_r;
+  assign o_snp_res         = c5_snp_res_r;
+  assign o_snp_res_data    = c5_data_r;
+  assign o_vict_data_valid = c5_vict_data_r;
+  assign o_vict_data_idx   = c5_vict_idx_r;
+  assign o_vict_data       = c5_data_r;
+
+  // Data array port: the C6 RMW write uses the slot left empty at issue
+  assign o_data_en         = c6_rmw_r || dec_data_en;
+  assign o_data_we         = c6_rmw_r || dec_data_we;
+  assign o_data_set        = c6_rmw_r ? c6_set_r : c3_op_r.line[SET_W-1:0];
+  assign o_data_way        = c6_rmw_r ? c6_way_r : dec_data_way;
+  assign o_data_wdata      = c6_rmw_r ? c6_data_r : c3_wdata_r.data;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Handshakes
+  a_req_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> o_req_ready);
+  a_req_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> line_bank(
+      i_req.line
+  ) == BANK);
+  a_fill_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fill_valid && !o_fill_ready |=> i_fill_valid && $stable(
+      i_fill
+  ));
+  a_snp_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_snp_valid && !o_snp_ready |=> i_snp_valid && $stable(
+      i_snp
+  ));
+  a_snp_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_valid |-> line_bank(
+      i_snp.line
+  ) == BANK);
+  a_no_issue_in_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_r |-> !issue);
+
+  // One tag SRAM access and one data array access per cycle
+  a_tag_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c4_tag_we_r |-> !issue);
+  a_data_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c6_rmw_r |-> !c3_valid_r);
+
+  // Allocation uses free, unreserved resources
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_cmd_valid && (dec_cmd.op == MCMD_ALLOC) |-> i_mshr_free_avail);
+  a_alloc_rsv :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_cmd_valid && (dec_cmd.op == MCMD_ALLOC) && !dec_cmd.upgrade |->
+      eligible[dec_cmd.way]);
+  a_vict_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_vict_valid |-> i_wbb_free_avail);
+  a_merge_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_cmd_valid && (dec_cmd.op == MCMD_MERGE) |-> !dec_cmd.write);
+
+  // A line sits in at most one way
+  a_one_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c3_valid_r |-> $onehot0(hit));
+
+  // Fill targets a reserved way
+  a_fill_rsv :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_valid_r && (c3_op_r.kind == OP_FILL) |-> c3_rsv_r[c3_op_r.way]);
+`endif
+
+endmodule

@@ -1,0 +1,311 @@
+// Decide stage of the tag pipeline
+
+module rdc_tag_bank_decide
+  import rdc_pkg::*;
+(
+    // Operation in the decide stage
+    input logic                         i_port_op,
+    input logic                         i_fill_op,
+    input logic                         i_snp_op,
+    input logic       [BANK_LINE_W-1:0] i_line,
+    input logic       [     PORT_W-1:0] i_port,
+    input logic       [     SLOT_W-1:0] i_slot,
+    input logic                         i_write,
+    input logic       [     STRB_W-1:0] i_strb,
+    input snp_op_e                      i_snp,
+    input logic       [    SNOOP_W-1:0] i_tracker,
+    input logic       [      WAY_W-1:0] i_fill_way,
+    input tag_entry_t                   i_fill_entry,
+
+    // Tag state after the in-flight bypass
+    input tag_entry_t [NUM_WAYS-1:0] i_row,
+    input logic                      i_hit,
+    input logic       [   WAY_W-1:0] i_hit_way,
+    input logic                      i_rmw_pending,
+
+    // Miss tracker and writeback buffer state
+    input logic                  i_mshr_hit,
+    input logic     [MSHR_W-1:0] i_mshr_idx,
+    input logic                  i_merge_blocked,
+    input logic                  i_own_mshr,
+    input logic     [MSHR_W-1:0] i_own_mshr_idx,
+    input wbb_cam_t              i_wbb,
+    input logic                  i_own_wbb,
+    input logic     [ WBB_W-1:0] i_own_wbb_idx,
+    input bias_e                 i_bias,
+    input logic                  i_mshr_free,
+    input logic                  i_mshr_stale,
+    input logic     [MSHR_W-1:0] i_mshr_free_idx,
+    input logic                  i_wbb_free,
+    input logic                  i_wbb_stale,
+    input logic     [ WBB_W-1:0] i_wbb_free_idx,
+    input logic                  i_vic_found,
+    input logic     [ WAY_W-1:0] i_vic_way,
+
+    // Port result
+    output logic      o_res_valid,
+    output bank_res_t o_res,
+
+    // Tag row write in C4
+    output logic                   o_tag_we,
+    output logic       [WAY_W-1:0] o_tag_way,
+    output tag_entry_t             o_tag_entry,
+
+    // Data array access
+    output logic             o_data_en,
+    output logic             o_data_we,
+    output logic [WAY_W-1:0] o_data_way,
+    output logic             o_rmw,
+
+    // Miss tracker command and victim
+    output logic      o_cmd_valid,
+    output mshr_cmd_t o_cmd,
+    output logic      o_vict_valid,
+    output vict_t     o_vict,
+    output logic      o_vict_data,
+
+    // Snoop result and writeback-buffer action
+    output logic                 o_snp_res_valid,
+    output snp_res_t             o_snp_res,
+    output logic                 o_snp_wbb_data,
+    output logic                 o_wbb_snp_valid,
+    output logic     [WBB_W-1:0] o_wbb_snp_idx,
+
+    // Recency, fill completion and counters
+    output logic                  o_touch,
+    output logic      [WAY_W-1:0] o_touch_way,
+    output logic                  o_fill_done,
+    output bank_evt_t             o_evt
+);
+
+  tag_entry_t              hit_entry;
+  tag_entry_t              vic_entry;
+  logic                    vic_valid;
+  logic                    vic_dirty;
+  logic                    vic_needs_entry;
+  vict_kind_e              vic_kind;
+  logic                    full_line;
+  logic                    mshr_hit;
+  logic       [MSHR_W-1:0] mshr_idx;
+  wait_e                   mshr_wait;
+  wait_e                   wbb_wait;
+
+  assign hit_entry = i_row[i_hit_way];
+  assign vic_entry = i_row[i_vic_way];
+  assign full_line = &i_strb;
+
+  // Victim handling by its own bias and state
+  assign vic_valid = vic_entry.state != LINE_I;
+  assign vic_dirty = vic_entry.state == LINE_M;
+  assign vic_needs_entry = vic_dirty || (vic_entry.state == LINE_E && !vic_entry.device);
+  assign vic_kind = !vic_dirty ? VICT_CLEAN_EVICT :
+                    vic_entry.device ? VICT_DM_WRITE : VICT_DIRTY_EVICT;
+
+  // MSHR of this line, own in-flight commands first
+  assign mshr_hit = i_mshr_hit || i_own_mshr;
+  assign mshr_idx = i_own_mshr ? i_own_mshr_idx : i_mshr_idx;
+
+  // A free index that may be the one allocated by the op in C4 retries at once
+  assign mshr_wait = i_mshr_stale ? WAIT_NOW : WAIT_MSHR_ANY;
+  assign wbb_wait = i_wbb_stale ? WAIT_NOW : WAIT_WBB_ANY;
+
+  always_comb begin
+    o_res_valid       = 1'b0;
+    o_res             = '0;
+    o_res.port        = i_port;
+    o_res.slot        = i_slot;
+    o_res.kind        = RES_PARK;
+    o_res.resp        = AXI_RESP_OKAY;
+    o_res.wait_kind   = WAIT_NOW;
+    o_tag_we          = 1'b0;
+    o_tag_way         = i_hit_way;
+    o_tag_entry       = hit_entry;
+    o_data_en         = 1'b0;
+    o_data_we         = 1'b0;
+    o_data_way        = i_hit_way;
+    o_rmw             = 1'b0;
+    o_cmd_valid       = 1'b0;
+    o_cmd             = '0;
+    o_cmd.op          = MCMD_ALLOC;
+    o_cmd.idx         = i_mshr_free_idx;
+    o_cmd.line        = i_line;
+    o_cmd.way         = i_vic_way;
+    o_cmd.device      = i_bias == BIAS_DEVICE;
+    o_cmd.rd_op       = REQ_RD_SHARED;
+    o_cmd.port        = i_port;
+    o_cmd.slot        = i_slot;
+    o_cmd.write       = i_write;
+    o_cmd.strb        = i_strb;
+    o_vict_valid      = 1'b0;
+    o_vict.idx        = i_wbb_free_idx;
+    o_vict.line       = {vic_entry.tag, i_line[SET_W-1:0]};
+    o_vict.kind       = vic_kind;
+    o_vict_data       = 1'b0;
+    o_snp_res_valid   = 1'b0;
+    o_snp_res.tracker = i_tracker;
+    o_snp_res.retry   = 1'b0;
+    o_snp_res.rsp     = RSP_I;
+    o_snp_wbb_data    = 1'b0;
+    o_wbb_snp_valid   = 1'b0;
+    o_wbb_snp_idx     = i_wbb.idx;
+    o_touch           = 1'b0;
+    o_touch_way       = i_hit_way;
+    o_fill_done       = 1'b0;
+    o_evt             = '0;
+
+    if (i_write) begin
+      o_cmd.rd_op = full_line ? REQ_RD_OWN_NODATA : REQ_RD_OWN;
+    end else if (i_bias == BIAS_TO_DEVICE) begin
+      o_cmd.rd_op = REQ_RD_OWN;
+    end
+
+    // Fill: install the line in its reserved way
+    if (i_fill_op) begin
+      o_tag_we    = 1'b1;
+      o_tag_way   = i_fill_way;
+      o_tag_entry = i_fill_entry;
+      o_data_en   = 1'b1;
+      o_data_we   = 1'b1;
+      o_data_way  = i_fill_way;
+      o_touch     = 1'b1;
+      o_touch_way = i_fill_way;
+      o_fill_done = 1'b1;
+    end
+
+    // Snoop: tag table, else the writeback buffer
+    if (i_snp_op) begin
+      o_snp_res_valid = 1'b1;
+      if (i_hit) begin
+        unique case (hit_entry.state)
+          LINE_M: begin
+            o_snp_res.rsp = RSP_FWD_M;
+            o_data_en     = 1'b1;
+            unique case (i_snp)
+              SNP_DATA: o_tag_entry.state = LINE_S;
+              SNP_CUR:  o_tag_entry.state = LINE_E;
+              default:  o_tag_entry.state = LINE_I;
+            endcase
+          end
+          LINE_E: begin
+            o_snp_res.rsp = (i_snp == SNP_INV) ? RSP_I : RSP_S;
+            unique case (i_snp)
+              SNP_DATA: o_tag_entry.state = LINE_S;
+              SNP_CUR:  o_tag_entry.state = LINE_E;
+              default:  o_tag_entry.state = LINE_I;
+            endcase
+          end
+          default: begin
+            o_snp_res.rsp = (i_snp == SNP_INV) ? RSP_I : RSP_S;
+            o_tag_entry.state = (i_snp == SNP_INV) ? LINE_I : LINE_S;
+          end
+        endcase
+        o_tag_we = o_tag_entry.state != hit_entry.state;
+      end else if (i_own_wbb) begin
+        // Victim still on its way into the buffer; ask again after a wake
+        o_snp_res.retry = 1'b1;
+      end else if (i_wbb.hit) begin
+        if (i_wbb.presented) begin
+          o_snp_res.retry = 1'b1;
+        end else begin
+          unique case (i_wbb.kind)
+            VICT_DIRTY_EVICT: begin
+              o_snp_res.rsp   = RSP_FWD_M;
+              o_snp_wbb_data  = 1'b1;
+              o_wbb_snp_valid = 1'b1;
+            end
+            VICT_CLEAN_EVICT: begin
+              o_snp_res.rsp   = (i_snp == SNP_INV) ? RSP_I : RSP_S;
+              o_wbb_snp_valid = 1'b1;
+            end
+            default: begin
+              o_snp_res.rsp = RSP_I;
+            end
+          endcase
+        end
+      end
+    end
+
+    // Port request
+    if (i_port_op) begin
+      if (i_hit && !i_write) begin
+        o_res_valid       = 1'b1;
+        o_res.kind        = RES_READ;
+        o_data_en         = 1'b1;
+        o_touch           = 1'b1;
+        o_evt.hit[i_port] = 1'b1;
+      end else if (i_hit && hit_entry.state != LINE_S) begin
+        // Write hit on E or M; a partial line is read, merged and written in C6
+        o_res_valid       = 1'b1;
+        o_res.kind        = RES_WRITE;
+        o_data_en         = 1'b1;
+        o_rmw             = !full_line || i_rmw_pending;
+        o_data_we         = !o_rmw;
+        o_touch           = 1'b1;
+        o_evt.hit[i_port] = 1'b1;
+        o_tag_entry.state = LINE_M;
+        o_tag_we          = hit_entry.state == LINE_E;
+      end else if (i_hit) begin
+        // Write hit on S: upgrade into the same way
+        if (mshr_hit) begin
+          o_res_valid     = 1'b1;
+          o_res.wait_kind = WAIT_MSHR;
+          o_res.wait_key  = mshr_idx;
+        end else if (!i_mshr_free) begin
+          o_res_valid     = 1'b1;
+          o_res.wait_kind = mshr_wait;
+        end else begin
+          o_cmd_valid        = 1'b1;
+          o_cmd.way          = i_hit_way;
+          o_cmd.upgrade      = 1'b1;
+          o_cmd.device       = hit_entry.device;
+          o_evt.miss[i_port] = 1'b1;
+        end
+      end else if (mshr_hit) begin
+        o_res_valid    = 1'b1;
+        o_res.wait_key = mshr_idx;
+        if (i_write) begin
+          o_res.wait_kind = WAIT_MSHR;
+        end else if (i_own_mshr) begin
+          // Merge list state not yet visible in the lookup; look again
+          o_res.wait_kind = WAIT_NOW;
+        end else if (i_merge_blocked) begin
+          o_res.wait_kind = WAIT_MSHR;
+        end else begin
+          o_res_valid        = 1'b0;
+          o_cmd_valid        = 1'b1;
+          o_cmd.op           = MCMD_MERGE;
+          o_cmd.idx          = i_mshr_idx;
+          o_evt.miss[i_port] = 1'b1;
+        end
+      end else if (i_wbb.hit || i_own_wbb) begin
+        o_res_valid     = 1'b1;
+        o_res.wait_kind = WAIT_WBB;
+        o_res.wait_key  = MSHR_W'(i_own_wbb ? i_own_wbb_idx : i_wbb.idx);
+      end else if (!i_mshr_free) begin
+        o_res_valid     = 1'b1;
+        o_res.wait_kind = mshr_wait;
+      end else if (!i_vic_found) begin
+        o_res_valid     = 1'b1;
+        o_res.wait_kind = WAIT_MSHR_ANY;
+      end else if (vic_needs_entry && !i_wbb_free) begin
+        o_res_valid     = 1'b1;
+        o_res.wait_kind = wbb_wait;
+      end else begin
+        // Miss: allocate, and the victim leaves now
+        o_cmd_valid        = 1'b1;
+        o_evt.miss[i_port] = 1'b1;
+        o_touch            = 1'b1;
+        o_touch_way        = i_vic_way;
+        o_tag_we           = vic_valid;
+        o_tag_way          = i_vic_way;
+        o_tag_entry        = vic_entry;
+        o_tag_entry.state  = LINE_I;
+        o_vict_valid       = vic_needs_entry;
+        o_vict_data        = vic_dirty;
+        o_data_en          = vic_dirty;
+        o_data_way         = i_vic_way;
+      end
+    end
+  end
+
+endmodule
