@@ -1,0 +1,279 @@
+// Device-memory AXI4 master
+
+module rdc_dmem_master
+  import rdc_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Line reads of every bank
+    input  logic   [NUM_BANKS-1:0] i_rd_valid,
+    input  dm_rd_t [NUM_BANKS-1:0] i_rd,
+    output logic   [NUM_BANKS-1:0] o_rd_ready,
+    output logic   [NUM_BANKS-1:0] o_rdata_valid,
+    input  logic   [NUM_BANKS-1:0] i_rdata_ready,
+    output logic   [   MSHR_W-1:0] o_rdata_idx,
+    output logic   [   DATA_W-1:0] o_rdata,
+    output logic                   o_rdata_err,
+
+    // Line writes of every bank
+    input  logic   [NUM_BANKS-1:0]             i_wr_valid,
+    input  dm_wr_t [NUM_BANKS-1:0]             i_wr,
+    input  logic   [NUM_BANKS-1:0][DATA_W-1:0] i_wr_data,
+    output logic   [NUM_BANKS-1:0]             o_wr_ready,
+    output logic   [NUM_BANKS-1:0]             o_b_valid,
+    output logic   [    WBB_W-1:0]             o_b_idx,
+    output logic                               o_b_err,
+
+    // AXI4 master
+    output logic               o_dm_arvalid,
+    input  logic               i_dm_arready,
+    output logic [DM_ID_W-1:0] o_dm_arid,
+    output logic [ ADDR_W-1:0] o_dm_araddr,
+    output logic [        7:0] o_dm_arlen,
+    output logic [        2:0] o_dm_arsize,
+    output logic [        1:0] o_dm_arburst,
+    input  logic               i_dm_rvalid,
+    output logic               o_dm_rready,
+    input  logic [DM_ID_W-1:0] i_dm_rid,
+    input  logic [ DATA_W-1:0] i_dm_rdata,
+    input  logic [        1:0] i_dm_rresp,
+    input  logic               i_dm_rlast,
+    output logic               o_dm_awvalid,
+    input  logic               i_dm_awready,
+    output logic [DM_ID_W-1:0] o_dm_awid,
+    output logic [ ADDR_W-1:0] o_dm_awaddr,
+    output logic [        7:0] o_dm_awlen,
+    output logic [        2:0] o_dm_awsize,
+    output logic [        1:0] o_dm_awburst,
+    output logic               o_dm_wvalid,
+    input  logic               i_dm_wready,
+    output logic [ DATA_W-1:0] o_dm_wdata,
+    output logic [ STRB_W-1:0] o_dm_wstrb,
+    output logic               o_dm_wlast,
+    input  logic               i_dm_bvalid,
+    output logic               o_dm_bready,
+    input  logic [DM_ID_W-1:0] i_dm_bid,
+    input  logic [        1:0] i_dm_bresp
+);
+
+  localparam int DM_IDX_W = DM_ID_W - BANK_W;
+  localparam logic [DM_ID_W-WBB_W-BANK_W-1:0] WR_ID_TAG = 3'b100;
+
+  // Read address lane
+  logic [  NUM_BANKS-1:0] ar_grant;
+  logic [     BANK_W-1:0] ar_pick;
+  logic                   ar_load;
+  logic                   ar_valid_r;
+  logic [    DM_ID_W-1:0] ar_id_r;
+  logic [LINE_ADDR_W-1:0] ar_line_r;
+
+  // Read data register
+  logic                   r_valid_r;
+  logic [    DM_ID_W-1:0] r_id_r;
+  logic [     DATA_W-1:0] r_data_r;
+  logic                   r_err_r;
+  logic [     BANK_W-1:0] r_bank;
+  logic                   r_pop;
+
+  // Write address and data lanes
+  logic [  NUM_BANKS-1:0] wr_grant;
+  logic [     BANK_W-1:0] wr_pick;
+  logic                   wr_load;
+  logic                   aw_valid_r;
+  logic                   w_valid_r;
+  logic [    DM_ID_W-1:0] aw_id_r;
+  logic [LINE_ADDR_W-1:0] aw_line_r;
+  logic [     DATA_W-1:0] w_data_r;
+  logic                   aw_free;
+  logic                   w_free;
+
+  // Write response register
+  logic                   b_ready_r;
+  logic                   b_valid_r;
+  logic [    DM_ID_W-1:0] b_id_r;
+  logic                   b_err_r;
+
+  // Round-robin over the banks' reads
+  rdc_rr_arb #(
+      .N(NUM_BANKS)
+  ) u_ar_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (i_rd_valid),
+      .i_advance  (ar_load),
+      .o_grant    (ar_grant),
+      .o_grant_idx(ar_pick)
+  );
+
+  assign ar_load = (!ar_valid_r || i_dm_arready) && (|i_rd_valid);
+  assign o_rd_ready = ar_load ? ar_grant : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_valid_r <= 1'b0;
+    end else if (ar_load) begin
+      ar_valid_r <= 1'b1;
+    end else if (i_dm_arready) begin
+      ar_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ar_load) begin
+      ar_id_r   <= {ar_pick, i_rd[ar_pick].idx};
+      ar_line_r <= i_rd[ar_pick].line;
+    end
+  end
+
+  assign o_dm_arvalid = ar_valid_r;
+  assign o_dm_arid = ar_id_r;
+  assign o_dm_araddr = {ar_line_r, LINE_OFFSET_W'(0)};
+  assign o_dm_arlen = '0;
+  assign o_dm_arsize = AXI_SIZE_LINE;
+  assign o_dm_arburst = AXI_BURST_INCR;
+
+  // Take R into a register, held until the bank takes it
+  assign r_bank = r_id_r[DM_IDX_W+:BANK_W];
+  assign r_pop = r_valid_r && i_rdata_ready[r_bank];
+  assign o_dm_rready = !r_valid_r || r_pop;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_valid_r <= 1'b0;
+    end else if (i_dm_rvalid && o_dm_rready) begin
+      r_valid_r <= 1'b1;
+    end else if (r_pop) begin
+      r_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_dm_rvalid && o_dm_rready) begin
+      r_id_r   <= i_dm_rid;
+      r_data_r <= i_dm_rdata;
+      r_err_r  <= i_dm_rresp != AXI_RESP_OKAY;
+    end
+  end
+
+  always_comb begin
+    o_rdata_valid = '0;
+    o_rdata_valid[r_bank] = r_valid_r;
+  end
+
+  assign o_rdata_idx = r_id_r[MSHR_W-1:0];
+  assign o_rdata = r_data_r;
+  assign o_rdata_err = r_err_r;
+
+  // Round-robin over the banks' writes, AW and W presented together
+  rdc_rr_arb #(
+      .N(NUM_BANKS)
+  ) u_wr_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (i_wr_valid),
+      .i_advance  (wr_load),
+      .o_grant    (wr_grant),
+      .o_grant_idx(wr_pick)
+  );
+
+  assign aw_free = !aw_valid_r || i_dm_awready;
+  assign w_free = !w_valid_r || i_dm_wready;
+  assign wr_load = aw_free && w_free && (|i_wr_valid);
+  assign o_wr_ready = wr_load ? wr_grant : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_valid_r <= 1'b0;
+      w_valid_r  <= 1'b0;
+    end else begin
+      if (wr_load) begin
+        aw_valid_r <= 1'b1;
+      end else if (i_dm_awready) begin
+        aw_valid_r <= 1'b0;
+      end
+      if (wr_load) begin
+        w_valid_r <= 1'b1;
+      end else if (i_dm_wready) begin
+        w_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wr_load) begin
+      aw_id_r   <= {WR_ID_TAG, wr_pick, i_wr[wr_pick].idx};
+      aw_line_r <= i_wr[wr_pick].line;
+      w_data_r  <= i_wr_data[wr_pick];
+    end
+  end
+
+  assign o_dm_awvalid = aw_valid_r;
+  assign o_dm_awid = aw_id_r;
+  assign o_dm_awaddr = {aw_line_r, LINE_OFFSET_W'(0)};
+  assign o_dm_awlen = '0;
+  assign o_dm_awsize = AXI_SIZE_LINE;
+  assign o_dm_awburst = AXI_BURST_INCR;
+  assign o_dm_wvalid = w_valid_r;
+  assign o_dm_wdata = w_data_r;
+  assign o_dm_wstrb = '1;
+  assign o_dm_wlast = 1'b1;
+
+  // Register B and route it by ID
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      b_ready_r <= 1'b0;
+      b_valid_r <= 1'b0;
+    end else begin
+      b_ready_r <= 1'b1;
+      b_valid_r <= i_dm_bvalid && b_ready_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b_id_r  <= i_dm_bid;
+    b_err_r <= i_dm_bresp != AXI_RESP_OKAY;
+  end
+
+  assign o_dm_bready = b_ready_r;
+
+  always_comb begin
+    o_b_valid = '0;
+    o_b_valid[b_id_r[WBB_W+:BANK_W]] = b_valid_r;
+  end
+
+  assign o_b_idx = b_id_r[WBB_W-1:0];
+  assign o_b_err = b_err_r;
+
+`ifndef SYNTHESIS
+  logic unused_ok;
+  assign unused_ok = ^{i_dm_rlast, b_id_r[DM_ID_W-1:WBB_W+BANK_W]};
+
+  a_ar_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dm_arvalid && !i_dm_arready |=> o_dm_arvalid && $stable(
+      {o_dm_arid, o_dm_araddr}
+  ));
+  a_aw_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dm_awvalid && !i_dm_awready |=> o_dm_awvalid && $stable(
+      {o_dm_awid, o_dm_awaddr}
+  ));
+  a_w_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dm_wvalid && !i_dm_wready |=> o_dm_wvalid && $stable(
+      o_dm_wdata
+  ));
+  a_single_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dm_rvalid && o_dm_rready |-> i_dm_rlast);
+  a_write_id :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dm_bvalid && o_dm_bready |-> i_dm_bid[DM_ID_W-1-:3] == WR_ID_TAG);
+  a_one_rd_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_ready));
+  a_one_wr_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_wr_ready));
+`endif
+
+endmodule

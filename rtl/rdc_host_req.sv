@@ -1,0 +1,256 @@
+// Host request lanes and response routing
+
+module rdc_host_req
+  import rdc_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Read-type requests of every bank
+    input  logic    [NUM_BANKS-1:0] i_rd_valid,
+    input  req_rd_t [NUM_BANKS-1:0] i_rd,
+    output logic    [NUM_BANKS-1:0] o_rd_take,
+
+    // Evicts of every writeback buffer and every miss tracker slice
+    input  logic    [NUM_BANKS-1:0]             i_wbb_ev_valid,
+    input  req_ev_t [NUM_BANKS-1:0]             i_wbb_ev,
+    input  logic    [NUM_BANKS-1:0][DATA_W-1:0] i_wbb_ev_data,
+    output logic    [NUM_BANKS-1:0]             o_wbb_ev_take,
+    output logic    [NUM_BANKS-1:0]             o_wbb_ev_done,
+    input  logic    [NUM_BANKS-1:0]             i_mshr_ev_valid,
+    input  req_ev_t [NUM_BANKS-1:0]             i_mshr_ev,
+    output logic    [NUM_BANKS-1:0]             o_mshr_ev_take,
+    output logic    [NUM_BANKS-1:0]             o_mshr_ev_done,
+
+    // Device request channel
+    output logic                   o_req_rd_valid,
+    input  logic                   i_req_rd_ready,
+    output logic [            1:0] o_req_rd_opcode,
+    output logic [LINE_ADDR_W-1:0] o_req_rd_addr,
+    output logic [ HOST_TAG_W-1:0] o_req_rd_tag,
+    output logic                   o_req_ev_valid,
+    input  logic                   i_req_ev_ready,
+    output logic                   o_req_ev_opcode,
+    output logic [LINE_ADDR_W-1:0] o_req_ev_addr,
+    output logic [     DATA_W-1:0] o_req_ev_data,
+
+    // Host response channel
+    input  logic                  i_rsp_go_valid,
+    input  logic [HOST_TAG_W-1:0] i_rsp_go_tag,
+    input  logic [           1:0] i_rsp_go_kind,
+    input  logic                  i_rsp_data_valid,
+    input  logic [HOST_TAG_W-1:0] i_rsp_data_tag,
+    input  logic [    DATA_W-1:0] i_rsp_data,
+    output logic                  o_rsp_ready,
+
+    // Responses routed to the banks
+    output logic     [NUM_BANKS-1:0]             o_go_valid,
+    output logic     [NUM_BANKS-1:0][MSHR_W-1:0] o_go_idx,
+    output go_kind_e [NUM_BANKS-1:0]             o_go_kind,
+    output logic     [NUM_BANKS-1:0]             o_data_valid,
+    output logic     [NUM_BANKS-1:0][MSHR_W-1:0] o_data_idx,
+    output logic     [   DATA_W-1:0]             o_data,
+
+    output logic o_proto_err
+);
+
+  localparam int EV_SRCS = 2 * NUM_BANKS;
+  localparam int EV_SRC_W = $clog2(EV_SRCS);
+  localparam int TAG_IDX_W = MSHR_W;
+
+  // Read lane
+  logic     [ NUM_BANKS-1:0] rd_grant;
+  logic     [    BANK_W-1:0] rd_pick;
+  logic                      rd_load;
+  logic                      rd_valid_r;
+  req_rd_t                   rd_r;
+
+  // Evict lane: WBB sources first, then slices
+  logic     [   EV_SRCS-1:0] ev_req;
+  logic     [   EV_SRCS-1:0] ev_grant;
+  logic     [  EV_SRC_W-1:0] ev_pick;
+  logic                      ev_load;
+  logic                      ev_valid_r;
+  logic     [  EV_SRC_W-1:0] ev_src_r;
+  req_ev_t                   ev_r;
+  logic     [    DATA_W-1:0] ev_data_r;
+  logic                      ev_done;
+
+  // Host response input registers
+  logic                      rsp_ready_r;
+  logic                      go_valid_r;
+  logic     [HOST_TAG_W-1:0] go_tag_r;
+  go_kind_e                  go_kind_r;
+  logic                      data_valid_r;
+  logic     [HOST_TAG_W-1:0] data_tag_r;
+  logic     [    DATA_W-1:0] data_r;
+  logic                      proto_err_r;
+
+  // Round-robin over the slices
+  rdc_rr_arb #(
+      .N(NUM_BANKS)
+  ) u_rd_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (i_rd_valid),
+      .i_advance  (rd_load),
+      .o_grant    (rd_grant),
+      .o_grant_idx(rd_pick)
+  );
+
+  assign rd_load   = (!rd_valid_r || i_req_rd_ready) && (|i_rd_valid);
+  assign o_rd_take = rd_load ? rd_grant : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r <= 1'b0;
+    end else if (rd_load) begin
+      rd_valid_r <= 1'b1;
+    end else if (i_req_rd_ready) begin
+      rd_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_load) begin
+      rd_r <= i_rd[rd_pick];
+    end
+  end
+
+  assign o_req_rd_valid = rd_valid_r;
+  assign o_req_rd_opcode = rd_r.op;
+  assign o_req_rd_addr = rd_r.line;
+  assign o_req_rd_tag = rd_r.tag;
+
+  // Round-robin over writeback buffers and slices
+  assign ev_req = {i_mshr_ev_valid, i_wbb_ev_valid};
+
+  rdc_rr_arb #(
+      .N(EV_SRCS)
+  ) u_ev_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (ev_req),
+      .i_advance  (ev_load),
+      .o_grant    (ev_grant),
+      .o_grant_idx(ev_pick)
+  );
+
+  assign ev_done = ev_valid_r && i_req_ev_ready;
+  assign ev_load = (!ev_valid_r || i_req_ev_ready) && (|ev_req);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ev_valid_r <= 1'b0;
+      ev_src_r   <= '0;
+    end else if (ev_load) begin
+      ev_valid_r <= 1'b1;
+      ev_src_r   <= ev_pick;
+    end else if (i_req_ev_ready) begin
+      ev_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ev_load) begin
+      if (ev_pick < EV_SRC_W'(NUM_BANKS)) begin
+        ev_r      <= i_wbb_ev[ev_pick[BANK_W-1:0]];
+        ev_data_r <= i_wbb_ev_data[ev_pick[BANK_W-1:0]];
+      end else begin
+        ev_r      <= i_mshr_ev[ev_pick[BANK_W-1:0]];
+        ev_data_r <= '0;
+      end
+    end
+  end
+
+  assign o_req_ev_valid  = ev_valid_r;
+  assign o_req_ev_opcode = ev_r.op;
+  assign o_req_ev_addr   = ev_r.line;
+  assign o_req_ev_data   = ev_data_r;
+
+  always_comb begin
+    o_wbb_ev_take  = '0;
+    o_mshr_ev_take = '0;
+    o_wbb_ev_done  = '0;
+    o_mshr_ev_done = '0;
+    if (ev_load) begin
+      {o_mshr_ev_take, o_wbb_ev_take} = ev_grant;
+    end
+    if (ev_done) begin
+      {o_mshr_ev_done, o_wbb_ev_done} = EV_SRCS'(1) << ev_src_r;
+    end
+  end
+
+  // Register the host responses once
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_ready_r  <= 1'b0;
+      go_valid_r   <= 1'b0;
+      data_valid_r <= 1'b0;
+    end else begin
+      rsp_ready_r  <= 1'b1;
+      go_valid_r   <= i_rsp_go_valid && rsp_ready_r;
+      data_valid_r <= i_rsp_data_valid && rsp_ready_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    go_tag_r   <= i_rsp_go_tag;
+    go_kind_r  <= go_kind_e'(i_rsp_go_kind);
+    data_tag_r <= i_rsp_data_tag;
+    data_r     <= i_rsp_data;
+  end
+
+  assign o_rsp_ready = rsp_ready_r;
+
+  // Route by tag {0, bank, mshr}; a set top bit is not a tag of ours
+  always_comb begin
+    o_go_valid   = '0;
+    o_data_valid = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      o_go_idx[b]   = go_tag_r[TAG_IDX_W-1:0];
+      o_go_kind[b]  = go_kind_r;
+      o_data_idx[b] = data_tag_r[TAG_IDX_W-1:0];
+    end
+    if (go_valid_r && !go_tag_r[HOST_TAG_W-1]) begin
+      o_go_valid[go_tag_r[TAG_IDX_W+:BANK_W]] = 1'b1;
+    end
+    if (data_valid_r && !data_tag_r[HOST_TAG_W-1]) begin
+      o_data_valid[data_tag_r[TAG_IDX_W+:BANK_W]] = 1'b1;
+    end
+  end
+
+  assign o_data = data_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      proto_err_r <= 1'b0;
+    end else begin
+      proto_err_r <= (go_valid_r && go_tag_r[HOST_TAG_W-1])
+                  || (data_valid_r && data_tag_r[HOST_TAG_W-1]);
+    end
+  end
+
+  assign o_proto_err = proto_err_r;
+
+`ifndef SYNTHESIS
+  a_rd_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_req_rd_valid && !i_req_rd_ready |=> o_req_rd_valid && $stable(
+      {o_req_rd_opcode, o_req_rd_addr, o_req_rd_tag}
+  ));
+  a_ev_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_req_ev_valid && !i_req_ev_ready |=> o_req_ev_valid && $stable(
+      {o_req_ev_opcode, o_req_ev_addr, o_req_ev_data}
+  ));
+  a_one_rd_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_take));
+  a_rd_take_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rd_take & ~i_rd_valid) == '0);
+  a_ev_take_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ({o_mshr_ev_take, o_wbb_ev_take} & ~ev_req) == '0);
+`endif
+
+endmodule

@@ -1,0 +1,403 @@
+// Fill buffer of one miss tracker slice
+
+module rdc_mshr_fbuf
+  import rdc_pkg::*;
+#(
+    parameter int WROW_DEPTH = 4,
+    parameter int DM_DEPTH = 2,
+    parameter int DLV_DEPTH = 3,
+    localparam int USED_W = $clog2(DLV_DEPTH + 3)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Host data, one write on arrival
+    input logic              i_host_wr,
+    input logic [MSHR_W-1:0] i_host_idx,
+    input logic [DATA_W-1:0] i_host_data,
+
+    // Write-data rows of new write misses
+    input  logic              i_wrow_push,
+    input  logic [MSHR_W-1:0] i_wrow_idx,
+    input  logic [DATA_W-1:0] i_wrow_data,
+    output logic              o_wrow_room,
+    output logic              o_wrow_done,
+    output logic [MSHR_W-1:0] o_wrow_done_idx,
+
+    // Device-memory read data
+    input  logic              i_dm_valid,
+    output logic              o_dm_ready,
+    input  logic [MSHR_W-1:0] i_dm_idx,
+    input  logic [DATA_W-1:0] i_dm_data,
+    input  logic              i_dm_err,
+    output logic              o_dm_head_valid,
+    output logic [MSHR_W-1:0] o_dm_head_idx,
+    output logic              o_dm_head_err,
+    input  logic              i_dm_head_ok,
+    output logic              o_dm_pop,
+
+    // Line read operations
+    output logic               o_op_free,
+    input  logic               i_op_load,
+    input  logic               i_op_fill,
+    input  logic  [MSHR_W-1:0] i_op_idx,
+    input  logic               i_op_need_w,
+    input  logic               i_op_need_h,
+    input  logic  [STRB_W-1:0] i_op_mask,
+    input  dlv_t               i_op_dlv,
+    input  fill_t              i_op_fill_info,
+    output logic  [USED_W-1:0] o_dlv_used,
+    output logic               o_dlv_landing,
+    output logic               o_fill_busy,
+
+    // Delivery straight from arriving host data
+    input logic i_byp_push,
+    input dlv_t i_byp_dlv,
+
+    // Deliveries
+    output logic              o_dlv_valid,
+    output dlv_t              o_dlv,
+    output logic [DATA_W-1:0] o_dlv_data,
+    input  logic              i_dlv_ready,
+
+    // Fill
+    output logic               o_fill_valid,
+    output fill_t              o_fill,
+    output logic  [DATA_W-1:0] o_fill_data,
+    input  logic               i_fill_ready
+);
+
+  localparam int ROWS = 2 * MSHRS;
+  localparam int ROW_W = $clog2(ROWS);
+  localparam logic ROW_WRITE = 1'b0;
+  localparam logic ROW_HOST = 1'b1;
+  localparam int WROW_CNT_W = $clog2(WROW_DEPTH + 1);
+  localparam int DM_CNT_W = $clog2(DM_DEPTH + 1);
+  localparam int DLV_CNT_W = $clog2(DLV_DEPTH + 1);
+
+  typedef struct packed {
+    logic [MSHR_W-1:0] idx;
+    logic [DATA_W-1:0] data;
+  } wrow_t;
+
+  typedef struct packed {
+    logic [MSHR_W-1:0] idx;
+    logic              err;
+    logic [DATA_W-1:0] data;
+  } dm_t;
+
+  typedef struct packed {
+    dlv_t              dlv;
+    logic [DATA_W-1:0] data;
+  } dlv_entry_t;
+
+  // Read operation waiting for the RAM port
+  typedef struct packed {
+    logic              fill;
+    logic [MSHR_W-1:0] idx;
+    logic              need_w;
+    logic              need_h;
+    logic              merge;
+    logic [STRB_W-1:0] mask;
+    dlv_t              dlv;
+    fill_t             fill_info;
+  } op_t;
+
+  // Write-data row queue
+  wrow_t                       wrow_head;
+  logic                        wrow_empty;
+  logic                        wrow_full;
+  logic                        wrow_pop;
+  logic       [WROW_CNT_W-1:0] wrow_count;
+  logic       [  WROW_CNT_W:0] wrow_count_nxt;
+
+  // Device-memory data queue
+  dm_t                         dm_head;
+  logic                        dm_empty;
+  logic                        dm_full;
+  logic                        dm_write;
+  logic       [  DM_CNT_W-1:0] dm_count;
+
+  // Operation and access stages
+  logic                        op_valid_r;
+  op_t                         op_r;
+  logic                        op_access;
+  logic                        op_last;
+  logic                        port_free;
+  logic                        acc_valid_r;
+  logic                        acc_last_r;
+  logic                        acc_read_r;
+  op_t                         acc_r;
+  logic       [    DATA_W-1:0] wrow_data_r;
+  logic       [    DATA_W-1:0] result;
+
+  // RAM port
+  logic                        ram_ce;
+  logic                        ram_we;
+  logic       [     ROW_W-1:0] ram_addr;
+  logic       [    DATA_W-1:0] ram_wdata;
+  logic       [    DATA_W-1:0] ram_rdata;
+
+  // Delivery queue
+  logic                        dlv_push;
+  dlv_entry_t                  dlv_push_entry;
+  dlv_entry_t                  dlv_head;
+  logic                        dlv_empty;
+  logic                        dlv_full;
+  logic                        dlv_pop;
+  logic       [ DLV_CNT_W-1:0] dlv_count;
+
+  // Fill output register
+  logic                        fill_valid_r;
+  fill_t                       fill_r;
+  logic       [    DATA_W-1:0] fill_data_r;
+  logic                        fill_load;
+
+  // Queue the write-data rows
+  rdc_fifo #(
+      .WIDTH($bits(wrow_t)),
+      .DEPTH(WROW_DEPTH)
+  ) u_wrow_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_wrow_push),
+      .i_data ({i_wrow_idx, i_wrow_data}),
+      .o_full (wrow_full),
+      .i_pop  (wrow_pop),
+      .o_data (wrow_head),
+      .o_empty(wrow_empty),
+      .o_count(wrow_count)
+  );
+
+  // Leave room for the command already decided in the tag pipeline
+  assign wrow_count_nxt = (WROW_CNT_W + 1)'(wrow_count) + (WROW_CNT_W + 1)'(i_wrow_push)
+                        - (WROW_CNT_W + 1)'(wrow_pop);
+  assign o_wrow_room = wrow_count_nxt <= (WROW_CNT_W + 1)'(WROW_DEPTH - 2);
+  assign o_wrow_done = wrow_pop;
+  assign o_wrow_done_idx = wrow_head.idx;
+
+  // Queue device-memory data
+  rdc_fifo #(
+      .WIDTH($bits(dm_t)),
+      .DEPTH(DM_DEPTH)
+  ) u_dm_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (i_dm_valid && !dm_full),
+      .i_data ({i_dm_idx, i_dm_err, i_dm_data}),
+      .o_full (dm_full),
+      .i_pop  (o_dm_pop),
+      .o_data (dm_head),
+      .o_empty(dm_empty),
+      .o_count(dm_count)
+  );
+
+  assign o_dm_ready = !dm_full;
+  assign o_dm_head_valid = !dm_empty;
+  assign o_dm_head_idx = dm_head.idx;
+  assign o_dm_head_err = dm_head.err;
+
+  // Arbitrate the RAM port: host data never waits
+  always_comb begin
+    wrow_pop  = !i_host_wr && !wrow_empty;
+    dm_write  = !i_host_wr && wrow_empty && !dm_empty && i_dm_head_ok && !dm_head.err;
+    o_dm_pop  = !dm_empty && (dm_write || !i_dm_head_ok || dm_head.err);
+    port_free = !i_host_wr && wrow_empty && !dm_write;
+  end
+
+  // Step the current operation: write row first, then host row
+  always_comb begin
+    op_access = op_valid_r && (op_r.need_w || op_r.need_h) && port_free;
+    op_last   = op_valid_r && ((!op_r.need_w && !op_r.need_h)
+                               || (op_access && !(op_r.need_w && op_r.need_h)));
+  end
+
+  assign o_op_free = !op_valid_r || op_last;
+
+  always_comb begin
+    ram_ce    = i_host_wr || wrow_pop || dm_write || op_access;
+    ram_we    = i_host_wr || wrow_pop || dm_write;
+    ram_addr  = {op_r.idx, op_r.need_w ? ROW_WRITE : ROW_HOST};
+    ram_wdata = dm_head.data;
+    if (i_host_wr) begin
+      ram_addr  = {i_host_idx, ROW_HOST};
+      ram_wdata = i_host_data;
+    end else if (wrow_pop) begin
+      ram_addr  = {wrow_head.idx, ROW_WRITE};
+      ram_wdata = wrow_head.data;
+    end else if (dm_write) begin
+      ram_addr = {dm_head.idx, ROW_HOST};
+    end
+  end
+
+  rdc_sram_sp #(
+      .ROWS (ROWS),
+      .WIDTH(DATA_W)
+  ) u_ram (
+      .i_clk  (i_clk),
+      .i_ce   (ram_ce),
+      .i_we   (ram_we),
+      .i_addr (ram_addr),
+      .i_wdata(ram_wdata),
+      .o_rdata(ram_rdata)
+  );
+
+  // Operation register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      op_valid_r <= 1'b0;
+    end else if (i_op_load) begin
+      op_valid_r <= 1'b1;
+    end else if (op_last) begin
+      op_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_op_load) begin
+      op_r.fill      <= i_op_fill;
+      op_r.idx       <= i_op_idx;
+      op_r.need_w    <= i_op_need_w;
+      op_r.need_h    <= i_op_need_h;
+      op_r.merge     <= i_op_need_w && i_op_need_h;
+      op_r.mask      <= i_op_mask;
+      op_r.dlv       <= i_op_dlv;
+      op_r.fill_info <= i_op_fill_info;
+    end else if (op_access && op_r.need_w) begin
+      op_r.need_w <= 1'b0;
+    end
+  end
+
+  // Access stage, RAM data valid in this stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_valid_r <= 1'b0;
+    end else begin
+      acc_valid_r <= op_access || op_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (op_access || op_last) begin
+      acc_last_r <= op_last;
+      acc_read_r <= op_access;
+      acc_r      <= op_r;
+    end
+  end
+
+  // Hold the write row of a two-row read
+  always_ff @(posedge i_clk) begin
+    if (acc_valid_r && !acc_last_r) begin
+      wrow_data_r <= ram_rdata;
+    end
+  end
+
+  // Merge write bytes over host data
+  always_comb begin
+    result = '0;
+    if (acc_read_r) begin
+      result = ram_rdata;
+      if (acc_r.merge) begin
+        for (int b = 0; b < STRB_W; b++) begin
+          if (acc_r.mask[b]) begin
+            result[b*8+:8] = wrow_data_r[b*8+:8];
+          end
+        end
+      end
+    end
+  end
+
+  assign o_dlv_landing = acc_valid_r && acc_last_r && !acc_r.fill;
+  assign fill_load = acc_valid_r && acc_last_r && acc_r.fill;
+
+  // Delivery queue
+  always_comb begin
+    dlv_push = o_dlv_landing || i_byp_push;
+    dlv_push_entry.dlv = acc_r.dlv;
+    dlv_push_entry.data = result;
+    if (i_byp_push) begin
+      dlv_push_entry.dlv  = i_byp_dlv;
+      dlv_push_entry.data = i_host_data;
+    end
+  end
+
+  rdc_fifo #(
+      .WIDTH($bits(dlv_entry_t)),
+      .DEPTH(DLV_DEPTH)
+  ) u_dlv_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_push (dlv_push),
+      .i_data (dlv_push_entry),
+      .o_full (dlv_full),
+      .i_pop  (dlv_pop),
+      .o_data (dlv_head),
+      .o_empty(dlv_empty),
+      .o_count(dlv_count)
+  );
+
+  assign dlv_pop = !dlv_empty && i_dlv_ready;
+  assign o_dlv_valid = !dlv_empty;
+  assign o_dlv = dlv_head.dlv;
+  assign o_dlv_data = dlv_head.data;
+
+  // Credits held by queued and in-flight deliveries
+  assign o_dlv_used = USED_W'(dlv_count) + USED_W'(op_valid_r && !op_r.fill)
+                    + USED_W'(o_dlv_landing);
+
+  // Fill output register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_valid_r <= 1'b0;
+    end else if (fill_load) begin
+      fill_valid_r <= 1'b1;
+    end else if (i_fill_ready) begin
+      fill_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fill_load) begin
+      fill_r      <= acc_r.fill_info;
+      fill_data_r <= result;
+    end
+  end
+
+  assign o_fill_valid = fill_valid_r;
+  assign o_fill = fill_r;
+  assign o_fill_data = fill_data_r;
+  assign o_fill_busy = fill_valid_r || (op_valid_r && op_r.fill) || (acc_valid_r && acc_r.fill);
+
+`ifndef SYNTHESIS
+  logic unused_ok;
+  assign unused_ok = ^{wrow_full, dm_count, dlv_full, acc_r.idx, acc_r.need_w, acc_r.need_h};
+
+  a_wrow_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wrow_push |-> !wrow_full);
+  a_load_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_load |-> o_op_free);
+  a_one_dlv_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_dlv_landing && i_byp_push));
+  a_dlv_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dlv_push |-> !dlv_full);
+  a_fill_reg_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_load |-> !fill_valid_r);
+  a_byp_needs_host :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_byp_push |-> i_host_wr);
+  a_dlv_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_dlv_valid && !i_dlv_ready |=> o_dlv_valid && $stable(
+      o_dlv
+  ) && $stable(
+      o_dlv_data
+  ));
+  a_fill_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fill_valid && !i_fill_ready |=> o_fill_valid && $stable(
+      o_fill
+  ) && $stable(
+      o_fill_data
+  ));
+`endif
+
+endmodule
