@@ -1,0 +1,280 @@
+// Speculation ID table of one port
+
+module rdc_spec_port
+  import rdc_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // ID pool
+    output logic                   o_id_avail,
+    output logic   [SPEC_ID_W-1:0] o_id,
+    input  logic                   i_alloc_valid,
+    input  logic   [  GMSHR_W-1:0] i_alloc_mshr,
+    input  epoch_t                 i_alloc_epoch,
+
+    // Speculative R beat transferred
+    input logic                 i_rbeat_valid,
+    input logic [SPEC_ID_W-1:0] i_rbeat_id,
+
+    // Attempt outcomes of every bank
+    input logic   [NUM_BANKS-1:0]             i_commit_valid,
+    input logic   [NUM_BANKS-1:0][MSHR_W-1:0] i_commit_idx,
+    input logic   [NUM_BANKS-1:0]             i_squash_valid,
+    input logic   [NUM_BANKS-1:0][MSHR_W-1:0] i_squash_idx,
+    input epoch_t [NUM_BANKS-1:0][ MSHRS-1:0] i_epoch,
+
+    // Sideband event
+    output logic                 o_spec_valid,
+    output logic                 o_spec_squash,
+    output logic [SPEC_ID_W-1:0] o_spec_id
+);
+
+  typedef enum logic [1:0] {
+    ID_FREE     = 2'd0,
+    ID_RECORDED = 2'd1,
+    ID_COMMIT   = 2'd2,
+    ID_SQUASH   = 2'd3
+  } id_state_e;
+
+  id_state_e [ SPEC_IDS-1:0]              state_r;
+  id_state_e [ SPEC_IDS-1:0]              state_nxt;
+  logic      [ SPEC_IDS-1:0]              rbeat_r;
+  logic      [ SPEC_IDS-1:0]              rbeat_nxt;
+  logic      [ SPEC_IDS-1:0][GMSHR_W-1:0] mshr_r;
+
+  logic                                   id_avail_r;
+  logic                                   id_avail_nxt;
+  logic      [SPEC_ID_W-1:0]              id_r;
+  logic      [SPEC_ID_W-1:0]              id_nxt;
+
+  logic                                   spec_valid_r;
+  logic                                   spec_squash_r;
+  logic      [SPEC_ID_W-1:0]              spec_id_r;
+
+  logic      [NUM_BANKS-1:0][GMSHR_W-1:0] commit_mshr;
+  logic      [NUM_BANKS-1:0][GMSHR_W-1:0] squash_mshr;
+  logic      [ SPEC_IDS-1:0]              free_vec;
+  logic      [ SPEC_IDS-1:0]              pick_vec;
+  logic      [ SPEC_IDS-1:0]              squash_ready;
+  logic      [ SPEC_IDS-1:0]              commit_ready;
+  logic      [ SPEC_IDS-1:0]              squash_grant;
+  logic      [ SPEC_IDS-1:0]              commit_grant;
+  logic      [SPEC_ID_W-1:0]              squash_grant_idx;
+  logic      [SPEC_ID_W-1:0]              commit_grant_idx;
+  logic                                   emit_squash;
+  logic                                   emit_commit;
+  logic                                   emit;
+  logic      [SPEC_ID_W-1:0]              emit_id;
+
+  epoch_t                                 alloc_now;
+  logic                                   alloc_squash;
+  logic                                   alloc_commit;
+  id_state_e                              alloc_state;
+
+  // Sweep keys as global MSHR numbers
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      commit_mshr[b] = {BANK_W'(b), i_commit_idx[b]};
+      squash_mshr[b] = {BANK_W'(b), i_squash_idx[b]};
+    end
+  end
+
+  // Resolve the new record against the epoch and this cycle's sweeps
+  assign alloc_now = i_epoch[i_alloc_mshr[GMSHR_W-1-:BANK_W]][i_alloc_mshr[MSHR_W-1:0]];
+
+  always_comb begin
+    alloc_squash = (alloc_now.attempt != i_alloc_epoch.attempt);
+    alloc_commit = alloc_now.go && !i_alloc_epoch.go;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (i_squash_valid[b] && (squash_mshr[b] == i_alloc_mshr)) begin
+        alloc_squash = 1'b1;
+      end
+      if (i_commit_valid[b] && (commit_mshr[b] == i_alloc_mshr)) begin
+        alloc_commit = 1'b1;
+      end
+    end
+    if (alloc_squash) begin
+      alloc_state = ID_SQUASH;
+    end else if (alloc_commit) begin
+      alloc_state = ID_COMMIT;
+    end else begin
+      alloc_state = ID_RECORDED;
+    end
+  end
+
+  // Pick the next event: squashes ahead of commits
+  always_comb begin
+    for (int i = 0; i < SPEC_IDS; i++) begin
+      squash_ready[i] = (state_r[i] == ID_SQUASH) && rbeat_r[i];
+      commit_ready[i] = (state_r[i] == ID_COMMIT) && rbeat_r[i];
+    end
+  end
+
+  rdc_rr_arb #(
+      .N(SPEC_IDS)
+  ) u_squash_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (squash_ready),
+      .i_advance  (emit_squash),
+      .o_grant    (squash_grant),
+      .o_grant_idx(squash_grant_idx)
+  );
+
+  rdc_rr_arb #(
+      .N(SPEC_IDS)
+  ) u_commit_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (commit_ready),
+      .i_advance  (emit_commit),
+      .o_grant    (commit_grant),
+      .o_grant_idx(commit_grant_idx)
+  );
+
+  assign emit_squash = |squash_ready;
+  assign emit_commit = !emit_squash && (|commit_ready);
+  assign emit        = emit_squash || emit_commit;
+  assign emit_id     = emit_squash ? squash_grant_idx : commit_grant_idx;
+
+  // Entry updates
+  always_comb begin
+    state_nxt = state_r;
+    rbeat_nxt = rbeat_r;
+    for (int i = 0; i < SPEC_IDS; i++) begin
+      if (state_r[i] == ID_RECORDED) begin
+        for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+          if (i_commit_valid[b] && (commit_mshr[b] == mshr_r[i])) begin
+            state_nxt[i] = ID_COMMIT;
+          end
+        end
+        for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+          if (i_squash_valid[b] && (squash_mshr[b] == mshr_r[i])) begin
+            state_nxt[i] = ID_SQUASH;
+          end
+        end
+      end
+      if (i_rbeat_valid && (i_rbeat_id == SPEC_ID_W'(i))) begin
+        rbeat_nxt[i] = 1'b1;
+      end
+    end
+    if (i_alloc_valid) begin
+      state_nxt[id_r] = alloc_state;
+    end
+    if (emit) begin
+      state_nxt[emit_id] = ID_FREE;
+      rbeat_nxt[emit_id] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= {SPEC_IDS{ID_FREE}};
+      rbeat_r <= '0;
+    end else begin
+      state_r <= state_nxt;
+      rbeat_r <= rbeat_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      mshr_r[id_r] <= i_alloc_mshr;
+    end
+  end
+
+  // Offer the lowest free ID and hold it until it is taken
+  always_comb begin
+    for (int i = 0; i < SPEC_IDS; i++) begin
+      free_vec[i] = (state_r[i] == ID_FREE);
+    end
+    if (i_alloc_valid) begin
+      free_vec[id_r] = 1'b0;
+    end
+    pick_vec = free_vec & (~free_vec + 1'b1);
+    id_nxt   = '0;
+    for (int i = 0; i < SPEC_IDS; i++) begin
+      if (pick_vec[i]) begin
+        id_nxt = SPEC_ID_W'(i);
+      end
+    end
+    id_avail_nxt = |free_vec;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      id_avail_r <= 1'b0;
+      id_r       <= '0;
+    end else if (i_alloc_valid || !id_avail_r) begin
+      id_avail_r <= id_avail_nxt;
+      id_r       <= id_nxt;
+    end
+  end
+
+  assign o_id_avail = id_avail_r;
+  assign o_id       = id_r;
+
+  // Sideband register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spec_valid_r  <= 1'b0;
+      spec_squash_r <= 1'b0;
+      spec_id_r     <= '0;
+    end else begin
+      spec_valid_r  <= emit;
+      spec_squash_r <= emit_squash;
+      spec_id_r     <= emit_id;
+    end
+  end
+
+  assign o_spec_valid  = spec_valid_r;
+  assign o_spec_squash = spec_squash_r;
+  assign o_spec_id     = spec_id_r;
+
+`ifndef SYNTHESIS
+  // Allocation only of an offered, free ID
+  a_alloc_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid |-> id_avail_r && (state_r[id_r] == ID_FREE));
+
+  // Offered ID stays until taken
+  a_id_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    id_avail_r && !i_alloc_valid |=> id_avail_r && $stable(
+      id_r
+  ));
+
+  // Deliveries are recorded before GO
+  a_alloc_spec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !i_alloc_epoch.go);
+
+  // One R beat per recorded ID
+  a_rbeat_recorded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_rbeat_valid |-> ((state_r[i_rbeat_id] != ID_FREE) || (i_alloc_valid && (id_r == i_rbeat_id)))
+                      && !rbeat_r[i_rbeat_id]);
+
+  // Emitted IDs were resolved after their R beat, and free afterwards
+  a_emit_resolved :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    emit |-> rbeat_r[emit_id] && ((state_r[emit_id] == ID_SQUASH) || (state_r[emit_id] == ID_COMMIT)));
+  a_emit_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit |=> (state_r[$past(
+      emit_id
+  )] == ID_FREE) && !rbeat_r[$past(
+      emit_id
+  )]);
+
+  // Event taken from the granted ID
+  a_emit_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    emit |-> (emit_squash ? squash_grant[emit_id] : commit_grant[emit_id]));
+
+  // Squashes ahead of commits
+  a_squash_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    emit && !emit_squash |-> !(|squash_ready));
+`endif
+
+endmodule
