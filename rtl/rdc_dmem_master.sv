@@ -75,6 +75,7 @@ module rdc_dmem_master
   logic                   r_err_r;
   logic [     BANK_W-1:0] r_bank;
   logic                   r_pop;
+  logic                   r_open_r;
 
   // Write address and data lanes
   logic [  NUM_BANKS-1:0] wr_grant;
@@ -136,7 +137,16 @@ module rdc_dmem_master
   // Take R into a register, held until the bank takes it
   assign r_bank = r_id_r[DM_IDX_W+:BANK_W];
   assign r_pop = r_valid_r && i_rdata_ready[r_bank];
-  assign o_dm_rready = !r_valid_r || r_pop;
+  assign o_dm_rready = r_open_r && (!r_valid_r || r_pop);
+
+  // R stays closed while in reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_open_r <= 1'b0;
+    end else begin
+      r_open_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -126,6 +126,8 @@ package rdc_pkg;
   } bias_e;
 
   // Address fields
+  // Each extractor reads only its own bits of the line address
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [BANK_W-1:0] line_bank(input logic [LINE_ADDR_W-1:0] line);
     return line[BANK_W-1:0];
   endfunction
@@ -137,6 +139,7 @@ package rdc_pkg;
   function automatic logic [TAG_W-1:0] line_tag(input logic [LINE_ADDR_W-1:0] line);
     return line[BANK_W+SET_W+:TAG_W];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Tag entry as stored in the tag SRAM
   typedef struct packed {

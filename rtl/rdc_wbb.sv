@@ -334,10 +334,11 @@ module rdc_wbb
   assign o_dm_wr_err_line = dm_wr_err_line_r;
 
 `ifndef SYNTHESIS
-  // Allocation only of the offered free entry
+  // Allocation only of a free entry; the tag bank's command arrives one
+  // cycle after it saw the free index, which may have moved on since
   a_vict_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_vict_valid |-> (state_r[i_vict.idx] == ENTRY_FREE) && free_avail_r && (free_idx_r == i_vict.idx));
+    i_vict_valid |-> (state_r[i_vict.idx] == ENTRY_FREE));
 
   // Victim data for a dirty entry that is still held
   a_data_entry :
