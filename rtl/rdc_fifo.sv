@@ -25,7 +25,13 @@ module rdc_fifo #(
   assign o_full  = (count_r == CNT_W'(DEPTH));
   assign o_empty = (count_r == '0);
   assign o_count = count_r;
-  assign o_data  = mem_r[rd_ptr_r];
+
+  // Read port; a pointer past the last entry cannot occur, so it reads zero
+  if ((1 << PTR_W) == DEPTH) begin : g_read_pow2
+    assign o_data = mem_r[rd_ptr_r];
+  end else begin : g_read_guarded
+    assign o_data = (rd_ptr_r < PTR_W'(DEPTH)) ? mem_r[rd_ptr_r] : '0;
+  end
 
   // Pointers and count
   always_ff @(posedge i_clk) begin

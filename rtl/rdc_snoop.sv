@@ -174,7 +174,9 @@ module rdc_snoop
   // Trackers that may issue: same-line order against older trackers
   always_comb begin
     for (int i = 0; i < SNOOPS; i++) begin
-      pending[i]  = (state_r[i] != TRK_FREE) && (state_r[i] != TRK_DONE);
+      pending[i] = (state_r[i] != TRK_FREE) && (state_r[i] != TRK_DONE);
+    end
+    for (int i = 0; i < SNOOPS; i++) begin
       eligible[i] = (state_r[i] == TRK_OP_REQ) && !(|(dep_r[i] & pending));
     end
   end
