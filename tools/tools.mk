@@ -4,7 +4,7 @@
 SIM_RUN ?= poppy sim
 
 # Synthesis lint: latches, loops, undriven and multiply driven nets
-ELAB_CMD ?= gatesyn lint --top rdc_top --rules chip --no-latches --portable
+ELAB_CMD ?= gatesyn --no-guess --allow GUESS lint --top rdc_top --rules chip --no-latches --portable
 
 # Synthesis
 SYN_CMD ?= gatesyn
