@@ -1,0 +1,269 @@
+// Port and bank crossbar
+
+module rdc_dispatch
+  import rdc_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Port requests
+    input  logic      [NUM_PORTS-1:0][NUM_BANKS-1:0] i_port_req_valid,
+    input  bank_req_t [NUM_PORTS-1:0][NUM_BANKS-1:0] i_port_req,
+    output logic      [NUM_PORTS-1:0][NUM_BANKS-1:0] o_port_grant,
+    input  logic      [NUM_PORTS-1:0]                i_port_wdata_valid,
+    input  wdata_t    [NUM_PORTS-1:0]                i_port_wdata,
+
+    // Bank requests
+    output logic      [NUM_BANKS-1:0] o_bank_req_valid,
+    output bank_req_t [NUM_BANKS-1:0] o_bank_req,
+    input  logic      [NUM_BANKS-1:0] i_bank_req_ready,
+    output wdata_t    [NUM_BANKS-1:0] o_bank_wdata,
+
+    // Pipeline results
+    input logic      [NUM_BANKS-1:0]             i_bank_res_valid,
+    input bank_res_t [NUM_BANKS-1:0]             i_bank_res,
+    input logic      [NUM_BANKS-1:0][DATA_W-1:0] i_bank_res_data,
+
+    // Deliveries from the miss tracker
+    input  logic [NUM_BANKS-1:0]             i_dlv_valid,
+    input  dlv_t [NUM_BANKS-1:0]             i_dlv,
+    input  logic [NUM_BANKS-1:0][DATA_W-1:0] i_dlv_data,
+    output logic [NUM_BANKS-1:0]             o_dlv_ready,
+
+    // Speculation IDs
+    input  logic   [NUM_PORTS-1:0]                i_spec_avail,
+    input  logic   [NUM_PORTS-1:0][SPEC_ID_W-1:0] i_spec_id,
+    output logic   [NUM_PORTS-1:0]                o_spec_alloc_valid,
+    output logic   [NUM_PORTS-1:0][  GMSHR_W-1:0] o_spec_alloc_mshr,
+    output epoch_t [NUM_PORTS-1:0]                o_spec_alloc_epoch,
+
+    // Slot results to the ports
+    output logic      [NUM_PORTS-1:0]             o_port_res_valid,
+    output port_res_t [NUM_PORTS-1:0]             o_port_res,
+    output logic      [NUM_PORTS-1:0][DATA_W-1:0] o_port_res_data
+);
+
+  // Cycles from grant (C1) to pipeline result (C5)
+  localparam int RES_LATENCY = 4;
+  localparam int DLV_WAIT_LIMIT = 8;
+  localparam int DLV_WAIT_W = $clog2(DLV_WAIT_LIMIT + 1);
+
+  logic [   BANK_W-1:0]                  diag_r;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0] match_req;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0] grant;
+  logic [NUM_PORTS-1:0]                  port_taken;
+  logic [NUM_BANKS-1:0]                  bank_taken;
+  logic [NUM_PORTS-1:0]                  hole;
+  logic [NUM_BANKS-1:0][     PORT_W-1:0] wdata_sel_r;
+  logic [NUM_BANKS-1:0]                  wdata_due_r;
+
+  // Result crossbar
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0] pipe_hit;
+  logic [NUM_PORTS-1:0]                  pipe_valid;
+  logic [NUM_PORTS-1:0][     BANK_W-1:0] pipe_bank;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0] dlv_req;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0] dlv_arb_req;
+  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0] dlv_grant;
+  logic [NUM_PORTS-1:0][     BANK_W-1:0] dlv_bank;
+  logic [NUM_PORTS-1:0]                  dlv_valid;
+  logic [NUM_PORTS-1:0][ DLV_WAIT_W-1:0] dlv_wait_r;
+  logic [NUM_PORTS-1:0][RES_LATENCY-1:0] hole_pipe_r;
+
+  // Match ports to banks with a wrapped wavefront; the first diagonal rotates every cycle
+  always_comb begin
+    grant = '0;
+    port_taken = '0;
+    bank_taken = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        match_req[p][b] = i_port_req_valid[p][b] && i_bank_req_ready[b] && !hole[p];
+      end
+    end
+    for (int step = 0; step < NUM_BANKS; step++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          if ((BANK_W'(b - p) == BANK_W'(diag_r + BANK_W'(step)))
+              && match_req[p][b] && !port_taken[p] && !bank_taken[b]) begin
+            grant[p][b]   = 1'b1;
+            port_taken[p] = 1'b1;
+            bank_taken[b] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      diag_r <= '0;
+    end else begin
+      diag_r <= diag_r + 1'b1;
+    end
+  end
+
+  assign o_port_grant = grant;
+
+  // Route each granted request to its bank, tagged with the port
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      o_bank_req_valid[b] = bank_taken[b];
+      o_bank_req[b] = '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (grant[p][b]) begin
+          o_bank_req[b] = i_port_req[p][b];
+          o_bank_req[b].port = PORT_W'(p);
+        end
+      end
+    end
+  end
+
+  // Route write data one cycle behind its grant
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wdata_sel_r <= '0;
+      wdata_due_r <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        wdata_due_r[b] <= 1'b0;
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (grant[p][b]) begin
+            wdata_sel_r[b] <= PORT_W'(p);
+            wdata_due_r[b] <= i_port_req[p][b].write;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      o_bank_wdata[b] = i_port_wdata[wdata_sel_r[b]];
+    end
+  end
+
+  // Give pipeline results priority and pick one delivery per port otherwise
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      pipe_bank[p] = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        pipe_hit[p][b] = i_bank_res_valid[b] && (i_bank_res[b].port == PORT_W'(p));
+        dlv_req[p][b] = i_dlv_valid[b] && (i_dlv[b].port == PORT_W'(p)) && (!i_dlv[b].spec || i_spec_avail[p]);
+        if (pipe_hit[p][b]) begin
+          pipe_bank[p] = BANK_W'(b);
+        end
+      end
+      pipe_valid[p]  = |pipe_hit[p];
+      dlv_arb_req[p] = pipe_valid[p] ? '0 : dlv_req[p];
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_dlv_arb
+    rdc_rr_arb #(
+        .N(NUM_BANKS)
+    ) u_dlv_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (dlv_arb_req[p]),
+        .i_advance  (1'b1),
+        .o_grant    (dlv_grant[p]),
+        .o_grant_idx(dlv_bank[p])
+    );
+  end
+
+  always_comb begin
+    o_dlv_ready = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      dlv_valid[p] = |dlv_grant[p];
+      o_dlv_ready |= dlv_grant[p];
+
+      o_port_res_valid[p] = pipe_valid[p] || dlv_valid[p];
+      o_port_res[p] = '0;
+      if (pipe_valid[p]) begin
+        o_port_res[p].slot = i_bank_res[pipe_bank[p]].slot;
+        o_port_res[p].kind = i_bank_res[pipe_bank[p]].kind;
+        o_port_res[p].resp = i_bank_res[pipe_bank[p]].resp;
+        o_port_res[p].wait_kind = i_bank_res[pipe_bank[p]].wait_kind;
+        o_port_res[p].wait_key = i_bank_res[pipe_bank[p]].wait_key;
+        o_port_res_data[p] = i_bank_res_data[pipe_bank[p]];
+      end else begin
+        o_port_res[p].slot = i_dlv[dlv_bank[p]].slot;
+        o_port_res[p].kind = i_dlv[dlv_bank[p]].kind;
+        o_port_res[p].resp = i_dlv[dlv_bank[p]].resp;
+        o_port_res[p].ruser = i_dlv[dlv_bank[p]].spec ? {1'b1, i_spec_id[p]} : '0;
+        o_port_res[p].wait_kind = WAIT_NOW;
+        o_port_res_data[p] = i_dlv_data[dlv_bank[p]];
+      end
+
+      o_spec_alloc_valid[p] = dlv_valid[p] && i_dlv[dlv_bank[p]].spec;
+      o_spec_alloc_mshr[p]  = {dlv_bank[p], i_dlv[dlv_bank[p]].mshr};
+      o_spec_alloc_epoch[p] = i_dlv[dlv_bank[p]].epoch;
+    end
+  end
+
+  // Skip one grant of a port whose deliveries keep losing to its pipeline results,
+  // so that a result slot opens RES_LATENCY cycles later.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      hole[p] = (dlv_wait_r[p] == DLV_WAIT_W'(DLV_WAIT_LIMIT)) && (hole_pipe_r[p] == '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dlv_wait_r  <= '0;
+      hole_pipe_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        hole_pipe_r[p] <= {hole_pipe_r[p][RES_LATENCY-2:0], hole[p]};
+        if (dlv_valid[p] || !(|dlv_req[p])) begin
+          dlv_wait_r[p] <= '0;
+        end else if (dlv_wait_r[p] != DLV_WAIT_W'(DLV_WAIT_LIMIT)) begin
+          dlv_wait_r[p] <= dlv_wait_r[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] grant_by_bank;
+  logic [NUM_BANKS-1:0] dlv_held;
+
+  assign dlv_held = i_dlv_valid & ~o_dlv_ready;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        grant_by_bank[b][p] = grant[p][b];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+    a_port_one_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant[p]));
+    a_grant_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant[p] & ~i_port_req_valid[p]) == '0);
+    a_one_pipe_result :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pipe_hit[p]));
+    a_spec_alloc_avail :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_spec_alloc_valid[p] |-> i_spec_avail[p]);
+  end
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_check
+    a_bank_one_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant_by_bank[b]));
+    a_bank_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bank_req_valid[b] |-> i_bank_req_ready[b]);
+    a_wdata_follows :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wdata_due_r[b] |-> i_port_wdata_valid[wdata_sel_r[b]]);
+    a_dlv_ready_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dlv_ready[b] |-> i_dlv_valid[b]);
+    a_dlv_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) dlv_held[b] |=> i_dlv_valid[b]);
+    a_dlv_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) dlv_held[b] |=> $stable(i_dlv[b]));
+  end
+`endif
+
+endmodule
