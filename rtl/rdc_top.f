@@ -1,0 +1,24 @@
+rtl/rdc_pkg.sv
+rtl/rdc_sram_sp.sv
+rtl/rdc_sram_1r1w.sv
+rtl/rdc_fifo.sv
+rtl/rdc_rr_arb.sv
+rtl/rdc_port_queue.sv
+rtl/rdc_port_resp.sv
+rtl/rdc_port.sv
+rtl/rdc_dispatch.sv
+rtl/rdc_tag_bank_decide.sv
+rtl/rdc_tag_bank_victim.sv
+rtl/rdc_tag_bank.sv
+rtl/rdc_data_bank.sv
+rtl/rdc_mshr_fbuf.sv
+rtl/rdc_mshr_slice.sv
+rtl/rdc_wbb.sv
+rtl/rdc_host_req.sv
+rtl/rdc_dmem_master.sv
+rtl/rdc_spec_port.sv
+rtl/rdc_spec.sv
+rtl/rdc_snoop.sv
+rtl/rdc_own.sv
+rtl/rdc_regs.sv
+rtl/rdc_top.sv
