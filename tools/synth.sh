@@ -2,19 +2,23 @@
 # Full-size synthesis and timing of rdc_top at the slow corner
 set -euo pipefail
 cd "$(dirname "$0")/.."
-out=build/synth
+out=build/synth/top
 mkdir -p "$out"
-lib_dir="${FLOW_HOME:?FLOW_HOME must point to the layout flow}/platforms/asap7/lib/NLDM"
+: "${FLOW_HOME:?FLOW_HOME must point to the layout flow, which holds the ASAP7 libraries}"
 
-libs=()
-for f in "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib.gz "$lib_dir"/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib; do
-  libs+=(--lib "$f")
-done
-for m in fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64; do
-  libs+=(--lib "$lib_dir/$m.lib")
-done
+echo "synth: gatesyn on rdc_top at 1739 ps, reports in $out"
+status=0
+TMPDIR=/tmp gatesyn tools/synth.tcl rdc_top "$out" all rtl/rdc_top.f >"$out/synth.log" 2>&1 || status=$?
+grep -E '^(synth:|Warning:)|FLOW-04[0-6]' "$out/synth.log" || true
 
-echo "synth: gatesyn on rdc_top at 1739 ps"
-TMPDIR=/tmp gatesyn --top rdc_top "${libs[@]}" --sdc syn/rdc_top.sdc --threads "$(nproc)" \
-  --same-polarity --blackbox fakeram7_256x256 --blackbox fakeram7_64x256 --blackbox fakeregfile_64x64 \
-  -o "$out/rdc_top.v" -f rtl/rdc_macros_sim.f -f rtl/rdc_top.f 2>&1 | tee "$out/synth.log"
+if [ -f "$out/units.txt" ]; then
+  echo "synth: cells, registers, macros, area and worst slack before repair by unit"
+  cat "$out/units.txt"
+  echo "synth: macros in the netlist"
+  cat "$out/macros.txt"
+fi
+if [ "$status" -ne 0 ]; then
+  echo "synth: FAIL (exit $status, log $out/synth.log)"
+  exit "$status"
+fi
+echo "synth: done"
