@@ -1,14 +1,17 @@
 # Rosella-DCOH timing constraints, 575 MHz, ASAP7 units (ps)
 
 set clock_period 1739
-set io_delay 520
+set io_delay_max 520
+set io_delay_min 0
 
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
 
 # Data pins: 30 % of the period is spent outside the block on each side
-set data_inputs [remove_from_collection [all_inputs] [get_ports {i_clk i_rst_n}]]
-set_input_delay $io_delay -clock core_clk $data_inputs
-set_output_delay $io_delay -clock core_clk [all_outputs]
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -max $io_delay_max -clock core_clk $data_inputs
+set_input_delay -min $io_delay_min -clock core_clk $data_inputs
+set_output_delay -max $io_delay_max -clock core_clk [all_outputs]
+set_output_delay -min $io_delay_min -clock core_clk [all_outputs]
 
 # The reset net is not buffered before placement, so it is left untimed here
 set_false_path -from [get_ports i_rst_n]
