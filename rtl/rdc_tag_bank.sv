@@ -189,6 +189,7 @@ module rdc_tag_bank
   logic                         dec_data_we;
   logic                         dec_data_rd;
   logic       [      WAY_W-1:0] dec_data_way;
+  logic       [      WAY_W-1:0] array_way;
   logic                         dec_rmw;
   logic                         dec_byp_c5;
   logic                         dec_byp_c6;
@@ -507,6 +508,7 @@ module rdc_tag_bank
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_set      (c3_op_r.line[SET_W-1:0]),
+      .i_next_set (c2_op_r.line[SET_W-1:0]),
       .i_eligible (eligible),
       .i_valid    (row_valid),
       .o_found    (vic_found),
@@ -728,11 +730,17 @@ module rdc_tag_bank
   assign o_vict_data_idx   = c5_vict_idx_r;
   assign o_vict_data       = c5_data_r;
 
+  // Every op in C3 reads the way it may need before its decision is known,
+  // so that the park and allocation logic stays off the enable and way pins
+  // of the macros. A read changes nothing, and only dec_data_rd takes the
+  // data it returns. Writes stay exact.
+  assign array_way         = (c3_op_r.kind == OP_FILL) ? c3_op_r.way : hit_any ? hit_way : vic_way;
+
   // Data array port: the C6 RMW write uses the slot left empty at issue
-  assign o_data_en         = c6_rmw_r || dec_data_en;
+  assign o_data_en         = c6_rmw_r || c3_valid_r;
   assign o_data_we         = c6_rmw_r || dec_data_we;
   assign o_data_set        = c6_rmw_r ? c6_set_r : c3_op_r.line[SET_W-1:0];
-  assign o_data_way        = c6_rmw_r ? c6_way_r : dec_data_way;
+  assign o_data_way        = c6_rmw_r ? c6_way_r : array_way;
   assign o_data_wdata      = c6_rmw_r ? c6_data_r : c3_wdata_r.data;
 
   // ---------------------------------------------------------------------------
@@ -769,6 +777,11 @@ module rdc_tag_bank
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c4_tag_we_r |-> !issue);
   a_data_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c6_rmw_r |-> !c3_valid_r);
+
+  // The early array access covers the decided one
+  a_data_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_data_en |-> c3_valid_r && (array_way == dec_data_way));
 
   // Allocation uses free, unreserved resources
   a_alloc_free :

@@ -6,8 +6,10 @@ module rdc_tag_bank_victim
     input logic i_clk,
     input logic i_rst_n,
 
-    // Victim choice for the set in the decide stage
+    // Victim choice for the set in the decide stage, and the set one stage
+    // behind, whose recency is read a cycle early
     input  logic [   SET_W-1:0] i_set,
+    input  logic [   SET_W-1:0] i_next_set,
     input  logic [NUM_WAYS-1:0] i_eligible,
     input  logic [NUM_WAYS-1:0] i_valid,
     output logic                o_found,
@@ -22,6 +24,12 @@ module rdc_tag_bank_victim
   localparam int NODES = 2 * NUM_WAYS - 1;
 
   logic [NUM_SETS-1:0][TREE_W-1:0] tree_r;
+  logic                            touch_r;
+  logic [   SET_W-1:0]             touch_set_r;
+  logic [  TREE_W-1:0]             touch_tree_r;
+  logic                            touch_hit;
+  logic [  TREE_W-1:0]             next_tree;
+  logic [  TREE_W-1:0]             read_tree_r;
   logic [  TREE_W-1:0]             tree;
   logic [  TREE_W-1:0]             tree_nxt;
   logic [NUM_WAYS-1:0]             invalid;
@@ -29,7 +37,21 @@ module rdc_tag_bank_victim
   logic [   NODES-1:0]             any;
   logic [   WAY_W-1:0]             lru_way;
 
-  assign tree = tree_r[i_set];
+  // Read the recency of the next set a cycle early. The held update is
+  // written at the end of this cycle, so it is taken from the hold.
+  assign next_tree = (touch_r && (touch_set_r == i_next_set)) ? touch_tree_r : tree_r[i_next_set];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_tree_r <= '0;
+    end else begin
+      read_tree_r <= next_tree;
+    end
+  end
+
+  // Recency of the set, with the update held from the op ahead
+  assign touch_hit = touch_r && (touch_set_r == i_set);
+  assign tree = touch_hit ? touch_tree_r : read_tree_r;
 
   // Lowest eligible invalid way
   assign invalid = i_eligible & ~i_valid;
@@ -77,11 +99,29 @@ module rdc_tag_bank_victim
     end
   end
 
+  // Write the update one cycle late. This keeps the decode of 256 rows off
+  // the decide path, and the op behind reads the held update through
+  // touch_hit, so every victim choice is the same as with a direct write.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      touch_r <= 1'b0;
+    end else begin
+      touch_r <= i_touch;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_touch) begin
+      touch_set_r  <= i_set;
+      touch_tree_r <= tree_nxt;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tree_r <= '0;
-    end else if (i_touch) begin
-      tree_r[i_set] <= tree_nxt;
+    end else if (touch_r) begin
+      tree_r[touch_set_r] <= touch_tree_r;
     end
   end
 
