@@ -43,31 +43,29 @@ module rdc_dispatch
     output logic      [NUM_PORTS-1:0][DATA_W-1:0] o_port_res_data
 );
 
-  // Cycles from grant (C1) to pipeline result (C5)
-  localparam int RES_LATENCY = 4;
   localparam int DLV_WAIT_LIMIT = 8;
   localparam int DLV_WAIT_W = $clog2(DLV_WAIT_LIMIT + 1);
 
-  logic [   BANK_W-1:0]                  diag_r;
-  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0] match_req;
-  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0] grant;
-  logic [NUM_PORTS-1:0]                  port_taken;
-  logic [NUM_BANKS-1:0]                  bank_taken;
-  logic [NUM_PORTS-1:0]                  hole;
-  logic [NUM_BANKS-1:0][     PORT_W-1:0] wdata_sel_r;
-  logic [NUM_BANKS-1:0]                  wdata_due_r;
+  logic [   BANK_W-1:0]                 diag_r;
+  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0] match_req;
+  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0] grant;
+  logic [NUM_PORTS-1:0]                 port_taken;
+  logic [NUM_BANKS-1:0]                 bank_taken;
+  logic [NUM_PORTS-1:0]                 hole;
+  logic [NUM_BANKS-1:0][    PORT_W-1:0] wdata_sel_r;
+  logic [NUM_BANKS-1:0]                 wdata_due_r;
 
   // Result crossbar
-  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0] pipe_hit;
-  logic [NUM_PORTS-1:0]                  pipe_valid;
-  logic [NUM_PORTS-1:0][     BANK_W-1:0] pipe_bank;
-  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0] dlv_req;
-  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0] dlv_arb_req;
-  logic [NUM_PORTS-1:0][  NUM_BANKS-1:0] dlv_grant;
-  logic [NUM_PORTS-1:0][     BANK_W-1:0] dlv_bank;
-  logic [NUM_PORTS-1:0]                  dlv_valid;
-  logic [NUM_PORTS-1:0][ DLV_WAIT_W-1:0] dlv_wait_r;
-  logic [NUM_PORTS-1:0][RES_LATENCY-1:0] hole_pipe_r;
+  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0] pipe_hit;
+  logic [NUM_PORTS-1:0]                 pipe_valid;
+  logic [NUM_PORTS-1:0][    BANK_W-1:0] pipe_bank;
+  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0] dlv_req;
+  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0] dlv_arb_req;
+  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0] dlv_grant;
+  logic [NUM_PORTS-1:0][    BANK_W-1:0] dlv_bank;
+  logic [NUM_PORTS-1:0]                 dlv_valid;
+  logic [NUM_PORTS-1:0][DLV_WAIT_W-1:0] dlv_wait_r;
+  logic [NUM_PORTS-1:0]                 hole_last_r;
 
   // Match ports to banks with a wrapped wavefront; the first diagonal rotates every cycle
   always_comb begin
@@ -200,24 +198,25 @@ module rdc_dispatch
     end
   end
 
-  // Skip one grant of a port whose deliveries keep losing to its pipeline results,
-  // so that a result slot opens RES_LATENCY cycles later.
+  // Skip every other grant of a port whose deliveries have lost to its pipeline
+  // results for DLV_WAIT_LIMIT cycles, until they drain. Each skipped grant (C1)
+  // leaves the port's result path free four cycles later (C5).
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      hole[p] = (dlv_wait_r[p] == DLV_WAIT_W'(DLV_WAIT_LIMIT)) && (hole_pipe_r[p] == '0);
+      hole[p] = (dlv_wait_r[p] == DLV_WAIT_W'(DLV_WAIT_LIMIT)) && !hole_last_r[p];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       dlv_wait_r  <= '0;
-      hole_pipe_r <= '0;
+      hole_last_r <= '0;
     end else begin
+      hole_last_r <= hole;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        hole_pipe_r[p] <= {hole_pipe_r[p][RES_LATENCY-2:0], hole[p]};
-        if (dlv_valid[p] || !(|dlv_req[p])) begin
+        if (!(|dlv_req[p])) begin
           dlv_wait_r[p] <= '0;
-        end else if (dlv_wait_r[p] != DLV_WAIT_W'(DLV_WAIT_LIMIT)) begin
+        end else if (!dlv_valid[p] && (dlv_wait_r[p] != DLV_WAIT_W'(DLV_WAIT_LIMIT))) begin
           dlv_wait_r[p] <= dlv_wait_r[p] + 1'b1;
         end
       end
