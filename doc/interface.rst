@@ -1,0 +1,805 @@
+Rosella-DCOH interface
+======================
+
+Rosella-DCOH is a 1 MiB coherent device cache. It serves four 512-bit AXI4
+lookup ports, keeps the lines it caches coherent with the host through a
+message-level host coherence port, fetches and writes back device-biased lines
+through an AXI4 master port to device memory, and is configured through APB4
+registers. The whole block runs on one clock, ``i_clk`` (575 MHz in ASAP7),
+with one synchronous active-low reset, ``i_rst_n``.
+
+This document specifies what you see at the ports and registers. It is
+written so that you can verify the block from it without reading the RTL.
+
+Geometry and addresses
+----------------------
+
+A line is 64 bytes, so one 512-bit beat carries one line. Physical addresses
+are 52 bits. Message and device-memory addresses that carry a line address
+hold byte address bits [51:6].
+
+The cache has 4 banks of 256 sets of 16 ways (1 MiB). The address is split as
+follows.
+
+============  =========  ==============================================
+Field         Bits       Use
+============  =========  ==============================================
+line offset   [5:0]      ignored by the cache (whole lines)
+bank          [7:6]      lines interleave across the four banks
+set           [15:8]     256 sets per bank
+tag           [51:16]    36 bits
+region        [51:21]    2 MiB ownership regions
+============  =========  ==============================================
+
+Ports
+-----
+
+Parameter ``AXI_ID_W`` (default 8) sets the ID width of the lookup ports.
+Signals marked [P] are packed arrays with one element per lookup port
+(``[NUM_PORTS-1:0]``, four ports). Every port is sampled and driven on the
+rising edge of ``i_clk``.
+
+Clock, reset and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=============  ===  =====  ===========================================
+Signal         Dir  Width  Description
+=============  ===  =====  ===========================================
+i_clk          in   1      clock
+i_rst_n        in   1      synchronous reset, active low
+o_irq          out  1      level interrupt
+=============  ===  =====  ===========================================
+
+Lookup port signals
+~~~~~~~~~~~~~~~~~~~
+
+==============  ===  ================  ========================================
+Signal          Dir  Width             Description
+==============  ===  ================  ========================================
+i_axi_arvalid   in   [P]               read address valid
+o_axi_arready   out  [P]               read address ready
+i_axi_arid      in   [P][AXI_ID_W]     read ID
+i_axi_araddr    in   [P][52]           byte address
+i_axi_arlen     in   [P][8]            beats minus one
+i_axi_arsize    in   [P][3]            must be 6 (64 bytes)
+i_axi_arburst   in   [P][2]            0 FIXED, 1 INCR, 2 WRAP
+o_axi_rvalid    out  [P]               read data valid
+i_axi_rready    in   [P]               read data ready
+o_axi_rid       out  [P][AXI_ID_W]     read ID
+o_axi_rdata     out  [P][512]          one line
+o_axi_rresp     out  [P][2]            0 OKAY, 2 SLVERR
+o_axi_rlast     out  [P]               last beat of the burst
+o_axi_ruser     out  [P][7]            {speculative, spec_id[5:0]}
+i_axi_awvalid   in   [P]               write address valid
+o_axi_awready   out  [P]               write address ready
+i_axi_awid      in   [P][AXI_ID_W]     write ID
+i_axi_awaddr    in   [P][52]           byte address
+i_axi_awlen     in   [P][8]            beats minus one
+i_axi_awsize    in   [P][3]            must be 6 (64 bytes)
+i_axi_awburst   in   [P][2]            0 FIXED, 1 INCR, 2 WRAP
+i_axi_wvalid    in   [P]               write data valid
+o_axi_wready    out  [P]               write data ready
+i_axi_wdata     in   [P][512]          one line
+i_axi_wstrb     in   [P][64]           byte enables
+i_axi_wlast     in   [P]               last beat of the burst
+o_axi_bvalid    out  [P]               write response valid
+i_axi_bready    in   [P]               write response ready
+o_axi_bid       out  [P][AXI_ID_W]     write ID
+o_axi_bresp     out  [P][2]            0 OKAY, 2 SLVERR
+==============  ===  ================  ========================================
+
+Sideband signals
+~~~~~~~~~~~~~~~~
+
+==============  ===  =========  ==============================================
+Signal          Dir  Width      Description
+==============  ===  =========  ==============================================
+o_spec_valid    out  [P]        one event this cycle
+o_spec_squash   out  [P]        1 squash, 0 commit
+o_spec_id       out  [P][6]     speculation ID the event applies to
+==============  ===  =========  ==============================================
+
+Host port signals
+~~~~~~~~~~~~~~~~~
+
+================  ===  =====  ===================================================
+Signal            Dir  Width  Description
+================  ===  =====  ===================================================
+o_req_rd_valid    out  1      read lane valid
+i_req_rd_ready    in   1      read lane ready
+o_req_rd_opcode   out  2      0 RdShared, 1 RdOwn, 2 RdOwnNoData
+o_req_rd_addr     out  46     line address
+o_req_rd_tag      out  8      host tag
+o_req_ev_valid    out  1      evict lane valid
+i_req_ev_ready    in   1      evict lane ready
+o_req_ev_opcode   out  1      0 DirtyEvict, 1 CleanEvict
+o_req_ev_addr     out  46     line address
+o_req_ev_data     out  512    DirtyEvict data
+i_rsp_go_valid    in   1      GO lane valid
+i_rsp_go_tag      in   8      host tag
+i_rsp_go_kind     in   2      0 GO-S, 1 GO-E, 2 GO-M, 3 GO-Retry
+i_rsp_data_valid  in   1      data lane valid
+i_rsp_data_tag    in   8      host tag
+i_rsp_data        in   512    line data
+o_rsp_ready       out  1      host response ready for both lanes
+i_snp_valid       in   1      snoop valid
+o_snp_ready       out  1      snoop ready
+i_snp_opcode      in   2      0 SnpInv, 1 SnpData, 2 SnpCur
+i_snp_addr        in   46     line address
+i_snp_id          in   8      snoop ID
+o_snprsp_valid    out  1      snoop response valid
+i_snprsp_ready    in   1      snoop response ready
+o_snprsp_opcode   out  2      0 RspI, 1 RspS, 2 RspFwdM
+o_snprsp_id       out  8      ID of the snoop answered
+o_snprsp_data     out  512    RspFwdM data
+================  ===  =====  ===================================================
+
+Device-memory signals
+~~~~~~~~~~~~~~~~~~~~~
+
+==============  ===  =====  ==============================================
+Signal          Dir  Width  Description
+==============  ===  =====  ==============================================
+o_dm_arvalid    out  1      read address valid
+i_dm_arready    in   1      read address ready
+o_dm_arid       out  7      read ID
+o_dm_araddr     out  52     line-aligned byte address
+o_dm_arlen      out  8      always 0
+o_dm_arsize     out  3      always 6
+o_dm_arburst    out  2      always 1 (INCR)
+i_dm_rvalid     in   1      read data valid
+o_dm_rready     out  1      read data ready
+i_dm_rid        in   7      read ID
+i_dm_rdata      in   512    line data
+i_dm_rresp      in   2      read response
+i_dm_rlast      in   1      last beat (every beat is last)
+o_dm_awvalid    out  1      write address valid
+i_dm_awready    in   1      write address ready
+o_dm_awid       out  7      write ID
+o_dm_awaddr     out  52     line-aligned byte address
+o_dm_awlen      out  8      always 0
+o_dm_awsize     out  3      always 6
+o_dm_awburst    out  2      always 1 (INCR)
+o_dm_wvalid     out  1      write data valid
+i_dm_wready     in   1      write data ready
+o_dm_wdata      out  512    line data
+o_dm_wstrb      out  64     always all ones
+o_dm_wlast      out  1      always 1
+i_dm_bvalid     in   1      write response valid
+o_dm_bready     out  1      write response ready
+i_dm_bid        in   7      write ID
+i_dm_bresp      in   2      write response
+==============  ===  =====  ==============================================
+
+APB signals
+~~~~~~~~~~~
+
+The APB clock is ``i_clk``.
+
+===============  ===  =====  =======================================
+Signal           Dir  Width  Description
+===============  ===  =====  =======================================
+i_apb_psel       in   1      select
+i_apb_penable    in   1      access phase
+i_apb_pwrite     in   1      write
+i_apb_paddr      in   12     byte address
+i_apb_pwdata     in   32     write data
+i_apb_pstrb      in   4      write byte strobes
+i_apb_pprot      in   3      ignored
+o_apb_pready     out  1      1 in every access phase outside reset
+o_apb_prdata     out  32     read data
+o_apb_pslverr    out  1      1 for an address outside the map
+===============  ===  =====  =======================================
+
+Lookup ports
+------------
+
+Bursts
+~~~~~~
+
+Every beat carries one whole line, so ``AxSIZE`` must be 6 and the address
+bits [5:0] are ignored. A burst of ``AxLEN + 1`` beats becomes that many line
+requests. INCR bursts of 1 to 256 beats step by one line per beat. The block
+does not check the 4 KiB boundary, so an INCR burst that crosses it is served
+at the incremented addresses. WRAP bursts of 2, 4, 8 or 16 beats wrap within
+the naturally aligned block of that many lines, starting at the given line.
+
+A burst that is FIXED, has ``AxSIZE`` other than 6, or is WRAP with another
+length is unsupported. It does not touch the cache and is answered SLVERR on
+every R beat (with ``RLAST`` on the last) or on its B, and its W beats are
+accepted and dropped. Unsupported bursts keep their place in the per-ID order.
+
+Responses and order
+~~~~~~~~~~~~~~~~~~~
+
+R beats of one ID leave in the order of their ARs, and the beats of a burst in
+burst order. B responses of one ID leave in the order of their AWs. Responses
+of different IDs can leave in any order, and R beats of different IDs can
+interleave. A B is returned once every line of its burst has completed.
+Write data must follow the AXI4 rule that W beats come in AW order. AR and AW
+can be held not ready while the port's 64 response slots are in use.
+
+``RRESP`` is SLVERR on a beat whose line could not be read from device memory
+(see `Device-memory port`_). ``BRESP`` is SLVERR when any line of the burst
+failed in this way. Such a line of a write burst is not written. Every other
+beat and response of a supported burst is OKAY.
+
+Speculative delivery
+~~~~~~~~~~~~~~~~~~~~
+
+A read miss to host memory can be delivered before the host has ordered it
+(before GO). Such a beat is speculative: ``RUSER[6]`` is 1 and ``RUSER[5:0]``
+holds a speculation ID from the port's pool of 64. A non-speculative beat has
+``RUSER`` equal to 0 and its data is final. A speculative beat is final only
+when its ID is committed on the sideband, and it must be discarded and
+reissued by the master when its ID is squashed. A hit on a line that is still
+awaiting GO is also speculative, and so is a read merged into a write miss
+before GO. Device-memory fills are final on arrival, so their beats are not
+speculative.
+
+A port has at most 4 speculative deliveries outstanding against one miss. A
+further read of that port to the line waits for GO and is then delivered
+non-speculatively. When the port has no free speculation ID, a speculative
+delivery waits until an ID frees or GO arrives.
+
+Commit and squash sideband
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For every R beat with ``RUSER[6]`` set the block emits exactly one event on
+its port's sideband, with ``o_spec_id`` equal to the beat's ID, in a cycle
+after the beat's R handshake. ``o_spec_squash`` tells whether the data was
+discarded (1) or is final (0). There is no ready: each port emits at most one
+event per cycle, and the master must take it. The ID is free again after its
+event and can appear on a later beat.
+
+An ID is committed when GO for its miss arrives and the miss is not poisoned.
+An ID is squashed when a SnpInv poisons its miss or the host answers GO-Retry.
+A squash covers every delivery made from the discarded data, on every port,
+including requests merged from other ports. When a port has a squash and a
+commit ready in the same cycle, the squash is emitted first.
+
+Latency
+~~~~~~~
+
+A read hit has ``RVALID`` no later than the 6th cycle after its AR handshake
+(handshake in cycle 0) when the bank is free and no older response of the same
+ID is pending. The first beat of a read miss is valid no later than the 4th
+cycle after the host data handshake. A master that reissues a squashed read in
+the cycle after the squash has its AR accepted within 10 cycles of the
+poisoning SnpInv or GO-Retry handshake, or of the R beat if that is later.
+
+Host coherence port
+-------------------
+
+The host coherence port carries messages on four channels. Every channel
+transfers on a valid and ready handshake, except the two host response lanes,
+which share ``o_rsp_ready``. Outside reset ``o_rsp_ready`` is 1, so host
+responses are never back-pressured. While ``i_rst_n`` is low every ready and
+valid driven by the block is 0.
+
+Device requests
+~~~~~~~~~~~~~~~
+
+The device request channel has a read lane and an evict lane, which are
+independent.
+
+=============  ====  ==========================================================
+Message        Lane  Sent when
+=============  ====  ==========================================================
+RdShared       read  read miss to a line the device does not hold
+RdOwn          read  partial-line write to a line the device holds in S or not
+                     at all
+RdOwnNoData    read  full-line write to a line held in S or not at all, and
+                     every line of a host-to-device flip not held in E or M
+DirtyEvict     ev    a modified line leaves the cache (data carried)
+CleanEvict     ev    an unmodified E line leaves the cache
+=============  ====  ==========================================================
+
+A read-type request carries a host tag, ``{1'b0, bank[1:0], mshr[4:0]}``,
+which names the miss. The device never uses a tag with bit 7 set, and it
+reuses a tag only after the previous attempt on it has ended. A resend after
+poison or GO-Retry uses the same tag. Evicts carry no tag and get no
+response: they are posted.
+
+Host responses
+~~~~~~~~~~~~~~
+
+=========  =========================================================
+Response   Meaning for the device
+=========  =========================================================
+GO-S       line is ordered and may be held in S
+GO-E       line is ordered and may be held in E (in M for a write)
+GO-M       line is ordered and held in M, and must be written back
+           (ownership requests only)
+GO-Retry   the attempt is dropped and is sent again
+data       512-bit line data for a tag, final only at its GO
+=========  =========================================================
+
+GO and data for one tag come in either order, and a GO and a data message
+can arrive in the same cycle on the two lanes. An attempt ends when its GO
+and the data it expects have both arrived. RdShared accepts GO-S or GO-E.
+RdOwn and RdOwnNoData accept GO-E or GO-M. RdShared and RdOwn expect one
+data message, RdOwnNoData none.
+
+Line states
+~~~~~~~~~~~
+
+The device holds a host-bias line in I, S, E or M, as the host has granted
+it. The device holds E or M only after the matching GO. A read installs the
+state its GO grants. A write installs M. A write hit on E changes the line
+to M without a message. An S line can be dropped without a message. An E
+line leaves with CleanEvict and an M line with DirtyEvict.
+
+Snoops
+~~~~~~
+
+The host snoops with SnpInv (invalidate), SnpData (read, keeping a shared
+copy) and SnpCur (read the current value, keeping state). Each snoop is
+answered with the snoop's ID, and responses leave in the order their snoops
+were accepted. Up to 8 snoops are in flight. Snoop IDs are only echoed and
+need not be unique.
+
+For a line in the tags the answer depends on its state.
+
+=======  =====  ===========  ===========  ================
+Snoop    I      S            E            M
+=======  =====  ===========  ===========  ================
+SnpInv   RspI   RspI, to I   RspI, to I   RspFwdM, to I
+SnpData  RspI   RspS, S      RspS, to S   RspFwdM, to S
+SnpCur   RspI   RspS, S      RspS, E      RspFwdM, to E
+=======  =====  ===========  ===========  ================
+
+The state after the comma is the line's new state.
+
+RspFwdM carries the line's latest data. After RspFwdM the line is clean:
+the host owns the dirty data.
+
+A snoop that finds its line in the writeback buffer, with the evict not yet
+presented on the evict lane, is answered from the entry as follows.
+
+=======  ==============================  ===============================
+Snoop    dirty entry (DirtyEvict)        clean E entry (CleanEvict)
+=======  ==============================  ===============================
+SnpInv   RspFwdM, evict cancelled        RspI, evict cancelled
+SnpData  RspFwdM, evict cancelled        RspS, evict cancelled
+SnpCur   RspFwdM, becomes CleanEvict     RspS, CleanEvict kept
+=======  ==============================  ===============================
+
+An evict counts as sent from the cycle it is presented, because valid cannot
+drop before the handshake. A snoop that finds its line in an evict that is
+presented but not yet accepted holds its response, and every later snoop
+response with it, until the evict has been accepted. It then answers RspI,
+and the host takes the data from the evict. A snoop that finds its line in a
+writeback entry bound for device memory holds its response until that write
+has its response, then answers RspI.
+
+A snoop that finds an outstanding read-type request for its line (presented,
+no GO yet) is answered as follows.
+
+==================  =========================  ================================
+Snoop               Request was an S upgrade   Line was not held
+==================  =========================  ================================
+SnpInv              RspI, S line invalidated,  RspI, miss poisoned
+                    miss poisoned
+SnpData or SnpCur   RspS, line stays S         RspI, no change
+==================  =========================  ================================
+
+A snoop that finds a miss whose GO has arrived but whose line is not yet
+installed waits for the install and is then answered from the tags. A snoop
+to a device-bias line answers RspI, changes nothing and sets the protocol
+error flag.
+
+Poison and resend
+~~~~~~~~~~~~~~~~~
+
+A poisoned miss discards its host data, squashes every ID delivered from it,
+and takes no new merge until fresh data arrives. Its write data and byte
+mask are kept. When the poisoned attempt has ended, its data is thrown away
+whenever it comes and nothing is installed:
+
+* After GO-S, the device resends the request.
+* After GO-E or GO-M, the device sends CleanEvict for the line on the evict
+  lane, and resends its request only after that CleanEvict has been
+  accepted.
+
+A poisoned miss never holds E or M, and a write waiting on it returns B only
+after a later attempt installs the line.
+
+GO-Retry
+~~~~~~~~
+
+Any data for an attempt that the host answers with GO-Retry arrives before the
+GO-Retry or in the same cycle, and none follows it. GO-Retry ends the attempt
+at once: the device discards the host data, squashes every ID delivered from
+it, keeps any write data, and resends the request 16 cycles later.
+
+Unexpected messages
+~~~~~~~~~~~~~~~~~~~
+
+A host message that the receiving miss does not expect is dropped and sets the
+protocol error flag. This covers a GO or data for a tag with no outstanding
+attempt or with bit 7 set, a second GO or second data for one attempt, GO-S
+for RdOwn or RdOwnNoData, GO-M for RdShared, and data for RdOwnNoData. A
+miss that dropped a message goes on waiting for the messages it expects.
+
+Rules for the host
+~~~~~~~~~~~~~~~~~~
+
+The host must:
+
+* Answer every read-type request with exactly one GO of a kind the request
+  accepts, and with data as the request expects, or with GO-Retry as above.
+* Accept device requests on both lanes without waiting for any snoop
+  response.
+* Deliver a snoop that it sent before a GO no later than the cycle before
+  that GO. A snoop accepted in the same cycle as a GO for its line is ordered
+  after the GO and applies to the state the GO granted.
+* After a snoop for a line with an outstanding device read-type request, send
+  only that request's data and GO for the line, and no further snoop for it
+  until that GO has been sent.
+* Deliver an accepted evict to its home before any snoop response accepted
+  after it.
+* Keep the current value of a line that it granted with GO-M until it
+  receives the line back, because a poisoned GO-M attempt returns it with
+  CleanEvict.
+* Write any dirty copy of a line in the device-memory window to device
+  memory before it answers RdOwnNoData for that line.
+
+Rules for the device
+~~~~~~~~~~~~~~~~~~~~
+
+The device:
+
+* Has at most one read-type request outstanding per line, from the cycle it
+  is presented until its attempt ends.
+* Sends RdShared only for a line it does not hold, and RdOwn or RdOwnNoData
+  only for a line it holds in S or not at all.
+* Sends DirtyEvict or CleanEvict only for a line it holds in E or M, or
+  CleanEvict for the line of a poisoned GO-E or GO-M, with the line's latest
+  data in DirtyEvict.
+* Presents an evict of a line before any later read-type request of that line.
+  A read of a line in the writeback buffer waits until the evict is accepted.
+* Presents no read-type request and no evict for a line from the cycle after
+  a snoop of that line is accepted until its response has been accepted.
+* Sends nothing on the host request channel for a device-bias line.
+* Delivers each dirty line's latest value to its home exactly once, by
+  DirtyEvict, RspFwdM or a device-memory write.
+
+Device-memory port
+------------------
+
+The device-memory port is an AXI4 master that reads and writes whole lines in
+single beats. It carries the misses and writebacks of device-bias lines, and
+writebacks of dirty lines during flips and range operations.
+
+==========  ========================================  =========================
+Transfer    ID                                        Outstanding
+==========  ========================================  =========================
+read        ``{bank[1:0], mshr[4:0]}``                one per miss, 128 in all
+write       ``{3'b100, bank[1:0], wbb[1:0]}``         one per writeback entry,
+                                                      16 in all
+==========  ========================================  =========================
+
+Responses can return in any order. A read of a line is issued only after the
+write response of any earlier write of that line. A full-line write miss to a
+device-bias line reads nothing and installs the line in M.
+
+A read response with ``RRESP[1]`` set is an error. The device answers
+SLVERR to every request merged on that miss, installs nothing, frees the
+miss, sets the device-memory read error flag and captures the address. A
+write response with ``BRESP[1]`` set is an error. The line stays in its
+writeback entry and is written again, up to 4 more times. If the last write
+also fails, the line is dropped, the device-memory write error flag is set,
+the address is captured, and a flip or range operation in progress reports
+failure.
+
+Ownership
+---------
+
+Bias regions
+~~~~~~~~~~~~
+
+Device memory appears in a 512 MiB window of the address space at a
+programmable base (``HDM_BASE``), aligned to 512 MiB. Inside the window,
+address bits [28:21] index a table of 256 entries, one per 2 MiB region.
+Addresses outside the window are host memory and always host-bias.
+
+Each region is in one of four states.
+
+=========  ====  =============================================================
+State      Code  Routing
+=========  ====  =============================================================
+HOST       0     misses to the host (RdShared, RdOwn, RdOwnNoData), evicts to
+                 the host
+DEVICE     1     misses to device memory, filled in E (M for a write), dirty
+                 victims written to device memory, clean victims dropped
+TO_HOST    2     device-to-host flip running (see `Flips`_)
+TO_DEVICE  3     host-to-device flip running, misses to the host with RdOwn
+                 or RdOwnNoData, victims as in DEVICE
+=========  ====  =============================================================
+
+The code puts the target bias in bit 0 and a running flip in bit 1.
+
+A line filled under DEVICE is device-bias until it leaves the cache, even if
+its region flips to HOST meanwhile (the flip writes it back). A line filled
+under HOST leaves as host-bias, except in a region that is TO_DEVICE or
+DEVICE: there a dirty line is written to device memory and a clean line is
+dropped. The device sends nothing to the host for a line of a DEVICE region,
+and snoops to such a line are handled as described in `Snoops`_.
+
+Setting bias directly
+~~~~~~~~~~~~~~~~~~~~~
+
+The bias table can be written through the shadow registers and applied at a
+commit without any walk. You must do so only for a region that the cache
+holds no line of and that no request targets, for example right after reset
+and before traffic. The block does not check this. Use a flip otherwise.
+
+Flips
+~~~~~
+
+A flip changes one region's bias with traffic running. It is started by a
+commit with ``FLIP_CMD.START`` set. Host software must not access a region
+while it flips. A flip to the bias the region already has ends at once.
+
+Host to device (TO_DEVICE) takes ownership of every line of the region so
+that no host cache keeps a copy:
+
+* Misses to the region send RdOwn (RdOwnNoData for full-line writes) for the
+  whole flip and are not held.
+* The walker steps through the region's lines. A line the device holds in E
+  or M needs nothing. An S line is upgraded with RdOwnNoData and becomes E at
+  GO, unless it was snooped away first, in which case nothing is installed.
+  A line the device does not hold gets RdOwnNoData and nothing is installed.
+* Dirty victims of the region are written to device memory, and their
+  entries free on the write response. Clean victims are dropped. No evict of
+  the region is sent to the host.
+* After the walk, new misses to the region are held while its outstanding
+  misses and writeback entries drain. The region then becomes DEVICE.
+
+Device to host (TO_HOST) walks the 256 sets of every bank and keeps a done bit
+per set:
+
+* From the start of the flip, requests to a set of the region not yet done
+  are held, hits included, and the set is walked next.
+* A first pass writes the region's dirty lines to device memory while hits
+  continue.
+* A second, short pass holds requests, writes back lines dirtied since and
+  invalidates every line of the region.
+* A set is done only when the region's misses in that set have drained,
+  their fills have been walked, and its write responses have returned.
+  Requests in a done set are host-bias.
+* When every set is done and the region's misses and writeback entries have
+  drained, the region becomes HOST.
+
+Range operations
+~~~~~~~~~~~~~~~~
+
+A range operation covers a naturally aligned power-of-two range, given by a
+base and a log2 size from one line (6) to the whole address space (52).
+Flush writes back dirty lines and invalidates them, and keeps clean lines.
+Invalidate writes back dirty lines and invalidates every line. Dirty lines go
+to their home by their bias (DirtyEvict or a device-memory write), and clean
+E lines of host-bias regions leave with CleanEvict on invalidate.
+
+An operation covers every line that is valid or being filled at the commit
+that starts it. It waits for the range's misses outstanding at the commit
+before walking. Lines brought in after the commit are not affected.
+
+Flips and range operations use idle tag-pipeline slots and at least one slot
+in 16 when a bank is busy, and at most ``WALK_QUOTA`` misses and writeback
+entries per bank. One operation runs at a time. ``STATUS.BUSY`` is 1 while it
+runs, and ``IRQ_STATUS.OP_DONE`` is set when it ends.
+
+Way masks and partitions
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each port carries a 3-bit partition ID (``PORT_PART``), and each of the 8
+partitions has a 16-bit way mask (``WAY_MASK0`` to ``WAY_MASK7``). A miss
+chooses its victim among the ways of its partition's mask: invalid ways
+first, then pseudo-LRU, never a way reserved by another pending fill.
+Lookups search all 16 ways, so lines in ways removed from a mask stay valid
+until they are replaced. A fill completes into the way reserved when its miss
+was allocated, even if a later commit removed that way from the mask.
+
+Registers
+---------
+
+The registers are 32 bits wide at word-aligned byte addresses. Writes honour
+``PSTRB``. Reads and writes of addresses outside the map return 0, are
+ignored and answer ``PSLVERR``. Writes to read-only registers are ignored.
+Every access completes without wait states.
+
+Configuration registers (marked S) are shadowed. A write changes the shadow
+copy, a read returns the shadow copy, and the block uses the live copy,
+which changes only at a commit.
+
+=======  ==============  ======  ===========  ==========================================
+Offset   Name            Access  Reset        Description
+=======  ==============  ======  ===========  ==========================================
+0x000    ID              RO      0x52444348   block identifier
+0x004    VERSION         RO      0x00010000   major [31:16], minor [15:0]
+0x008    CTRL            RW      0x00000001   counter control
+0x00C    STATUS          RO      0x00000000   reset walk and operation status
+0x010    HDM_BASE_LO     RW, S   0x00000000   window base, address bits [31:29]
+0x014    HDM_BASE_HI     RW, S   0x00000000   window base, address bits [51:32]
+0x018    PORT_PART       RW, S   0x00000000   partition ID of each port
+0x01C    WALK_QUOTA      RW, S   0x00000002   walker resources per bank
+0x020    WAY_MASK0..7    RW, S   0x0000FFFF   way mask of partitions 0 to 7 (4 apart)
+0x040    FLIP_CMD        RW, S   0x00000000   flip region and target
+0x044    RANGE_BASE_LO   RW, S   0x00000000   range base, address bits [31:6]
+0x048    RANGE_BASE_HI   RW, S   0x00000000   range base, address bits [51:32]
+0x04C    RANGE_CMD       RW, S   0x00000000   range size and operation
+0x050    COMMIT          WO      0x00000000   apply the shadow registers
+0x060    ERR_STATUS      W1C     0x00000000   error flags
+0x064    ERR_ADDR_LO     RO      0x00000000   captured address bits [31:6]
+0x068    ERR_ADDR_HI     RO      0x00000000   captured address bits [51:32]
+0x070    IRQ_EN          RW      0x00000000   interrupt enables
+0x074    IRQ_STATUS      RO/W1C  0x00000000   interrupt sources
+0x080    HIT_P0..3       RO      0x00000000   hits of ports 0 to 3 (4 apart)
+0x090    MISS_P0..3      RO      0x00000000   misses of ports 0 to 3 (4 apart)
+0x0A0    SQUASH          RO      0x00000000   squash events
+0x0A4    RETRY           RO      0x00000000   GO-Retry responses
+0x100    BIAS0..15       RW, S   0x00000000   bias table, 16 entries per word
+=======  ==============  ======  ===========  ==========================================
+
+Unlisted bits read 0 and ignore writes.
+
+Fields
+~~~~~~
+
+=============  =========  =========  ===========================================================
+Register       Bits       Field      Description
+=============  =========  =========  ===========================================================
+ID             [31:0]     ID         "RDCH" in ASCII
+CTRL           [0]        CNT_EN     counters count while 1
+CTRL           [1]        CNT_CLR    write 1 to clear every counter, reads 0
+STATUS         [0]        INIT_DONE  1 once the reset walk has finished
+STATUS         [1]        BUSY       flip or range operation running
+STATUS         [2]        OP_FAIL    the last operation lost a line to a device-memory write
+                                     error, cleared by the next commit that starts one
+HDM_BASE_LO    [31:29]    BASE       address bits [31:29] of the window base
+HDM_BASE_HI    [19:0]     BASE       address bits [51:32] of the window base
+PORT_PART      [4p+2:4p]  PART_p     partition ID of port p (p = 0 to 3)
+WALK_QUOTA     [2:0]      QUOTA      misses and writeback entries per bank for the walker,
+                                     1 to 4; 0 is taken as 1 and values above 4 as 4
+WAY_MASKn      [15:0]     MASK       ways partition n may fill
+FLIP_CMD       [7:0]      REGION     region index (address bits [28:21])
+FLIP_CMD       [8]        TARGET     0 HOST, 1 DEVICE
+FLIP_CMD       [31]       START      start the flip at the commit, cleared by that commit
+RANGE_BASE_LO  [31:6]     BASE       address bits [31:6] of the range base
+RANGE_BASE_HI  [19:0]     BASE       address bits [51:32] of the range base
+RANGE_CMD      [5:0]      LOG2       log2 of the size in bytes, 6 to 52; smaller values are
+                                     taken as 6 and larger as 52; base bits below it are ignored
+RANGE_CMD      [9:8]      OP         1 flush, 2 invalidate, 0 and 3 nothing
+RANGE_CMD      [31]       START      start the operation at the commit, cleared by that commit
+COMMIT         [0]        COMMIT     write 1 to commit
+ERR_STATUS     [0]        PROTOCOL   unexpected host message or snoop to a device-bias line
+ERR_STATUS     [1]        REFUSED    a commit was refused
+ERR_STATUS     [2]        DM_READ    device-memory read error
+ERR_STATUS     [3]        DM_WRITE   device-memory write dropped after its last try
+ERR_ADDR_LO    [31:6]     ADDR       line address bits [31:6] of the captured error
+ERR_ADDR_HI    [19:0]     ADDR       line address bits [51:32] of the captured error
+IRQ_EN         [4:0]      EN         enable for each IRQ_STATUS bit
+IRQ_STATUS     [3:0]      ERR        ERR_STATUS[3:0], cleared through ERR_STATUS
+IRQ_STATUS     [4]        OP_DONE    flip or range operation ended (W1C)
+BIASw          [2i+1:2i]  ENTRY_i    region 16w + i: read the live state code, write bit 0
+                                     to the shadow bias (bit 1 of a write is ignored)
+=============  =========  =========  ===========================================================
+
+``o_irq`` is 1 while ``IRQ_STATUS & IRQ_EN`` is not zero.
+
+``ERR_ADDR`` captures the line address of a device-memory read or write
+error when both ``DM_READ`` and ``DM_WRITE`` are clear, so it keeps the first
+such error until you clear them.
+
+Counters are 32 bits and wrap. Every line request of a supported burst
+counts exactly once, in ``HIT_Pp`` of its port when its lookup completes it
+without a miss, and in ``MISS_Pp`` when it allocates a miss or merges into an
+outstanding one (an S upgrade counts as a miss). A request that waits and is
+looked up again is counted once, at the lookup that decides it. ``SQUASH``
+counts squash events on all four sideband ports. ``RETRY`` counts GO-Retry
+responses taken by a miss.
+
+Commit
+~~~~~~
+
+A write of 1 to ``COMMIT`` copies every shadow register to its live copy in
+one cycle and starts the flip or range operation whose ``START`` bit is set.
+Requests accepted after the cycle in which the COMMIT write completes use the
+new partition IDs, and victim choices made after it use the new way masks.
+When a flip starts, the region takes its transitional state and its shadow
+bias entry takes the target, so that a later commit does not undo the flip.
+
+A commit is refused whole, changes nothing and sets ``ERR_STATUS.REFUSED``
+when:
+
+* the reset walk has not finished (``STATUS.INIT_DONE`` is 0),
+* a flip or range operation is running (``STATUS.BUSY`` is 1),
+* any of the 8 shadow way masks is zero,
+* both ``FLIP_CMD.START`` and ``RANGE_CMD.START`` are set, or
+* it changes ``HDM_BASE`` while any live bias entry is not HOST.
+
+Reset
+-----
+
+Reset clears every control state and loses the cache's contents, dirty lines
+included. The registers take their reset values. After reset the tag
+pipeline walks the 256 sets of every bank to invalidate them, which takes 256
+cycles. During reset and the walk, AR, AW and W are not ready and the block
+sends no device request and no device-memory transfer. Snoops are accepted
+during the walk and answered RspI. APB is usable from the first cycle after
+reset. An AR or AW presented in the first cycle after reset is accepted when
+the walk ends and completes correctly.
+
+The block's reset must be applied together with a reset of the host link and
+of device memory's outstanding transactions, which discard every message in
+flight, so that no response to a request from before the reset arrives after
+it. After the reset the host treats the device as holding no line.
+
+Where requests meet
+-------------------
+
+The table gives the outcome wherever two requests can meet on one address or
+one resource. "Order is free" means that either order can occur and both are
+correct.
+
+=============================================  ================================================
+Case                                           Outcome
+=============================================  ================================================
+Writes of one port to one line                 Take effect in AW order.
+Read and write of one port to one line         A read never sees a write whose AW was
+                                               accepted after the read's AR, and always sees
+                                               a write whose B came before its AR (or a
+                                               later write). Otherwise order is free.
+Reads and writes of different ports to one     Order is free. A read returns, byte by byte,
+line                                           the value of a write that completed before the
+                                               read was accepted and was not overwritten
+                                               before then, or of a write that overlaps the
+                                               read in time. Writes to different bytes of
+                                               one line are both kept.
+Responses of one ID on one port                R in AR order, B in AW order.
+Read to a line with an outstanding miss        Merges and is served from the same fill,
+                                               speculatively before GO.
+Read merged into a write miss                  Sees the merged line (write bytes over host
+                                               data), speculatively until GO.
+Write to a line with an outstanding miss       Waits until the fill completes, then hits or
+                                               upgrades.
+Merged request whose first requester has       Served from the same fill, non-speculatively
+already committed                              after GO.
+GO and data for one tag in one cycle           Both apply.
+GO and snoop for one line in one cycle         GO first; the snoop applies to the state the
+                                               GO granted.
+SnpInv between data and GO                     RspI, the miss is poisoned and resent (see
+                                               `Poison and resend`_).
+SnpInv in the same cycle as data, before GO    Same as SnpInv between data and GO.
+Snoop and a miss with GO but no install yet    The snoop waits for the install.
+Snoop and a line in the writeback buffer       Answered from the entry if the evict is not
+                                               presented, RspI after acceptance if it is.
+Two snoops to one line                         Applied and answered in arrival order.
+Snoop and a device request or evict of the     A request or evict presented by the cycle of
+same line                                      the snoop's acceptance counts as sent before
+                                               it. No other is presented until the snoop's
+                                               response has been accepted.
+Evict and read of the same line                The evict is presented first, and the read
+                                               request only after the evict is accepted.
+Device-memory write and a miss to its line     The miss waits for the write response,
+                                               retries included.
+Two misses choosing victims in one set         Never the same way; a reserved way is never
+                                               chosen.
+Way-mask commit and a pending fill             The fill uses its reserved way.
+Partition commit and requests in flight        Requests accepted after the commit use the
+                                               new IDs.
+Flip and outstanding misses to the region      Drained as described in `Flips`_.
+Range operation and outstanding misses         The operation waits for them before walking.
+Range operation and later fills                Not affected.
+Device-memory read error on a merged miss      SLVERR to every merged requester.
+Host data for many misses of one bank on       All accepted, one per cycle, no back-pressure.
+consecutive cycles
+Speculation IDs of a port used up              The delivery waits for a free ID or for GO.
+All misses of a bank busy                      The request waits; same-line order of a port
+                                               is kept.
+Commit during an operation or the reset walk   Refused.
+Snoop during the reset walk                    RspI.
+AR or AW in the first cycle after reset        Accepted when the walk ends.
+=============================================  ================================================
