@@ -1,0 +1,111 @@
+#!/usr/bin/env bash
+# Run the top-level tests in the simulator and in Verilator
+#
+# Usage: dv/run_tests.sh [all|sim|verilator] [test ...]
+# SIM_RUN names the simulator command (see tools/tools.mk). JOBS limits the
+# tests run at once, and TB_F replaces the testbench file list.
+set -u
+cd "$(dirname "$0")/.."
+mode=${1:-all}
+shift || true
+build=build/tb
+mkdir -p "$build"
+jobs=${JOBS:-$(nproc)}
+flist=${TB_F:-dv/tb.f}
+
+# Tests and their fixed seeds
+tests=(
+  read_hit_miss:1 merge_ports:1 hit_pending_go:1 writes:1 evictions:1 snoop_evict_race:1
+  device_bias:1 dmem_errors:1 unsupported_bursts:1 protocol_errors:1
+  host_data_burst:1 reset_mid_traffic:1 reset_mid_traffic:2
+  random:1 random:2 random:3 random:4
+  measure_hit_latency:1 measure_miss_first_beat:1 measure_hit_throughput:1
+  measure_miss_bw_clean:1 measure_miss_bw_dirty:1
+)
+if [ $# -gt 0 ]; then
+  tests=()
+  for name in "$@"; do
+    case "$name" in *:*) tests+=("$name") ;; *) tests+=("$name:1") ;; esac
+  done
+fi
+
+case "$mode" in
+  all) sims=(sim verilator) ;;
+  sim | verilator) sims=("$mode") ;;
+  *)
+    echo "usage: $0 [all|sim|verilator] [test[:seed] ...]"
+    exit 2
+    ;;
+esac
+
+pass=0
+fail=0
+failed=()
+logs=()
+
+# Build the Verilator model once
+if [[ " ${sims[*]} " == *" verilator "* ]]; then
+  echo "tests: building the Verilator model"
+  if ! verilator --binary --timing --assert -Wno-fatal -j 0 --top-module rdc_tb \
+      -Mdir "$build/vl" -o rdc_tb -f "$flist" >"$build/vl.build.log" 2>&1; then
+    echo "tests: Verilator build FAILED (log $build/vl.build.log)"
+    tail -20 "$build/vl.build.log"
+    fail=$((fail + ${#tests[@]}))
+    failed+=("verilator build")
+    sims=("${sims[@]/verilator/}")
+  fi
+fi
+if [[ " ${sims[*]} " == *" sim "* ]]; then
+  : "${SIM_RUN:?SIM_RUN must name the simulator command (see tools/tools.mk)}"
+fi
+
+# Run one test and judge it by its exit code and its last verdict line
+run_one() {
+  local sim=$1 name=$2 seed=$3
+  local log="$build/$name.$seed.$sim.log"
+  if [ "$sim" = sim ]; then
+    $SIM_RUN -f "$flist" --top rdc_tb --seed "$seed" "+TEST=$name" "+SEED=$seed" >"$log" 2>&1
+  else
+    "$build/vl/rdc_tb" "+TEST=$name" "+SEED=$seed" "+verilator+seed+$seed" >"$log" 2>&1
+  fi
+  local status=$?
+  if [ $status -eq 0 ] && [ "$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)" = "PASS $name" ]; then
+    echo "PASS"
+  else
+    echo "FAIL"
+  fi
+}
+
+for sim in "${sims[@]}"; do
+  [ -n "$sim" ] || continue
+  echo "tests: running ${#tests[@]} tests in $sim, $jobs at a time"
+  pids=()
+  names=()
+  for entry in "${tests[@]}"; do
+    name=${entry%%:*}
+    seed=${entry##*:}
+    run_one "$sim" "$name" "$seed" >"$build/$name.$seed.$sim.verdict" &
+    pids+=($!)
+    names+=("$name:$seed")
+    logs+=("$build/$name.$seed.$sim.log")
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 1; done
+  done
+  for index in "${!pids[@]}"; do
+    wait "${pids[$index]}"
+    entry=${names[$index]}
+    verdict=$(cat "$build/${entry%%:*}.${entry##*:}.$sim.verdict")
+    echo "tests: $sim ${entry%%:*} seed ${entry##*:} $verdict"
+    if [ "$verdict" = PASS ]; then
+      pass=$((pass + 1))
+    else
+      fail=$((fail + 1))
+      failed+=("$sim ${entry%%:*} seed ${entry##*:} (log $build/${entry%%:*}.${entry##*:}.$sim.log)")
+    fi
+  done
+done
+
+# Show the measurements and the failures
+[ ${#logs[@]} -gt 0 ] && grep -h '^MEASURE' "${logs[@]}" 2>/dev/null | sort -u
+for item in "${failed[@]}"; do echo "tests: FAILED $item"; done
+echo "$pass passed, $fail failed"
+[ "$fail" -eq 0 ]
