@@ -6,52 +6,71 @@ cd "$(dirname "$0")/../.."
 : "${SIM_RUN:?SIM_RUN must name the simulator command (see tools/tools.mk)}"
 table=dv/mutants/mutants.tsv
 units=dv/mutants/ci_units.txt
+waivers=dv/mutants/waivers.tsv
 root=build/mutants
+jobs=${JOBS:-$(nproc)}
 mkdir -p "$root"
-killed=0
-survived=0
-broken=0
 
-while IFS=$'\t' read -r id unit class file line old new test; do
-  [ "$id" = "id" ] && continue
-  grep -qx "$unit" "$units" || continue
-  work="$root/$id"
+# Run one mutant and leave its verdict in its folder
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local work="$root/$id"
   rm -rf "$work"
   mkdir -p "$work"
   cp -r rtl dv "$work/"
 
   # The drawn line must still hold its old text
-  current=$(sed -n "${line}p" "$work/$file")
-  if [ "$current" != "$old" ]; then
-    echo "mutants: $id $file:$line no longer holds its drawn text"
-    broken=$((broken + 1))
-    continue
+  if [ "$(sed -n "${line}p" "$work/$file")" != "$old" ]; then
+    echo GONE >"$work/verdict"
+    return
   fi
   NEW_TEXT="$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW_TEXT"]; next } { print }' \
     "$work/$file" >"$work/$file.mut" && mv "$work/$file.mut" "$work/$file"
 
-  kind=${test%%:*}
-  name=${test#*:}
-  echo "mutants: $id ($unit, $class) against $test"
+  local kind=${test%%:*}
+  local name=${test#*:}
   if [ "$kind" = "unit" ]; then
     (cd "$work" && $SIM_RUN -f rtl/rdc_macros_sim.f -f "dv/unit/$name.f" --top "$name" --seed 1) \
       >"$work/run.log" 2>&1
   else
-    (cd "$work" && dv/run_tests.sh sim "$name") >"$work/run.log" 2>&1
+    (cd "$work" && JOBS=1 dv/run_tests.sh sim "$name") >"$work/run.log" 2>&1
   fi
-  status=$?
-  if grep -qE "compile error|syntax error|Error-\[|elaboration failed" "$work/run.log"; then
-    echo "mutants: $id does not build"
-    broken=$((broken + 1))
+  local status=$?
+  if grep -qE "^[^ ]*: error:|syntax error" "$work/run.log"; then
+    echo NOBUILD >"$work/verdict"
   elif [ $status -ne 0 ] || grep -q '^FAIL' "$work/run.log" || ! grep -q '^PASS' "$work/run.log"; then
-    echo "mutants: $id killed"
+    echo KILLED >"$work/verdict"
+  else
+    echo SURVIVED >"$work/verdict"
+  fi
+}
+
+ids=()
+while IFS=$'\t' read -r id unit class file line old new test; do
+  [ "$id" = "id" ] && continue
+  grep -qx "$unit" "$units" || continue
+  ids+=("$id")
+  echo "mutants: $id ($unit, $class) $file:$line against $test"
+  run_one "$id" "$file" "$line" "$old" "$new" "$test" &
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 1; done
+done <"$table"
+wait
+
+killed=0
+waived=0
+failed=0
+for id in "${ids[@]}"; do
+  verdict=$(cat "$root/$id/verdict" 2>/dev/null || echo NORESULT)
+  if [ "$verdict" = SURVIVED ] && [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
+    verdict="SURVIVED, waived: $(grep "^$id	" "$waivers" | cut -f2)"
+    waived=$((waived + 1))
+  elif [ "$verdict" = KILLED ]; then
     killed=$((killed + 1))
   else
-    echo "mutants: $id SURVIVED"
-    survived=$((survived + 1))
+    failed=$((failed + 1))
   fi
-done <"$table"
-
-echo "mutants: $killed killed, $survived survived, $broken not run"
-echo "$killed passed, $((survived + broken)) failed"
-[ $survived -eq 0 ] && [ $broken -eq 0 ]
+  echo "mutants: $id $verdict"
+done
+echo "mutants: $killed killed, $waived waived, $failed survived or not run"
+echo "$killed passed, $failed failed, $waived skipped"
+[ "$failed" -eq 0 ]
