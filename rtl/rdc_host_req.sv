@@ -22,6 +22,12 @@ module rdc_host_req
     output logic    [NUM_BANKS-1:0]             o_mshr_ev_take,
     output logic    [NUM_BANKS-1:0]             o_mshr_ev_done,
 
+    // Lines of snoops whose responses are not yet accepted, and a snoop accepted now
+    input logic [     SNOOPS-1:0]                  i_snp_pend_valid,
+    input logic [     SNOOPS-1:0][LINE_ADDR_W-1:0] i_snp_pend_line,
+    input logic                                    i_snp_new_valid,
+    input logic [LINE_ADDR_W-1:0]                  i_snp_new_line,
+
     // Device request channel
     output logic                   o_req_rd_valid,
     input  logic                   i_req_rd_ready,
@@ -43,7 +49,7 @@ module rdc_host_req
     input  logic [    DATA_W-1:0] i_rsp_data,
     output logic                  o_rsp_ready,
 
-    // Responses routed to the banks
+    // Responses routed to the banks, the data one cycle after its tag
     output logic     [NUM_BANKS-1:0]             o_go_valid,
     output logic     [NUM_BANKS-1:0][MSHR_W-1:0] o_go_idx,
     output go_kind_e [NUM_BANKS-1:0]             o_go_kind,
@@ -61,6 +67,8 @@ module rdc_host_req
   // Read lane
   logic     [ NUM_BANKS-1:0] rd_grant;
   logic     [    BANK_W-1:0] rd_pick;
+  logic                      rd_free;
+  logic                      rd_block;
   logic                      rd_load;
   logic                      rd_valid_r;
   req_rd_t                   rd_r;
@@ -69,6 +77,10 @@ module rdc_host_req
   logic     [   EV_SRCS-1:0] ev_req;
   logic     [   EV_SRCS-1:0] ev_grant;
   logic     [  EV_SRC_W-1:0] ev_pick;
+  req_ev_t                   ev_cand;
+  logic     [    DATA_W-1:0] ev_cand_data;
+  logic                      ev_free;
+  logic                      ev_block;
   logic                      ev_load;
   logic                      ev_valid_r;
   logic     [  EV_SRC_W-1:0] ev_src_r;
@@ -84,7 +96,21 @@ module rdc_host_req
   logic                      data_valid_r;
   logic     [HOST_TAG_W-1:0] data_tag_r;
   logic     [    DATA_W-1:0] data_r;
+  logic     [    DATA_W-1:0] data_late_r;
   logic                      proto_err_r;
+
+  // Line of a snoop accepted now or not yet answered
+  function automatic logic snooped(input logic [LINE_ADDR_W-1:0] line,
+                                   input logic [SNOOPS-1:0] pend_valid,
+                                   input logic [SNOOPS-1:0][LINE_ADDR_W-1:0] pend_line,
+                                   input logic new_valid, input logic [LINE_ADDR_W-1:0] new_line);
+    logic hit;
+    hit = new_valid && (new_line == line);
+    for (int i = 0; i < SNOOPS; i++) begin
+      hit = hit || (pend_valid[i] && (pend_line[i] == line));
+    end
+    return hit;
+  endfunction
 
   // Round-robin over the slices
   rdc_rr_arb #(
@@ -93,12 +119,17 @@ module rdc_host_req
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (i_rd_valid),
-      .i_advance  (rd_load),
+      .i_advance  (rd_free),
       .o_grant    (rd_grant),
       .o_grant_idx(rd_pick)
   );
 
-  assign rd_load   = (!rd_valid_r || i_req_rd_ready) && (|i_rd_valid);
+  // Hold back a request whose line is being snooped; the pointer still moves on
+  assign rd_free = (!rd_valid_r || i_req_rd_ready) && (|i_rd_valid);
+  assign rd_block = snooped(
+      i_rd[rd_pick].line, i_snp_pend_valid, i_snp_pend_line, i_snp_new_valid, i_snp_new_line
+  );
+  assign rd_load = rd_free && !rd_block;
   assign o_rd_take = rd_load ? rd_grant : '0;
 
   always_ff @(posedge i_clk) begin
@@ -111,8 +142,9 @@ module rdc_host_req
     end
   end
 
+  // A blocked candidate may be copied too, since the valid stays low
   always_ff @(posedge i_clk) begin
-    if (rd_load) begin
+    if (rd_free) begin
       rd_r <= i_rd[rd_pick];
     end
   end
@@ -131,13 +163,27 @@ module rdc_host_req
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (ev_req),
-      .i_advance  (ev_load),
+      .i_advance  (ev_free),
       .o_grant    (ev_grant),
       .o_grant_idx(ev_pick)
   );
 
+  always_comb begin
+    if (ev_pick < EV_SRC_W'(NUM_BANKS)) begin
+      ev_cand      = i_wbb_ev[ev_pick[BANK_W-1:0]];
+      ev_cand_data = i_wbb_ev_data[ev_pick[BANK_W-1:0]];
+    end else begin
+      ev_cand      = i_mshr_ev[ev_pick[BANK_W-1:0]];
+      ev_cand_data = '0;
+    end
+  end
+
   assign ev_done = ev_valid_r && i_req_ev_ready;
-  assign ev_load = (!ev_valid_r || i_req_ev_ready) && (|ev_req);
+  assign ev_free = (!ev_valid_r || i_req_ev_ready) && (|ev_req);
+  assign ev_block = snooped(
+      ev_cand.line, i_snp_pend_valid, i_snp_pend_line, i_snp_new_valid, i_snp_new_line
+  );
+  assign ev_load = ev_free && !ev_block;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -152,14 +198,9 @@ module rdc_host_req
   end
 
   always_ff @(posedge i_clk) begin
-    if (ev_load) begin
-      if (ev_pick < EV_SRC_W'(NUM_BANKS)) begin
-        ev_r      <= i_wbb_ev[ev_pick[BANK_W-1:0]];
-        ev_data_r <= i_wbb_ev_data[ev_pick[BANK_W-1:0]];
-      end else begin
-        ev_r      <= i_mshr_ev[ev_pick[BANK_W-1:0]];
-        ev_data_r <= '0;
-      end
+    if (ev_free) begin
+      ev_r      <= ev_cand;
+      ev_data_r <= ev_cand_data;
     end
   end
 
@@ -220,7 +261,12 @@ module rdc_host_req
     end
   end
 
-  assign o_data = data_r;
+  // The slices register the tag once more, so the data is held one cycle longer
+  always_ff @(posedge i_clk) begin
+    data_late_r <= data_r;
+  end
+
+  assign o_data = data_late_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -248,6 +294,9 @@ module rdc_host_req
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_take));
   a_rd_take_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rd_take & ~i_rd_valid) == '0);
+  a_take_not_snooped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(rd_load && rd_block) && !(ev_load && ev_block));
   a_ev_take_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ({o_mshr_ev_take, o_wbb_ev_take} & ~ev_req) == '0);

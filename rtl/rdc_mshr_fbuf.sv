@@ -11,7 +11,8 @@ module rdc_mshr_fbuf
     input logic i_clk,
     input logic i_rst_n,
 
-    // Host data, one write on arrival
+    // Host data, one write on arrival; the slot is held whenever a message is in
+    input logic              i_host_slot,
     input logic              i_host_wr,
     input logic [MSHR_W-1:0] i_host_idx,
     input logic [DATA_W-1:0] i_host_data,
@@ -73,7 +74,8 @@ module rdc_mshr_fbuf
   localparam logic ROW_HOST = 1'b1;
   localparam int WROW_CNT_W = $clog2(WROW_DEPTH + 1);
   localparam int DM_CNT_W = $clog2(DM_DEPTH + 1);
-  localparam int DLV_CNT_W = $clog2(DLV_DEPTH + 1);
+  localparam int DLV_QUEUE = DLV_DEPTH - 1;
+  localparam int DLV_CNT_W = $clog2(DLV_QUEUE + 1);
 
   typedef struct packed {
     logic [MSHR_W-1:0] idx;
@@ -138,14 +140,19 @@ module rdc_mshr_fbuf
   logic       [    DATA_W-1:0] ram_wdata;
   logic       [    DATA_W-1:0] ram_rdata;
 
-  // Delivery queue
+  // Delivery output register and the queue behind it
   logic                        dlv_push;
   dlv_entry_t                  dlv_push_entry;
-  dlv_entry_t                  dlv_head;
-  logic                        dlv_empty;
-  logic                        dlv_full;
-  logic                        dlv_pop;
-  logic       [ DLV_CNT_W-1:0] dlv_count;
+  logic                        out_valid_r;
+  dlv_entry_t                  out_r;
+  logic                        out_pop;
+  logic                        out_from_push;
+  logic                        queue_push;
+  dlv_entry_t                  queue_head;
+  logic                        queue_empty;
+  logic                        queue_full;
+  logic                        queue_pop;
+  logic       [ DLV_CNT_W-1:0] queue_count;
 
   // Fill output register
   logic                        fill_valid_r;
@@ -197,12 +204,13 @@ module rdc_mshr_fbuf
   assign o_dm_head_idx = dm_head.idx;
   assign o_dm_head_err = dm_head.err;
 
-  // Arbitrate the RAM port: host data never waits
+  // Arbitrate the RAM port: host data never waits, and a dropped message still holds its slot so
+  // that the wide selects need not wait for the message check
   always_comb begin
-    wrow_pop  = !i_host_wr && !wrow_empty;
-    dm_write  = !i_host_wr && wrow_empty && !dm_empty && i_dm_head_ok && !dm_head.err;
+    wrow_pop  = !i_host_slot && !wrow_empty;
+    dm_write  = !i_host_slot && wrow_empty && !dm_empty && i_dm_head_ok && !dm_head.err;
     o_dm_pop  = !dm_empty && (dm_write || !i_dm_head_ok || dm_head.err);
-    port_free = !i_host_wr && wrow_empty && !dm_write;
+    port_free = !i_host_slot && wrow_empty && !dm_write;
   end
 
   // Step the current operation: write row first, then host row
@@ -219,7 +227,7 @@ module rdc_mshr_fbuf
     ram_we    = i_host_wr || wrow_pop || dm_write;
     ram_addr  = {op_r.idx, op_r.need_w ? ROW_WRITE : ROW_HOST};
     ram_wdata = dm_head.data;
-    if (i_host_wr) begin
+    if (i_host_slot) begin
       ram_addr  = {i_host_idx, ROW_HOST};
       ram_wdata = i_host_data;
     end else if (wrow_pop) begin
@@ -313,37 +321,60 @@ module rdc_mshr_fbuf
   // Delivery queue
   always_comb begin
     dlv_push = o_dlv_landing || i_byp_push;
-    dlv_push_entry.dlv = acc_r.dlv;
-    dlv_push_entry.data = result;
-    if (i_byp_push) begin
-      dlv_push_entry.dlv  = i_byp_dlv;
-      dlv_push_entry.data = i_host_data;
+    dlv_push_entry.dlv = i_byp_dlv;
+    dlv_push_entry.data = i_host_data;
+    if (o_dlv_landing) begin
+      dlv_push_entry.dlv  = acc_r.dlv;
+      dlv_push_entry.data = result;
     end
   end
 
+  // The head sits in a register so that the crossbar starts from a flop
+  assign out_pop       = out_valid_r && i_dlv_ready;
+  assign out_from_push = dlv_push && (!out_valid_r || (out_pop && queue_empty));
+  assign queue_push    = dlv_push && !out_from_push;
+  assign queue_pop     = out_pop && !queue_empty;
+
   rdc_fifo #(
       .WIDTH($bits(dlv_entry_t)),
-      .DEPTH(DLV_DEPTH)
+      .DEPTH(DLV_QUEUE)
   ) u_dlv_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_push (dlv_push),
+      .i_push (queue_push),
       .i_data (dlv_push_entry),
-      .o_full (dlv_full),
-      .i_pop  (dlv_pop),
-      .o_data (dlv_head),
-      .o_empty(dlv_empty),
-      .o_count(dlv_count)
+      .o_full (queue_full),
+      .i_pop  (queue_pop),
+      .o_data (queue_head),
+      .o_empty(queue_empty),
+      .o_count(queue_count)
   );
 
-  assign dlv_pop = !dlv_empty && i_dlv_ready;
-  assign o_dlv_valid = !dlv_empty;
-  assign o_dlv = dlv_head.dlv;
-  assign o_dlv_data = dlv_head.data;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else if (out_from_push || queue_pop) begin
+      out_valid_r <= 1'b1;
+    end else if (out_pop) begin
+      out_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (queue_pop) begin
+      out_r <= queue_head;
+    end else if (out_from_push) begin
+      out_r <= dlv_push_entry;
+    end
+  end
+
+  assign o_dlv_valid = out_valid_r;
+  assign o_dlv = out_r.dlv;
+  assign o_dlv_data = out_r.data;
 
   // Credits held by queued and in-flight deliveries
-  assign o_dlv_used = USED_W'(dlv_count) + USED_W'(op_valid_r && !op_r.fill)
-                    + USED_W'(o_dlv_landing);
+  assign o_dlv_used = USED_W'(out_valid_r) + USED_W'(queue_count)
+                    + USED_W'(op_valid_r && !op_r.fill) + USED_W'(o_dlv_landing);
 
   // Fill output register
   always_ff @(posedge i_clk) begin
@@ -370,7 +401,7 @@ module rdc_mshr_fbuf
 
 `ifndef SYNTHESIS
   logic unused_ok;
-  assign unused_ok = ^{wrow_full, dm_count, dlv_full, acc_r.idx, acc_r.need_w, acc_r.need_h};
+  assign unused_ok = ^{wrow_full, dm_count, acc_r.idx, acc_r.need_w, acc_r.need_h};
 
   a_wrow_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wrow_push |-> !wrow_full);
@@ -379,11 +410,15 @@ module rdc_mshr_fbuf
   a_one_dlv_push :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_dlv_landing && i_byp_push));
   a_dlv_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dlv_push |-> !dlv_full);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_push |-> !queue_full || queue_pop);
+  a_dlv_queue_behind_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_valid_r |-> queue_empty);
   a_fill_reg_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_load |-> !fill_valid_r);
   a_byp_needs_host :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_byp_push |-> i_host_wr);
+  a_host_wr_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_host_wr |-> i_host_slot);
   a_dlv_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_dlv_valid && !i_dlv_ready |=> o_dlv_valid && $stable(

@@ -303,12 +303,13 @@ package rdc_pkg;
     snp_rsp_e           rsp;
   } snp_res_t;
 
-  // Snoop check against the MSHRs, in the cycle after acceptance
-  typedef enum logic [1:0] {
-    SCHK_LOOKUP    = 2'd0,
-    SCHK_ANSWERED  = 2'd1,
-    SCHK_WAIT_FILL = 2'd2,
-    SCHK_INV_TAGS  = 2'd3
+  // Snoop check against the MSHRs, two cycles after acceptance
+  typedef enum logic [2:0] {
+    SCHK_LOOKUP     = 3'd0,
+    SCHK_ANSWERED   = 3'd1,
+    SCHK_WAIT_FILL  = 3'd2,
+    SCHK_INV_TAGS   = 3'd3,
+    SCHK_WAIT_EVICT = 3'd4
   } snp_chk_e;
 
   typedef struct packed {

@@ -44,6 +44,12 @@ module rdc_snoop
     input logic  [NUM_BANKS-1:0][MSHR_W-1:0] i_fill_done_idx,
     input wake_t [NUM_BANKS-1:0]             i_wake,
 
+    // Lines of accepted snoops whose responses are not yet accepted
+    output logic [     SNOOPS-1:0]                  o_pend_valid,
+    output logic [     SNOOPS-1:0][LINE_ADDR_W-1:0] o_pend_line,
+    output logic                                    o_new_valid,
+    output logic [LINE_ADDR_W-1:0]                  o_new_line,
+
     output logic o_proto_err
 );
 
@@ -56,7 +62,8 @@ module rdc_snoop
     TRK_OP_REQ    = 3'd3,
     TRK_OP_WAIT   = 3'd4,
     TRK_RETRY     = 3'd5,
-    TRK_DONE      = 3'd6
+    TRK_DONE      = 3'd6,
+    TRK_WAIT_EV   = 3'd7
   } trk_state_e;
 
   // Trackers
@@ -70,6 +77,7 @@ module rdc_snoop
   logic       [     SNOOPS-1:0]                  inv_only_r;
   logic       [     SNOOPS-1:0]                  inv_only_nxt;
   logic       [     SNOOPS-1:0][     MSHR_W-1:0] fill_idx_r;
+  logic       [     SNOOPS-1:0]                  pend_valid_r;
   logic       [     SNOOPS-1:0]                  wake_seen_r;
   logic       [     SNOOPS-1:0]                  wake_seen_nxt;
   logic       [     SNOOPS-1:0]                  data_load;
@@ -86,22 +94,28 @@ module rdc_snoop
   logic       [    COUNT_W-1:0]                  count_nxt;
   logic                                          snp_ready_r;
 
-  // Check stage
+  // Bias stage, then the MSHR check stage
+  logic                                          bias_valid_r;
+  logic       [    SNOOP_W-1:0]                  bias_trk_r;
+  logic       [LINE_ADDR_W-1:0]                  bias_line_r;
+  snp_op_e                                       bias_op_r;
+  logic                                          bias_bad_op_r;
   logic                                          chk_valid_r;
   logic       [    SNOOP_W-1:0]                  chk_trk_r;
   logic       [LINE_ADDR_W-1:0]                  chk_line_r;
   snp_op_e                                       chk_op_r;
   logic                                          chk_bad_op_r;
+  logic                                          chk_device_r;
   logic       [     BANK_W-1:0]                  chk_bank;
   snp_chk_t                                      chk;
-  logic                                          chk_device;
   logic                                          chk_issue;
   logic                                          proto_err_r;
 
-  // Bank operation issue
-  logic       [  NUM_BANKS-1:0]                  op_hold_r;
-  logic       [  NUM_BANKS-1:0][    SNOOP_W-1:0] op_hold_trk_r;
-  logic       [  NUM_BANKS-1:0][    SNOOP_W-1:0] op_trk;
+  // Bank operation registers
+  logic       [  NUM_BANKS-1:0]                  op_valid_r;
+  logic       [  NUM_BANKS-1:0][    SNOOP_W-1:0] op_trk_r;
+  logic       [  NUM_BANKS-1:0]                  op_load;
+  logic       [  NUM_BANKS-1:0][    SNOOP_W-1:0] op_pick;
   logic       [     SNOOPS-1:0]                  pending;
   logic       [     SNOOPS-1:0]                  eligible;
   logic       [     SNOOPS-1:0]                  issued;
@@ -110,16 +124,23 @@ module rdc_snoop
   logic                                          accept;
   logic                                          rsp_take;
 
-  // Oldest requesting tracker, counting from the queue head
+  // Oldest requesting tracker: the lowest at or above the queue head, else the lowest
   function automatic logic [SNOOP_W-1:0] oldest_trk(input logic [SNOOPS-1:0] req,
                                                     input logic [SNOOP_W-1:0] head);
+    logic [ SNOOPS-1:0] upper;
     logic [SNOOP_W-1:0] pick;
-    logic [SNOOP_W-1:0] idx;
-    pick = head;
+    upper = req & ~((SNOOPS'(1) << head) - SNOOPS'(1));
+    pick  = '0;
     for (int k = SNOOPS - 1; k >= 0; k--) begin
-      idx = head + SNOOP_W'(k);
-      if (req[idx]) begin
-        pick = idx;
+      if (req[k]) begin
+        pick = SNOOP_W'(k);
+      end
+    end
+    if (|upper) begin
+      for (int k = SNOOPS - 1; k >= 0; k--) begin
+        if (upper[k]) begin
+          pick = SNOOP_W'(k);
+        end
       end
     end
     return pick;
@@ -129,14 +150,34 @@ module rdc_snoop
   assign o_snp_ready = snp_ready_r;
   assign accept      = i_snp_valid && snp_ready_r;
 
-  // Check in the cycle after acceptance
-  assign chk_bank    = line_bank(chk_line_r);
-  assign chk         = i_chk[chk_bank];
-  assign chk_device  = (i_bias == BIAS_DEVICE);
-  assign chk_issue   = chk_valid_r && i_init_done && !chk_device && !chk_bad_op_r;
-  assign o_bias_line = chk_line_r;
-  assign o_chk_line  = chk_line_r[LINE_ADDR_W-1:BANK_W];
-  assign o_chk_op    = chk_op_r;
+  // Bias lookup in the cycle after acceptance; the slices compare the line meanwhile
+  assign o_bias_line = bias_line_r;
+  assign o_chk_line  = bias_line_r[LINE_ADDR_W-1:BANK_W];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bias_valid_r <= 1'b0;
+    end else begin
+      bias_valid_r <= accept;
+    end
+  end
+
+  // The free tail tracker and the bias stage take the channel's fields whenever it is ready, so
+  // that the valid only reaches the control flops
+  always_ff @(posedge i_clk) begin
+    if (snp_ready_r) begin
+      bias_trk_r    <= tail_r;
+      bias_line_r   <= i_snp_addr;
+      bias_op_r     <= snp_op_e'(i_snp_opcode);
+      bias_bad_op_r <= (i_snp_opcode == 2'd3);
+    end
+  end
+
+  // MSHR check two cycles after acceptance, with the GO and data of that cycle
+  assign chk_bank  = line_bank(chk_line_r);
+  assign chk       = i_chk[chk_bank];
+  assign chk_issue = chk_valid_r && i_init_done && !chk_device_r && !chk_bad_op_r;
+  assign o_chk_op  = chk_op_r;
 
   always_comb begin
     o_chk_valid = '0;
@@ -148,17 +189,18 @@ module rdc_snoop
       chk_valid_r <= 1'b0;
       proto_err_r <= 1'b0;
     end else begin
-      chk_valid_r <= accept;
-      proto_err_r <= chk_valid_r && i_init_done && (chk_device || chk_bad_op_r);
+      chk_valid_r <= bias_valid_r;
+      proto_err_r <= chk_valid_r && i_init_done && (chk_device_r || chk_bad_op_r);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept) begin
-      chk_trk_r    <= tail_r;
-      chk_line_r   <= i_snp_addr;
-      chk_op_r     <= snp_op_e'(i_snp_opcode);
-      chk_bad_op_r <= (i_snp_opcode == 2'd3);
+    if (bias_valid_r) begin
+      chk_trk_r    <= bias_trk_r;
+      chk_line_r   <= bias_line_r;
+      chk_op_r     <= bias_op_r;
+      chk_bad_op_r <= bias_bad_op_r;
+      chk_device_r <= (i_bias == BIAS_DEVICE);
     end
   end
 
@@ -181,34 +223,49 @@ module rdc_snoop
     end
   end
 
-  // One operation per bank, oldest first, held until the bank takes it
+  // One operation per bank, oldest first, held in a register until the bank takes it
   always_comb begin
     issued = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       logic [SNOOPS-1:0] req;
       for (int i = 0; i < SNOOPS; i++) begin
-        req[i] = eligible[i] && (line_bank(line_r[i]) == BANK_W'(b));
+        req[i] = eligible[i] && (line_bank(line_r[i]) == BANK_W'(b)) &&
+            !(op_valid_r[b] && (op_trk_r[b] == SNOOP_W'(i)));
       end
-      op_trk[b]       = op_hold_r[b] ? op_hold_trk_r[b] : oldest_trk(req, head_r);
-      o_op_valid[b]   = op_hold_r[b] || (|req);
-      o_op[b].tracker = op_trk[b];
-      o_op[b].line    = line_r[op_trk[b]];
-      o_op[b].op      = inv_only_r[op_trk[b]] ? SNP_INV : op_r[op_trk[b]];
-      if (o_op_valid[b] && i_op_ready[b]) begin
-        issued[op_trk[b]] = 1'b1;
+      op_pick[b] = oldest_trk(req, head_r);
+      op_load[b] = (!op_valid_r[b] || i_op_ready[b]) && (|req);
+      if (op_valid_r[b] && i_op_ready[b]) begin
+        issued[op_trk_r[b]] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      op_hold_r     <= '0;
-      op_hold_trk_r <= '0;
+      op_valid_r <= '0;
+      op_trk_r   <= '0;
     end else begin
-      op_hold_r     <= o_op_valid & ~i_op_ready;
-      op_hold_trk_r <= op_trk;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (op_load[b]) begin
+          op_valid_r[b] <= 1'b1;
+          op_trk_r[b]   <= op_pick[b];
+        end else if (i_op_ready[b]) begin
+          op_valid_r[b] <= 1'b0;
+        end
+      end
     end
   end
+
+  // The tracker fields do not change while its operation waits in the register
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      o_op[b].tracker = op_trk_r[b];
+      o_op[b].line    = line_r[op_trk_r[b]];
+      o_op[b].op      = inv_only_r[op_trk_r[b]] ? SNP_INV : op_r[op_trk_r[b]];
+    end
+  end
+
+  assign o_op_valid = op_valid_r;
 
   // Tracker state
   always_comb begin
@@ -258,6 +315,11 @@ module rdc_snoop
             state_nxt[i] = TRK_OP_REQ;
           end
         end
+        TRK_WAIT_EV: begin
+          if (i_wake[bank].mshr[fill_idx_r[i]]) begin
+            state_nxt[i] = TRK_DONE;
+          end
+        end
         TRK_DONE: begin
           if (rsp_take && (head_r == SNOOP_W'(i))) begin
             state_nxt[i] = TRK_FREE;
@@ -272,8 +334,10 @@ module rdc_snoop
     if (chk_valid_r) begin
       inv_only_nxt[chk_trk_r] = 1'b0;
       rsp_nxt[chk_trk_r]      = RSP_I;
+      // The snoop in the bias stage is younger and is left out
       for (int j = 0; j < SNOOPS; j++) begin
         dep_nxt[chk_trk_r][j] = pending[j] && (SNOOP_W'(j) != chk_trk_r)
+                                && !(bias_valid_r && (SNOOP_W'(j) == bias_trk_r))
                                 && (line_r[j] == chk_line_r);
       end
       if (!chk_issue) begin
@@ -296,6 +360,10 @@ module rdc_snoop
             rsp_nxt[chk_trk_r]      = chk.rsp;
             inv_only_nxt[chk_trk_r] = 1'b1;
           end
+          SCHK_WAIT_EVICT: begin
+            state_nxt[chk_trk_r] = TRK_WAIT_EV;
+            rsp_nxt[chk_trk_r]   = chk.rsp;
+          end
           default: begin
             state_nxt[chk_trk_r] = TRK_OP_REQ;
           end
@@ -307,6 +375,23 @@ module rdc_snoop
       state_nxt[tail_r] = TRK_CHECK;
     end
   end
+
+  // Lines that hold back device requests until their responses are accepted
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= '0;
+    end else begin
+      for (int i = 0; i < SNOOPS; i++) begin
+        pend_valid_r[i] <= (accept && (tail_r == SNOOP_W'(i)))
+                        || ((state_r[i] != TRK_FREE) && !(rsp_take && (head_r == SNOOP_W'(i))));
+      end
+    end
+  end
+
+  assign o_pend_valid = pend_valid_r;
+  assign o_pend_line  = line_r;
+  assign o_new_valid  = accept;
+  assign o_new_line   = i_snp_addr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -326,7 +411,7 @@ module rdc_snoop
 
   // Snoop fields, fill index and response data
   always_ff @(posedge i_clk) begin
-    if (accept) begin
+    if (snp_ready_r) begin
       op_r[tail_r]   <= snp_op_e'(i_snp_opcode);
       line_r[tail_r] <= i_snp_addr;
       id_r[tail_r]   <= i_snp_id;
@@ -400,6 +485,13 @@ module rdc_snoop
   // Only a tracker that asks for an operation gets one
   a_issue_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (issued & ~eligible) == '0);
+
+  // Pending lines are exactly the live trackers
+  for (genvar i = 0; i < SNOOPS; i++) begin : g_pend_chk
+    a_pend_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      pend_valid_r[i] == (state_r[i] != TRK_FREE));
+  end
 
   // Only the queue holds live trackers
   a_live_count :

@@ -256,6 +256,10 @@ module rdc_top
   logic      [BANK_LINE_W-1:0]                  snp_chk_line;
   snp_op_e                                      snp_chk_op;
   snp_chk_t  [  NUM_BANKS-1:0]                  snp_chk;
+  logic      [     SNOOPS-1:0]                  snp_pend_valid;
+  logic      [     SNOOPS-1:0][LINE_ADDR_W-1:0] snp_pend_line;
+  logic                                         snp_new_valid;
+  logic      [LINE_ADDR_W-1:0]                  snp_new_line;
   logic      [  NUM_BANKS-1:0]                  snp_op_valid;
   snp_op_t   [  NUM_BANKS-1:0]                  snp_op;
   logic      [  NUM_BANKS-1:0]                  snp_op_ready;
@@ -559,6 +563,10 @@ module rdc_top
       .i_mshr_ev       (mshr_ev),
       .o_mshr_ev_take  (mshr_ev_take),
       .o_mshr_ev_done  (mshr_ev_done),
+      .i_snp_pend_valid(snp_pend_valid),
+      .i_snp_pend_line (snp_pend_line),
+      .i_snp_new_valid (snp_new_valid),
+      .i_snp_new_line  (snp_new_line),
       .o_req_rd_valid  (o_req_rd_valid),
       .i_req_rd_ready  (i_req_rd_ready),
       .o_req_rd_opcode (o_req_rd_opcode),
@@ -687,6 +695,10 @@ module rdc_top
       .i_fill_done_valid(fill_done_valid),
       .i_fill_done_idx  (fill_done_idx),
       .i_wake           (wake),
+      .o_pend_valid     (snp_pend_valid),
+      .o_pend_line      (snp_pend_line),
+      .o_new_valid      (snp_new_valid),
+      .o_new_line       (snp_new_line),
       .o_proto_err      (snoop_proto_err)
   );
 

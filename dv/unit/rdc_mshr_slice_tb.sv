@@ -6,7 +6,6 @@ module rdc_mshr_slice_tb;
   localparam logic [BANK_W-1:0] BANK = 2'd1;
   localparam int TIMEOUT = 200;
   localparam int FILL_DONE_DELAY = 3;
-  localparam int EV_DONE_DELAY = 2;
 
   typedef struct {
     dlv_t              dlv;
@@ -61,6 +60,7 @@ module rdc_mshr_slice_tb;
   logic                        data_valid;
   logic      [     MSHR_W-1:0] data_idx;
   logic      [     DATA_W-1:0] data;
+  logic      [     DATA_W-1:0] data_late;
   logic                        dm_rd_valid;
   dm_rd_t                      dm_rd;
   logic                        dm_rd_ready;
@@ -98,6 +98,7 @@ module rdc_mshr_slice_tb;
   int                          retry_evts;
   int                          dm_rd_errs;
   int                          free_wakes;
+  dlv_rec_t                    rec_dummy;
   dlv_rec_t                    dlv_q           [$];
   fill_rec_t                   fill_q          [$];
   rd_rec_t                     rd_q            [$];
@@ -107,6 +108,8 @@ module rdc_mshr_slice_tb;
   int                          squash_q        [$];
   done_rec_t                   fill_done_q     [$];
   int                          ev_done_due;
+  int                          ev_done_delay;
+  int                          ev_done_seen;
 
   rdc_mshr_slice #(
       .BANK(BANK)
@@ -140,7 +143,7 @@ module rdc_mshr_slice_tb;
       .i_go_kind        (go_kind),
       .i_data_valid     (data_valid),
       .i_data_idx       (data_idx),
-      .i_data           (data),
+      .i_data           (data_late),
       .o_dm_rd_valid    (dm_rd_valid),
       .o_dm_rd          (dm_rd),
       .i_dm_rd_ready    (dm_rd_ready),
@@ -198,6 +201,11 @@ module rdc_mshr_slice_tb;
     return BANK_LINE_W'(64'h5_0000_0000 + 64'(n) * 64'h1_0103);
   endfunction
 
+  // Host data follows its tag by one cycle, as the response router delivers it
+  always @(posedge i_clk) begin
+    data_late <= data;
+  end
+
   // Responders and monitors
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -217,9 +225,12 @@ module rdc_mshr_slice_tb;
       if (dm_rd_valid && dm_rd_ready) begin
         dm_q.push_back(dm_rd);
       end
+      if (ev_done) begin
+        ev_done_seen <= cycle;
+      end
       if (ev_valid && ev_take) begin
         ev_q.push_back(ev);
-        ev_done_due <= cycle + EV_DONE_DELAY;
+        ev_done_due <= cycle + ev_done_delay;
       end
       if (commit_valid) begin
         commit_q.push_back(int'(commit_idx));
@@ -345,22 +356,23 @@ module rdc_mshr_slice_tb;
     go_valid   = 1'b0;
   endtask
 
-  // Snoop check in one cycle, optionally with a GO in the same cycle
+  // Snoop check: the line a cycle ahead, optionally with a GO applied in the check cycle
   task automatic snoop(input logic [BANK_LINE_W-1:0] line, input snp_op_e op, output snp_chk_t res,
                        input bit with_go = 0, input int go_to = 0, input go_kind_e kind = GO_E);
-    snp_chk_valid = 1'b1;
-    snp_chk_line  = line;
-    snp_chk_op    = op;
+    snp_chk_line = line;
     if (with_go) begin
       go_valid = 1'b1;
       go_idx   = MSHR_W'(go_to);
       go_kind  = kind;
     end
+    tick();
+    go_valid      = 1'b0;
+    snp_chk_valid = 1'b1;
+    snp_chk_op    = op;
     #1;
     res = snp_chk;
     tick();
     snp_chk_valid = 1'b0;
-    go_valid      = 1'b0;
   endtask
 
   task automatic dm_return(input int idx, input logic [DATA_W-1:0] value, input bit err);
@@ -477,7 +489,7 @@ module rdc_mshr_slice_tb;
   task automatic wait_idle(input int idx);
     int n;
     n = 0;
-    while (dut.ctl_r[idx].phase != 3'd0 && n < TIMEOUT) begin
+    while (dut.u_table.ctl_r[idx].phase != 3'd0 && n < TIMEOUT) begin
       tick();
       n++;
     end
@@ -513,7 +525,7 @@ module rdc_mshr_slice_tb;
     data_cycle = cycle;
     host_data(idx, value);
     expect_read(0, 5, value, 1, idx, rec);
-    check(rec.cycle == data_cycle + 1, $sformatf(
+    check(rec.cycle == data_cycle + 2, $sformatf(
           "first beat %0d cycles after data", rec.cycle - data_cycle));
     tick(3);
     host_go(idx, GO_E);
@@ -569,12 +581,21 @@ module rdc_mshr_slice_tb;
     expect_read(2, 3, value, 1, idx, rec);
     merge_read(idx, 3, 4);
     expect_read(3, 4, value, 1, idx, rec);
+    // GO-M does not answer RdShared: dropped, the miss goes on waiting
+    proto_errs = 0;
     host_go(idx, GO_M);
+    tick(2);
+    check(proto_errs == 1, "GO-M for RdShared is dropped");
+    check(commit_q.size() == 0 && fill_q.size() == 0, "dropped GO-M ends nothing");
+    proto_errs = 0;
+    host_go(idx, GO_E);
+    tick();
     merge_read(idx, 0, 9);
     expect_read(0, 9, value, 0, idx, rec);
     expect_event(commit_q, idx, "commit");
-    expect_fill(idx, LINE_M, value, line);
+    expect_fill(idx, LINE_E, value, line);
     wait_idle(idx);
+    check(proto_errs == 0, "GO-E for RdShared accepted");
     expect_quiet("merge");
   endtask
 
@@ -770,6 +791,83 @@ module rdc_mshr_slice_tb;
     expect_fill(idx, LINE_S, pattern(121), line);
     wait_idle(idx);
     expect_quiet("evict cancel");
+  endtask
+
+  // Snoops after GO-E on a poisoned attempt: the owed CleanEvict answers like a clean E entry
+  task automatic test_poisoned_go_snoops();
+    int idx;
+    int at;
+    int n;
+    snp_chk_t res;
+    logic [BANK_LINE_W-1:0] line;
+    $display("test: snoops on a poisoned attempt after GO-E");
+
+    // SnpData while the data is still due takes the line: no CleanEvict, RdShared again
+    line = mkline(13);
+    alloc(idx, line, 0, 52);
+    wait_rd(idx, REQ_RD_SHARED, line, at);
+    snoop(line, SNP_INV, res);
+    check(res.action == SCHK_ANSWERED && res.rsp == RSP_I, "SnpInv poisons the read");
+    host_go(idx, GO_E);
+    snoop(line, SNP_DATA, res);
+    check(res.action == SCHK_ANSWERED && res.rsp == RSP_S, "SnpData after poisoned GO-E: RspS");
+    snoop(line, SNP_CUR, res);
+    check(res.action == SCHK_ANSWERED && res.rsp == RSP_I, "snoop after the evict was dropped");
+    host_data(idx, pattern(130));
+    wait_rd(idx, REQ_RD_SHARED, line, at);
+    check(ev_q.size() == 0, "no CleanEvict after SnpData took the line");
+    host_both(idx, pattern(131), GO_S);
+    expect_read(0, 52, pattern(131), 1, idx, rec_dummy);
+    expect_event(commit_q, idx, "commit");
+    expect_fill(idx, LINE_S, pattern(131), line);
+    wait_idle(idx);
+
+    // SnpCur keeps the CleanEvict; a snoop while it is presented waits for its acceptance
+    line = mkline(14);
+    alloc(idx, line, 1, 53);
+    wait_rd(idx, REQ_RD_SHARED, line, at);
+    snoop(line, SNP_INV, res, 1, idx, GO_E);
+    check(res.action == SCHK_WAIT_FILL, "GO-E before SnpInv in one cycle");
+    host_data(idx, pattern(139));
+    expect_read(1, 53, pattern(139), 0, idx, rec_dummy);
+    expect_event(commit_q, idx, "commit");
+    expect_fill(idx, LINE_E, pattern(139), line);
+    wait_idle(idx);
+    alloc(idx, line, 1, 54);
+    wait_rd(idx, REQ_RD_SHARED, line, at);
+    snoop(line, SNP_INV, res);
+    host_data(idx, pattern(140));
+    snoop(line, SNP_CUR, res, 1, idx, GO_E);
+    check(res.action == SCHK_ANSWERED && res.rsp == RSP_S, "SnpCur with poisoned GO-E: RspS");
+    ev_done_delay = 30;
+    n = 0;
+    while (ev_q.size() == 0 && n < TIMEOUT) begin
+      tick();
+      n++;
+    end
+    check(ev_q.size() == 1 && ev_q[0].op == REQ_CLEAN_EVICT, "CleanEvict kept by SnpCur");
+    ev_q.delete();
+    tick(2);
+    snoop(line, SNP_INV, res);
+    ev_done_seen = -1;
+    check(res.action == SCHK_WAIT_EVICT && res.idx == MSHR_W'(idx),
+          "snoop on a presented CleanEvict waits for it");
+    n = 0;
+    while (!wake_mshr[idx] && n < TIMEOUT) begin
+      tick();
+      n++;
+    end
+    check(wake_mshr[idx] && ev_done_seen >= 0 && cycle > ev_done_seen,
+          "accepted CleanEvict wakes the waiting snoop");
+    ev_done_delay = 2;
+    wait_rd(idx, REQ_RD_SHARED, line, at);
+    host_both(idx, pattern(141), GO_E);
+    expect_read(1, 54, pattern(141), 1, idx, rec_dummy);
+    expect_event(commit_q, idx, "commit");
+    expect_fill(idx, LINE_E, pattern(141), line);
+    wait_idle(idx);
+    squash_q.delete();
+    expect_quiet("poisoned GO-E snoops");
   endtask
 
   // Host data for 32 misses on 32 consecutive cycles
@@ -974,6 +1072,7 @@ module rdc_mshr_slice_tb;
     dm_rd_errs      = 0;
     free_wakes      = 0;
     ev_done_due     = -1;
+    ev_done_delay   = 2;
     cam_line        = '0;
     rsv_set         = '0;
     cmd_valid       = 1'b0;
@@ -1012,6 +1111,7 @@ module rdc_mshr_slice_tb;
     test_retry();
     test_snoop_cases();
     test_evict_cancel();
+    test_poisoned_go_snoops();
     dlv_ready_pct = 60;
     test_burst();
     test_write_during_stream();

@@ -39,6 +39,11 @@ module rdc_snoop_tb;
   logic     [  NUM_BANKS-1:0][     MSHR_W-1:0] fill_done_idx;
   wake_t    [  NUM_BANKS-1:0]                  wake;
   logic                                        proto_err;
+  logic     [  NUM_BANKS-1:0][      MSHRS-1:0] mshr_wake;
+  logic     [     SNOOPS-1:0]                  pend_valid;
+  logic     [     SNOOPS-1:0][LINE_ADDR_W-1:0] pend_line;
+  logic                                        new_valid;
+  logic     [LINE_ADDR_W-1:0]                  new_line;
 
   // Writeback buffers
   logic     [  NUM_BANKS-1:0][BANK_LINE_W-1:0] cam_line;
@@ -98,6 +103,10 @@ module rdc_snoop_tb;
       .i_fill_done_valid(fill_done_valid),
       .i_fill_done_idx  (fill_done_idx),
       .i_wake           (wake),
+      .o_pend_valid     (pend_valid),
+      .o_pend_line      (pend_line),
+      .o_new_valid      (new_valid),
+      .o_new_line       (new_line),
       .o_proto_err      (proto_err)
   );
 
@@ -141,7 +150,11 @@ module rdc_snoop_tb;
     bias = dev_line.exists(bias_line) ? BIAS_DEVICE : BIAS_HOST;
   end
 
-  // MSHR check script: an entry answers the next check of its line once
+  // MSHR check script: an entry answers the next check of its line once; the line comes a cycle
+  // ahead of the check
+  logic [BANK_LINE_W-1:0] chk_line_q;
+  always @(posedge clk) chk_line_q <= chk_line;
+
   localparam int SCRIPTS = 8;
   logic     scr_used  [SCRIPTS];
   line_t    scr_line  [SCRIPTS];
@@ -154,7 +167,7 @@ module rdc_snoop_tb;
       chk[b].rsp    = RSP_I;
       chk[b].idx    = '0;
       for (int s = SCRIPTS - 1; s >= 0; s--) begin
-        if (scr_used[s] && (scr_line[s][LINE_ADDR_W-1:BANK_W] == chk_line)
+        if (scr_used[s] && (scr_line[s][LINE_ADDR_W-1:BANK_W] == chk_line_q)
             && (scr_line[s][BANK_W-1:0] == BANK_W'(b))) begin
           chk[b] = scr_chk[s];
         end
@@ -167,7 +180,7 @@ module rdc_snoop_tb;
       chk_count++;
       if (!init_done) fail("MSHR check during the reset walk");
       for (int s = 0; s < SCRIPTS; s++) begin
-        if (scr_used[s] && (scr_line[s][LINE_ADDR_W-1:BANK_W] == chk_line) && chk_valid[scr_line[s][BANK_W-1:0]]) begin
+        if (scr_used[s] && (scr_line[s][LINE_ADDR_W-1:BANK_W] == chk_line_q) && chk_valid[scr_line[s][BANK_W-1:0]]) begin
           scr_used[s] <= 1'b0;
           break;
         end
@@ -257,7 +270,7 @@ module rdc_snoop_tb;
     );
 
     assign wake[b].mshr_any = 1'b0;
-    assign wake[b].mshr     = '0;
+    assign wake[b].mshr     = mshr_wake[b];
 
     // Fake tag pipeline: C1 accept, C2 lookups, C3 decide and act, C5 result
     logic     c2_valid;
@@ -747,6 +760,70 @@ module rdc_snoop_tb;
     end
   end
 
+  // A line is pending from the cycle after acceptance until its response is accepted
+  function automatic bit line_pending(input line_t l);
+    for (int i = 0; i < SNOOPS; i++) begin
+      if (pend_valid[i] && pend_line[i] == l) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  bit    pend_track;
+  line_t pend_watch;
+  int    pend_acc_cycle;
+  int    pend_rsp_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && pend_track) begin
+      if (new_valid && new_line == pend_watch) pend_acc_cycle = cyc;
+      if (pend_acc_cycle >= 0 && cyc > pend_acc_cycle && pend_rsp_cycle < 0 && !line_pending(
+              pend_watch
+          )) begin
+        fail("snooped line not pending before its response");
+      end
+      if (rsp_valid && rsp_ready && pend_acc_cycle >= 0 && pend_rsp_cycle < 0) begin
+        pend_rsp_cycle = cyc;
+      end
+    end
+  end
+
+  // A snoop on a presented CleanEvict of a miss answers RspI only after the MSHR wakes
+  task automatic test_wait_evict();
+    line_t v;
+    line_t u;
+    int n0;
+    $display("test: snoop waits for a presented CleanEvict");
+    v = mk_line(1, 30);
+    u = mk_line(2, 31);
+    tag_st[u] = LINE_E;
+    script(v, SCHK_WAIT_EVICT, RSP_I, 6);
+    expect_rsp(80, RSP_I, 1'b0, '0);
+    expect_rsp(81, RSP_S, 1'b0, '0);
+    pend_watch     = v;
+    pend_acc_cycle = -1;
+    pend_rsp_cycle = -1;
+    pend_track     = 1'b1;
+    n0             = responses;
+    send_snoop(SNP_INV, v, 80);
+    send_snoop(SNP_DATA, u, 81);
+    ticks(5);
+    // A wake of another MSHR or bank does not release it
+    mshr_wake[1][5] = 1'b1;
+    mshr_wake[2][6] = 1'b1;
+    tick();
+    mshr_wake = '0;
+    ticks(10);
+    if (responses != n0) fail("response left before the CleanEvict was accepted");
+    if (!line_pending(v) || !line_pending(u)) fail("snooped lines not pending");
+    mshr_wake[1][6] = 1'b1;
+    tick();
+    mshr_wake = '0;
+    wait_idle(50);
+    pend_track = 1'b0;
+    if (line_pending(v) || line_pending(u)) fail("lines still pending after the responses");
+    if (pend_acc_cycle < 0 || pend_rsp_cycle < 0) fail("pending window not observed");
+  endtask
+
   // Eight snoops in flight with a slow response channel
   task automatic test_full();
     $display("test: eight snoops in flight");
@@ -789,6 +866,8 @@ module rdc_snoop_tb;
     vict_data       = '0;
     dm_b_idx        = '0;
     dm_b_err        = 1'b0;
+    mshr_wake       = '0;
+    pend_track      = 1'b0;
     for (int s = 0; s < SCRIPTS; s++) scr_used[s] = 1'b0;
     for (int b = 0; b < NUM_BANKS; b++) ev_hold[b] = 1'b0;
     no_expect = 1'b0;
@@ -805,6 +884,7 @@ module rdc_snoop_tb;
     test_dm_write();
     test_evict_race();
     test_full();
+    test_wait_evict();
 
     $display("%0d responses", responses);
     if (errors == 0 && responses > 0) begin
