@@ -22,11 +22,11 @@ candidates=$(for f in "$@"; do
     /`ifndef SYNTHESIS/ { skip = 1 }
     /`endif/ { skip = 0; next }
     skip { next }
-    /^\s*\/\// { next }
+    /^[[:space:]]*\/\// { next }
     /assert property|assume property|cover property|\$error|\$fatal/ { next }
-    /^\s*(logic|input|output|localparam|parameter|typedef|import|module|endmodule|function|endfunction)\b/ { next }
+    /^[[:space:]]*(logic|input|output|localparam|parameter|typedef|import|module|endmodule|function|endfunction)([[:space:]]|$)/ { next }
     !/(<=|=|\?|==|!=|&&|\|\|)/ { next }
-    { ctl = ($0 ~ /if \(|case|valid|ready|state|busy|done|grant|take|_en\b|_nxt =|pending|full|empty/) }
+    { ctl = ($0 ~ /if \(|case|valid|ready|state|busy|done|grant|take|_en[^a-z_0-9]|_nxt =|pending|full|empty/) }
     (class == "control" && ctl) || (class == "data" && !ctl) { printf "%s\t%d\n", f, NR }
   ' "$f"
 done | shuf --random-source="$seed_file")
