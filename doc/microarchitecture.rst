@@ -196,8 +196,9 @@ Dirty host-bias lines go to the writeback buffer for DirtyEvict, clean E
 host-bias lines for CleanEvict, dirty device-bias lines for a device-memory
 write, and clean S or clean device-bias lines are dropped.
 
-Host data is written into the MSHR's host-data row of the fill buffer with
-one write and never waits. The first waiting requester receives it straight
+Host GO and data are registered in ``rdc_host_req`` and again in the slice
+before they change an MSHR. Host data is written into the MSHR's host-data
+row of the fill buffer with one write and never waits. The first waiting requester receives it straight
 from the arriving data in the next cycle, and later requesters are served
 from the fill buffer, merged with the write-data row under the write mask.
 Before GO these deliveries are speculative. When GO and the expected data
@@ -213,13 +214,23 @@ once.
 Snoops
 ------
 
-``rdc_snoop`` accepts a snoop into one of eight trackers, looks up the
-region bias and checks the MSHRs of the line's bank in the next cycle, after
-any GO or data of that cycle. A snoop that hits a pre-GO MSHR is answered
-from the MSHR check. A snoop that finds GO received and the fill not yet
-written waits for the fill. Otherwise it runs as an operation in the bank's
-tag pipeline, which applies the snoop table to the tags or the writeback
-buffer and reads RspFwdM data in C4. Responses leave in arrival order.
+``rdc_snoop`` accepts a snoop into one of eight trackers. In the next cycle
+it looks up the region bias and each miss tracker slice compares the line
+with its MSHRs, and in the cycle after that the slice applies the snoop to
+the matching MSHR, after any GO or data of the same cycle. A snoop that hits
+a pre-GO MSHR is answered from this check. A snoop that finds GO received and
+the fill not yet written waits for the fill. A snoop that finds a poisoned
+miss whose CleanEvict is presented but not yet accepted waits for the
+acceptance. Otherwise the snoop runs as an operation in the bank's tag
+pipeline, issued from a per-bank register, which applies the snoop table to
+the tags or the writeback buffer and reads RspFwdM data in C4. Responses
+leave in arrival order.
+
+While a snoop is pending, ``rdc_host_req`` takes no read-type request and no
+evict of the same line into its output registers. ``rdc_snoop`` exports the
+lines of its busy trackers and of the snoop being accepted for this compare,
+and only the request that the round-robin pick offers is compared, so the
+check costs eight line compares per lane.
 
 Reset
 -----
