@@ -188,7 +188,7 @@ module rdc_wbb
   always_comb begin
     for (int i = 0; i < WBBS; i++) begin
       cam_hit[i]   = (state_r[i] != ENTRY_FREE) && (line_r[i] == i_cam_line) && !snp_cancel[i];
-      presented[i] = (state_r[i] == ENTRY_SENT) || offered[i] || !is_evict[i];
+      presented[i] = (state_r[i] == ENTRY_SENT) || !is_evict[i];
     end
     o_cam.hit       = |cam_hit;
     o_cam.idx       = encode(cam_hit);
@@ -278,7 +278,7 @@ module rdc_wbb
       tries_r       <= tries_nxt;
       guard_r       <= guard_nxt;
       cam_snoop_r   <= i_snp_op_valid && i_snp_op_ready;
-      ev_hold_r     <= o_ev_valid && !i_ev_take;
+      ev_hold_r     <= o_ev_valid && !i_ev_take && !snp_cancel[ev_idx];
       ev_hold_idx_r <= ev_idx;
       dm_hold_r     <= o_dm_wr_valid && !i_dm_wr_ready;
       dm_hold_idx_r <= dm_idx;
@@ -349,14 +349,14 @@ module rdc_wbb
   // Snoop actions only on an entry that could not have been presented
   a_snp_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_snp_valid |-> (state_r[i_snp_idx] == ENTRY_HELD) && !offered[i_snp_idx]);
+    i_snp_valid |-> (state_r[i_snp_idx] == ENTRY_HELD) && !(i_ev_take && offered[i_snp_idx]));
 
   // Lane handshakes
   a_ev_take :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ev_take |-> o_ev_valid);
   a_ev_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_ev_valid && !i_ev_take |=> o_ev_valid && $stable(
+    o_ev_valid && !i_ev_take && !i_snp_valid |=> o_ev_valid && $stable(
       o_ev
   ) && (ev_idx == $past(
       ev_idx
