@@ -771,4 +771,13 @@ module rdc_regs_tb;
     $finish;
   end
 
+  // Cycle watchdog
+  localparam int WATCHDOG_CYCLES = 1_000_000;
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("FAIL watchdog: still running after %0d cycles", WATCHDOG_CYCLES);
+    $fatal(1, "watchdog");
+  end
+
 endmodule

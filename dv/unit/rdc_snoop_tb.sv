@@ -349,8 +349,9 @@ module rdc_snoop_tb;
       end
     end
 
-    // Host evict lane: take when not held, done a few cycles later
-    assign ev_take[b] = ev_valid[b] && !ev_hold[b];
+    // Host evict lane: take when not held and, as the host request lanes do,
+    // never for a line with a snoop pending or being accepted; done later
+    assign ev_take[b] = ev_valid[b] && !ev_hold[b] && !lane_blocked(ev[b].line);
     always @(posedge clk) begin
       ev_done[b] <= 1'b0;
       if (!rst_n) begin
@@ -525,6 +526,35 @@ module rdc_snoop_tb;
     ticks(10);
   endtask
 
+  // Check the outputs that reset clears, in the cycle after reset is released
+  task automatic check_reset_outputs();
+    #1;
+    if (snp_ready !== 1'b0) fail("snoop ready out of reset");
+    if (free_avail !== '0) fail("free writeback entry offered out of reset");
+    if (rsp_valid !== 1'b0 || chk_valid !== '0 || op_valid !== '0 || pend_valid !== '0) begin
+      fail("engine busy out of reset");
+    end
+  endtask
+
+  // Nothing may leave the engine after reset until a snoop is sent
+  bit quiet;
+
+  always @(posedge clk) begin
+    if (rst_n && quiet) begin
+      if (chk_valid !== '0) fail("MSHR check without a snoop");
+      if (op_valid !== '0) fail("bank operation without a snoop");
+      if (rsp_valid !== 1'b0) fail("snoop response without a snoop");
+      if (pend_valid !== '0) fail("pending line without a snoop");
+      if (proto_err !== 1'b0) fail("protocol error without a snoop");
+    end
+  end
+
+  task automatic check_quiet(input int n);
+    quiet = 1'b1;
+    ticks(n);
+    quiet = 1'b0;
+  endtask
+
   // During the reset walk every snoop answers RspI without a lookup
   task automatic test_reset_walk();
     line_t l;
@@ -613,12 +643,18 @@ module rdc_snoop_tb;
     int i2;
     int i3;
     int n0;
+    int saved_delay;
     $display("test: snoops on writeback entries");
     x1 = mk_line(1, 11);
     x2 = mk_line(1, 12);
     x3 = mk_line(1, 13);
-    ev_hold[1] = 1'b1;
+    // x1 is taken by the lane and then not accepted for a while; x2 and x3
+    // stay offered behind it and are not yet presented
+    saved_delay = ev_delay;
+    ev_delay = 60;
     put_victim(1, x1, VICT_DIRTY_EVICT, mk_data(11), i1);
+    while (!ev_count.exists(x1)) ticks(1);
+    ev_hold[1] = 1'b1;
     put_victim(1, x2, VICT_DIRTY_EVICT, mk_data(12), i2);
     put_victim(1, x3, VICT_DIRTY_EVICT, mk_data(13), i3);
     ticks(3);
@@ -632,6 +668,7 @@ module rdc_snoop_tb;
     ticks(30);
     if (responses != n0) fail("response left before the held evict was accepted");
     ev_hold[1] = 1'b0;
+    ev_delay = saved_delay;
     wait_idle(100);
     if (!ev_count.exists(
             x1
@@ -760,6 +797,15 @@ module rdc_snoop_tb;
     end
   end
 
+  // The request lanes hold back a line from the cycle its snoop is accepted
+  function automatic bit lane_blocked(input line_t l);
+    if (new_valid && new_line == l) return 1'b1;
+    for (int i = 0; i < SNOOPS; i++) begin
+      if (pend_valid[i] && pend_line[i] == l) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // A line is pending from the cycle after acceptance until its response is accepted
   function automatic bit line_pending(input line_t l);
     for (int i = 0; i < SNOOPS; i++) begin
@@ -824,6 +870,24 @@ module rdc_snoop_tb;
     if (pend_acc_cycle < 0 || pend_rsp_cycle < 0) fail("pending window not observed");
   endtask
 
+  // A second reset leaves the trackers' fields loaded but must start the engine empty
+  task automatic test_second_reset();
+    line_t l;
+    $display("test: reset with the snoop fields loaded");
+    l         = mk_line(1, 40);
+    init_done = 1'b0;
+    rst_n     = 1'b0;
+    ticks(3);
+    rst_n = 1'b1;
+    check_reset_outputs();
+    check_quiet(10);
+    expect_rsp(90, RSP_I, 1'b0, '0);
+    send_snoop(SNP_DATA, l, 90);
+    wait_idle(50);
+    init_done = 1'b1;
+    tick();
+  endtask
+
   // Eight snoops in flight with a slow response channel
   task automatic test_full();
     $display("test: eight snoops in flight");
@@ -871,9 +935,11 @@ module rdc_snoop_tb;
     for (int s = 0; s < SCRIPTS; s++) scr_used[s] = 1'b0;
     for (int b = 0; b < NUM_BANKS; b++) ev_hold[b] = 1'b0;
     no_expect = 1'b0;
+    quiet     = 1'b0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
-    ticks(2);
+    check_reset_outputs();
+    check_quiet(8);
 
     test_reset_walk();
     test_device_bias();
@@ -885,6 +951,7 @@ module rdc_snoop_tb;
     test_evict_race();
     test_full();
     test_wait_evict();
+    test_second_reset();
 
     $display("%0d responses", responses);
     if (errors == 0 && responses > 0) begin
@@ -893,6 +960,15 @@ module rdc_snoop_tb;
       $display("FAIL: %0d errors", errors);
     end
     $finish;
+  end
+
+  // Cycle watchdog
+  localparam int WATCHDOG_CYCLES = 1_000_000;
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("FAIL watchdog: still running after %0d cycles", WATCHDOG_CYCLES);
+    $fatal(1, "watchdog");
   end
 
 endmodule
