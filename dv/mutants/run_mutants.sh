@@ -56,21 +56,39 @@ while IFS=$'\t' read -r id unit class file line old new test; do
 done <"$table"
 wait
 
+# A survivor passes only with a passing equivalence proof or a waiver with its reason
 killed=0
+equivalent=0
 waived=0
 failed=0
 for id in "${ids[@]}"; do
   verdict=$(cat "$root/$id/verdict" 2>/dev/null || echo NORESULT)
-  if [ "$verdict" = SURVIVED ] && [ -f "$waivers" ] && grep -q "^$id	" "$waivers"; then
-    verdict="SURVIVED, waived: $(grep "^$id	" "$waivers" | cut -f2)"
-    waived=$((waived + 1))
-  elif [ "$verdict" = KILLED ]; then
+  reason=""
+  if [ "$verdict" = SURVIVED ] && [ -f "$waivers" ]; then
+    reason=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$waivers")
+  fi
+  if [ "$verdict" = KILLED ]; then
     killed=$((killed + 1))
+  elif [ "$verdict" = SURVIVED ] && [ -f "dv/mutants/equiv/$id.eqy" ] \
+    && JOBS=$jobs dv/mutants/prove_equiv.sh "$id"; then
+    verdict="SURVIVED, equivalent: proved by dv/mutants/equiv/$id.eqy"
+    equivalent=$((equivalent + 1))
+  elif [ -n "$reason" ]; then
+    verdict="SURVIVED, waived: $reason"
+    waived=$((waived + 1))
   else
     failed=$((failed + 1))
   fi
   echo "mutants: $id $verdict"
 done
-echo "mutants: $killed killed, $waived waived, $failed survived or not run"
-echo "$killed passed, $failed failed, $waived skipped"
+
+# The requirement allows two waivers
+if [ -f "$waivers" ] && [ "$(grep -c . "$waivers")" -gt 2 ]; then
+  echo "mutants: $waivers holds more than two waivers"
+  failed=$((failed + 1))
+fi
+
+skipped=$((equivalent + waived))
+echo "mutants: $killed killed, $equivalent equivalent, $waived waived, $failed survived or not run"
+echo "$killed passed, $failed failed, $skipped skipped"
 [ "$failed" -eq 0 ]
