@@ -25,8 +25,11 @@ make_copy() {
     return 0
   fi
   if [ "$(sed -n "${line}p" "$file")" != "$old" ]; then
-    echo "equiv: $id line $file:$line no longer holds its old text"
-    return 1
+    line=$(OLD_TEXT="$old" awk '$0 == ENVIRON["OLD_TEXT"] { print NR }' "$file")
+    if [ "$(printf '%s\n' "$line" | grep -c .)" -ne 1 ]; then
+      echo "equiv: $id text of $file is no longer there once"
+      return 1
+    fi
   fi
   echo "equiv: $id making the mutant copy"
   rm -rf "$root/$id/rtl"

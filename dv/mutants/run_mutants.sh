@@ -19,10 +19,16 @@ run_one() {
   mkdir -p "$work"
   cp -r rtl dv "$work/"
 
-  # The drawn line must still hold its old text
+  # The drawn text must still be there; when edits above it moved it, it is
+  # followed to its new line if it occurs exactly once
   if [ "$(sed -n "${line}p" "$work/$file")" != "$old" ]; then
-    echo GONE >"$work/verdict"
-    return
+    local found
+    found=$(OLD_TEXT="$old" awk '$0 == ENVIRON["OLD_TEXT"] { print NR }' "$work/$file")
+    if [ "$(printf '%s\n' "$found" | grep -c .)" -ne 1 ]; then
+      echo GONE >"$work/verdict"
+      return
+    fi
+    line=$found
   fi
   NEW_TEXT="$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW_TEXT"]; next } { print }' \
     "$work/$file" >"$work/$file.mut" && mv "$work/$file.mut" "$work/$file"
