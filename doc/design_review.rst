@@ -1,0 +1,196 @@
+Design review
+=============
+
+The architecture was reviewed before design work by reviewers who had no part
+in it. They worked concrete cases through it and reported only faults they
+could show. A second review of the same kind followed later. Each row below
+gives the failing case, its severity, the fix taken, and the test or run that
+covers it. A row whose cover is not built yet says so.
+
+Top-level tests are run by ``dv/run_tests.sh`` (``make test``) and are named
+by their ``+TEST`` name. Unit tests are in ``dv/unit``. The protocol models
+are run by ``make model`` and described in ``protocol_model.rst``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A snoop finds a DirtyEvict presented but held not ready by the host.
+       Answering RspFwdM and cancelling the evict is impossible because
+       valid cannot drop, so the host would take the dirty line twice.
+     - high
+     - An evict counts as sent from the cycle it is presented. A later snoop
+       waits until the evict is accepted and then answers RspI. Only evicts
+       not yet presented are cancelled.
+     - Protocol model (message model). Unit tests ``rdc_tag_bank_tb`` and
+       ``rdc_snoop_tb``. Top-level test ``snoop_evict_race``.
+   * - R2
+     - A write miss is poisoned or retried, and the write bytes are thrown
+       away with the host data, so the resent request installs M without
+       the write.
+     - high
+     - Write bytes and mask live in a write-data row apart from the
+       host-data row. Poison and GO-Retry discard host data only. B waits
+       for an install that is not poisoned.
+     - Protocol model. Unit test ``rdc_mshr_slice_tb``. Top-level test
+       ``write_miss_poison`` (SnpInv on partial and full-line write misses).
+       GO-Retry on a write miss and S upgrades have no directed top-level
+       test yet.
+   * - R3
+     - A host core holds a line of a region in M when the region flips to
+       device bias. Only the device's S lines were upgraded, so a later
+       device read returns stale data from device memory.
+     - high
+     - The host-to-device walk sends RdOwnNoData for every line of the
+       region that the device does not hold in E or M.
+     - Not built yet (bias flips).
+   * - R4
+     - A host answer to a request from before a reset arrives on a reused
+       tag after it. A commit during the reset walk.
+     - high
+     - The block's reset goes with a reset of the host link and of device
+       memory. COMMIT is refused until the reset walk has finished.
+     - Top-level test ``reset_mid_traffic``. Unit test ``rdc_regs_tb``
+       (refused commit).
+   * - R5
+     - A device-memory read error delivers junk as final data. A write
+       error during a flip loses the only copy of a dirty line.
+     - high
+     - Read error: SLVERR to every merged requester, nothing installed.
+       Write error: retried, then dropped with error flag, interrupt and
+       captured address.
+     - Top-level test ``dmem_errors``. The flip part is not built yet.
+   * - R6
+     - An MSHR frees at GO, before late data, and the data lands in a
+       reused MSHR. A poisoned miss resent at GO takes the first attempt's
+       late data.
+     - high
+     - An attempt ends only when GO and the expected data have both
+       arrived.
+     - Protocol model. Unit test ``rdc_mshr_slice_tb``. Top-level test
+       ``random`` (both orders).
+   * - R7
+     - A merge decided before a poison or GO has its spec ID recorded after
+       the sweep, so the ID commits poisoned data or is never resolved.
+     - high
+     - Each MSHR has an epoch, each delivery carries it, and the
+       speculation tracker resolves a stale ID at once.
+     - Protocol model (pipeline model). Unit test ``rdc_spec_tb`` (every
+       cycle offset). Top-level test ``snoop_at_go``.
+   * - R8
+     - Requests held by a device-to-host flip fill the replay queue and
+       stop the bank for every region.
+     - high
+     - Holds use a per-bank hold list, released per set.
+     - Not built yet (bias flips).
+   * - R9
+     - Clean device-bias victims reach the host. A miss reads device memory
+       while its dirty line is still being written there.
+     - high
+     - Victims follow their own bias. A miss waits while its line is in the
+       writeback buffer, and device-memory entries free on the write
+       response.
+     - Top-level tests ``evictions`` and ``device_bias``, with the
+       reference model's check that no device-bias message reaches the
+       host.
+   * - R10
+     - Host data merged under the write mask on arrival needs two fill
+       buffer accesses per arrival, so back-to-back arrivals lose data.
+     - high
+     - Host data is written unmerged into its own row, with one write per
+       arrival.
+     - Top-level test ``host_data_burst``.
+   * - R11
+     - One request lane carrying reads and evicts runs at 98 % load at the
+       miss-bandwidth target.
+     - high
+     - Separate read and evict lanes.
+     - Top-level measurements ``measure_miss_bw_clean`` and
+       ``measure_miss_bw_dirty``.
+   * - R12
+     - Eight speculative deliveries of one port on a hot line take more
+       than ten cycles to squash and replay.
+     - medium
+     - At most four speculative deliveries per MSHR per port. Squashes go
+       ahead of commits.
+     - Not built yet (squash-to-replay measurement).
+   * - R13
+     - The logic allowance per stage does not close timing once flop
+       overhead and wires are counted.
+     - medium
+     - At most about 1.2 adds of logic per stage. The tag compare moves
+       into the tag-read cycle.
+     - ``make synth``.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - With every MSHR busy, an older write to a line waits for replay while
+       a younger write of the same port to that line allocates a freed MSHR
+       and completes first, so the older bytes win.
+     - high
+     - A port does not dispatch a request while an older request of the
+       same port to the same line is unfinished.
+     - Unit test ``rdc_port_tb`` (same-line order). Top-level test
+       ``mshr_full_same_line``.
+   * - S2
+     - During a device-to-host flip a late device-memory fill lands in a set
+       that the walk has already marked done, leaving the device with M and
+       no GO.
+     - high
+     - Requests to the region's unfinished sets are held from the start of
+       the flip, and a set is done only after the region's MSHRs in it have
+       drained and their fills have been walked.
+     - Not built yet (bias flips). Rule in ``interface.rst``.
+   * - S3
+     - During a host-to-device flip a DirtyEvict accepted by the host can
+       still be in flight when the region becomes device-bias, so a device
+       read returns old data.
+     - high
+     - While a region is TO_DEVICE its dirty victims are written to device
+       memory. The host writes a dirty copy to device memory before it
+       answers RdOwnNoData.
+     - Not built yet (bias flips). Rule in ``interface.rst``.
+   * - S4
+     - After GO-Retry the device cannot tell whether the retried attempt's
+       data is still coming, so it either hangs or takes old data as the
+       next attempt's.
+     - high
+     - Host rule: data of an attempt answered with GO-Retry arrives before
+       or with the GO-Retry, never after.
+     - Protocol model. The testbench's host agent follows the rule.
+       Top-level tests ``hit_pending_go`` and ``retry_repeat``.
+   * - S5
+     - RspI for a line whose DirtyEvict is presented but not accepted can
+       overtake the evict on the link, so the home agent reads stale memory.
+     - high
+     - The snoop response waits until the presented evict is accepted. The
+       link delivers an accepted evict before a later snoop response.
+     - Protocol model. Top-level tests ``snoop_evict_race`` and
+       ``snoop_interlock``.
+   * - S6
+     - Requests held during a device-to-host flip keep their response slots,
+       so the slots fill and traffic to other regions stops.
+     - high
+     - Dirty lines are written back in a first pass during which hits
+       continue. Requests are held only during a short second pass.
+     - Not built yet (bias flips). Rule in ``interface.rst``.
