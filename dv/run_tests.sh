@@ -17,7 +17,8 @@ flist=${TB_F:-dv/tb.f}
 tests=(
   read_hit_miss:1 merge_ports:1 hit_pending_go:1 writes:1 evictions:1 snoop_evict_race:1
   device_bias:1 dmem_errors:1 unsupported_bursts:1 protocol_errors:1
-  host_data_burst:1 reset_mid_traffic:1 reset_mid_traffic:2
+  host_data_burst:1 snoop_interlock:1 retry_repeat:1 snoop_at_go:1 write_miss_poison:1
+  mshr_full_same_line:1 reset_mid_traffic:1 reset_mid_traffic:2
   random:1 random:2 random:3 random:4
   measure_hit_latency:1 measure_miss_first_beat:1 measure_hit_throughput:1
   measure_miss_bw_clean:1 measure_miss_bw_dirty:1
@@ -43,10 +44,12 @@ fail=0
 failed=()
 logs=()
 
-# Build the Verilator model once
+# Build the Verilator model once. The test tasks compile into one large
+# function, which the C++ compiler takes far too long to optimise, so the
+# model is built unoptimised.
 if [[ " ${sims[*]} " == *" verilator "* ]]; then
   echo "tests: building the Verilator model"
-  if ! verilator --binary --timing --assert -Wno-fatal -j 0 --top-module rdc_tb \
+  if ! verilator --binary --timing --assert -Wno-fatal -j 0 -CFLAGS -O0 --top-module rdc_tb \
       -Mdir "$build/vl" -o rdc_tb -f "$flist" >"$build/vl.build.log" 2>&1; then
     echo "tests: Verilator build FAILED (log $build/vl.build.log)"
     tail -20 "$build/vl.build.log"

@@ -41,7 +41,10 @@ module rdc_apb_master
     while (busy) @(posedge i_clk);
     busy = 1'b1;
 
-    // Drive the setup phase
+    // Drive the setup phase from the falling edge. Verilator can order the
+    // release of a previous transfer, made at the same rising edge, after
+    // this transfer's select and drop it.
+    @(negedge i_clk);
     o_psel <= 1'b1;
     o_penable <= 1'b0;
     o_pwrite <= write;

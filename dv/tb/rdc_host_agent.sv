@@ -73,6 +73,7 @@ module rdc_host_agent
     bit poisoned;
     bit snooped;
     bit hold_go;
+    bit go_with_snoop;
     longint data_cycle;
     longint go_cycle;
   } attempt_t;
@@ -85,6 +86,7 @@ module rdc_host_agent
     longint due_cycle;
     int sync_tag;
     int hold_tag;
+    int serial;
     core_op_e core_op;
     tb_line_t core_data;
     tb_strb_t core_strobe;
@@ -141,6 +143,7 @@ module rdc_host_agent
 
   // State as the host sees it
   attempt_t attempts[TAGS];
+  int attempt_serial[TAGS];
   int line_tag[tb_laddr_t];
   view_e view[tb_laddr_t];
   bit core_shared[tb_laddr_t];
@@ -168,6 +171,9 @@ module rdc_host_agent
   longint snoop_count;
   longint core_write_count;
   longint data_cycle_of[tb_laddr_t];
+  longint go_cycle_of[tb_laddr_t];
+  longint snoop_accept_of[tb_laddr_t];
+  longint retry_cycles[tb_laddr_t][$];
 
   longint unsigned rng_state;
   longint cycle;
@@ -280,6 +286,8 @@ module rdc_host_agent
     snoop.due_cycle = due_cycle;
     snoop.sync_tag = sync_tag;
     snoop.hold_tag = hold_tag;
+    snoop.serial = (sync_tag >= 0) ? attempt_serial[sync_tag] :
+        ((hold_tag >= 0) ? attempt_serial[hold_tag] : 0);
     snoop.core_op = core_op;
     snoop.core_data = core_data;
     snoop.core_strobe = core_strobe;
@@ -300,6 +308,27 @@ module rdc_host_agent
     if (core_busy.exists(line)) return 1'b0;
     queue_snoop(opcode, line, CORE_NONE, '0, '0, cycle, -1, -1);
     return 1'b1;
+  endfunction
+
+  // Send a snoop timed against the GO of the line's open attempt, presented with
+  // the GO or accepted in the cycle before it. The GO is made due at once and
+  // does not wait for the snoop's response. Returns 0 when the line has no
+  // attempt awaiting GO or is busy with another snoop.
+  function automatic bit snoop_at_go(logic [1:0] opcode, tb_laddr_t line, bit same_cycle);
+    int tag;
+    if (core_busy.exists(line) || !line_tag.exists(line)) return 1'b0;
+    tag = line_tag[line];
+    if (attempts[tag].go_sent) return 1'b0;
+    attempts[tag].go_due = cycle;
+    attempts[tag].go_with_snoop = 1'b1;
+    queue_snoop(opcode, line, CORE_NONE, '0, '0, cycle, same_cycle ? tag : -1,
+                same_cycle ? -1 : tag);
+    return 1'b1;
+  endfunction
+
+  // True once the line's open attempt has had its data sent
+  function automatic bit data_went(tb_laddr_t line);
+    return line_tag.exists(line) && attempts[line_tag[line]].data_sent;
   endfunction
 
   // A write by a host core; snoops the device first where it may hold the line
@@ -404,9 +433,11 @@ module rdc_host_agent
     attempt.poisoned = 1'b0;
     attempt.snooped = 1'b0;
     attempt.hold_go = 1'b0;
+    attempt.go_with_snoop = 1'b0;
     attempt.data_cycle = 0;
     attempt.go_cycle = 0;
     attempts[tag] = attempt;
+    attempt_serial[tag]++;
     line_tag[line] = int'(tag);
     if (shared_percent > 0 && opcode == REQ_RD_SHARED && chance(shared_percent)) begin
       core_shared[line] = 1'b1;
@@ -470,9 +501,11 @@ module rdc_host_agent
     attempts[tag].go_cycle = cycle;
     go_count[kind]++;
     if (verbose) $display("%0d host: GO %0d tag %0d line 0x%0h", cycle, kind, tag, line);
+    go_cycle_of[line] = cycle;
     if (kind == GO_RETRY) begin
       attempts[tag].needs_data = attempts[tag].data_sent;
       poison_cycle[line] = cycle;
+      retry_cycles[line].push_back(cycle);
     end else begin
       grants[line] = grants_of(line) + 1;
       view[line]   = (kind == GO_S) ? VIEW_S : VIEW_OWNED;
@@ -490,6 +523,7 @@ module rdc_host_agent
     snoop_tx_q.delete(index);
     line = snoop.line;
     snoop.accept_cycle = cycle;
+    snoop_accept_of[line] = cycle;
     snoop.view_before = view_of(line);
     snoop.pending = line_pending(line);
     snoop.expect_clean = expect_clean_evict.exists(line);
@@ -506,7 +540,9 @@ module rdc_host_agent
               snoop.pending, " (request open)", ""
           )
       );
-    if (snoop.hold_tag >= 0) attempts[snoop.hold_tag].hold_go = 1'b0;
+    if (snoop.hold_tag >= 0 && attempt_serial[snoop.hold_tag] == snoop.serial) begin
+      attempts[snoop.hold_tag].hold_go = 1'b0;
+    end
     if (snoop.pending) begin
       attempts[line_tag[line]].snooped = 1'b1;
       if (snoop.opcode == SNP_INV) begin
@@ -658,7 +694,8 @@ module rdc_host_agent
           !attempts[tag].hold_go &&
           !(core_busy.exists(
               attempts[tag].line
-          ) && (!attempts[tag].data_sent || attempts[tag].snooped))) begin
+          ) && (!attempts[tag].data_sent || attempts[tag].snooped) &&
+              !attempts[tag].go_with_snoop)) begin
         if (!attempts[tag].retry || !attempts[tag].needs_data || attempts[tag].data_sent ||
             data_tag == tag) begin
           if (best < 0 || attempts[tag].go_due < attempts[best].go_due) best = tag;
@@ -681,6 +718,10 @@ module rdc_host_agent
     foreach (snoop_tx_q[index]) begin
       if (snoop_tx_q[index].due_cycle <= cycle) begin
         if (snoop_tx_q[index].sync_tag < 0) return index;
+
+        // A GO-Retry ends the attempt the snoop was timed against, and the
+        // resend that reuses its tag does not hold the snoop back
+        if (attempt_serial[snoop_tx_q[index].sync_tag] != snoop_tx_q[index].serial) return index;
         if (attempts[snoop_tx_q[index].sync_tag].go_sent ||
             sending_go_tag == snoop_tx_q[index].sync_tag || !attempts[snoop_tx_q[index].sync_tag]
             .active) begin

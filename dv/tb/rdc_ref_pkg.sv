@@ -341,6 +341,7 @@ package rdc_ref_pkg;
                                      input int port, input stamp_t rs);
     extern function void add_write(input line_rec ls, input wr_rec rec);
     extern function void revert_to_home(input line_rec ls);
+    extern function void writes_delivered(input line_rec ls, input data_t data);
     extern function bit modified(input line_rec ls);
     extern function void mark_clean(input line_rec ls);
     extern function bit is_mapped(input int unsigned addr);
@@ -349,6 +350,8 @@ package rdc_ref_pkg;
     extern function void set_state(input line_rec ls, input int state);
     extern function void end_attempt(input attempt_rec a);
     extern function void rd_check(input attempt_rec a);
+    extern function bit spec_value_ok(input line_rec ls, input attempt_rec a,
+                                      input spec_rec s, input int port, output string why);
     extern function void attach_w(input int port, input data_t data, input strb_t strb,
                                   input bit last, input stamp_t t);
     extern function void attach_dm_w(input data_t data);
@@ -371,6 +374,7 @@ package rdc_ref_pkg;
     int     port;
     bit     host;
     bit     definite;
+    bit     delivered;
   endclass
 
   // One attempt of a read-type request
@@ -385,6 +389,8 @@ package rdc_ref_pkg;
     int          go_kind;
     stamp_t      go_t;
     bit          data_seen;
+    stamp_t      data_time;
+    data_t       host_data;
     bit          poisoned;
     bit          retried;
     bit          ended;
@@ -718,6 +724,18 @@ package rdc_ref_pkg;
     end
   endfunction
 
+  // Mark the unfinished writes that a line value sent home already carries, so
+  // that their B does not make the line dirty again
+  function void rdc_ref::writes_delivered(input line_rec ls, input data_t data);
+    foreach (ls.hist[i]) begin
+      wr_rec r = ls.hist[i];
+      if (!r.host && r.t_end == REF_NEVER) begin
+        data_t mask = strb_mask(r.strb);
+        if ((data & mask) == (r.data & mask)) r.delivered = 1;
+      end
+    end
+  endfunction
+
   // Forget device-held values after a line was lost
   function void rdc_ref::revert_to_home(input line_rec ls);
     wr_rec keep[$];
@@ -1013,6 +1031,7 @@ package rdc_ref_pkg;
       if (resp === 2'(REF_RESP_SLVERR) && dm_error_in(ls, b.aw_t)) rec.definite = 0;
       if (rec.definite) begin
         n_writes++;
+        if (rec.delivered) continue;
         ls.wr_since_clean = 1;
         if (ls.state == REF_ST_E || ls.state == REF_ST_M || !is_host_bias(ls.line)) ls.dirty = 1;
         else if (ls.own_end_t < rec.t_start)
@@ -1027,6 +1046,9 @@ package rdc_ref_pkg;
     spec_rec s = spec[port][spec_id];
     line_rec ls;
     attempt_rec a;
+    int candidates = 0;
+    string why = "";
+    string value_why;
 
     if (!s.valid) begin
       fail($sformatf("sideband event on port %0d for speculation ID %0d with no beat", port,
@@ -1045,30 +1067,62 @@ package rdc_ref_pkg;
       return;
     end
 
-    // Find the attempt that delivered the beat
+    // Find an attempt that can have delivered the beat. An R beat held back by
+    // the per-ID order can leave after a newer request for its line, so every
+    // attempt whose data came before the beat and whose GO did not come before
+    // the read was accepted is a candidate.
     n_commits++;
     ls = get_line(s.line);
     for (int i = ls.attempts.size() - 1; i >= 0 && a == null; i--) begin
-      if (ls.attempts[i].req_t < s.tr) a = ls.attempts[i];
+      attempt_rec c = ls.attempts[i];
+      if (c.req_t >= s.tr) continue;
+      if (c.opcode != REF_RD_OWN_NODATA && !(c.data_seen && c.data_time < s.tr)) continue;
+      if ((c.go_seen || c.retried) && c.go_t < s.rs) continue;
+      candidates++;
+      if (c.poisoned || c.retried) begin
+        why = $sformatf("delivered from a %s attempt", c.poisoned ? "poisoned" : "retried");
+        continue;
+      end
+      if (!c.go_seen || c.go_t > now()) begin
+        why = "before GO";
+        continue;
+      end
+      if (!spec_value_ok(ls, c, s, port, value_why)) begin
+        why = {"with a value no write explains: ", value_why};
+        continue;
+      end
+      a = c;
     end
     if (a == null) begin
-      fail($sformatf("commit on port %0d ID %0d for %s with no host request", port, spec_id,
-                     line_str(s.line)));
+      if (candidates == 0) why = "with no host data delivered before the beat";
+      fail($sformatf("commit on port %0d ID %0d for %s %s", port, spec_id, line_str(s.line),
+                     why));
       return;
     end
-    if (a.poisoned || a.retried) begin
-      fail($sformatf("commit on port %0d ID %0d for %s delivered from a %s attempt", port,
-                     spec_id, line_str(s.line), a.poisoned ? "poisoned" : "retried"));
-      return;
-    end
-    if (!a.go_seen || a.go_t > now()) begin
-      fail($sformatf("commit on port %0d ID %0d for %s before GO", port, spec_id,
-                     line_str(s.line)));
-      return;
-    end
-    check_value($sformatf("committed read on port %0d", port), s.line, s.data, s.rs, s.tr,
-                a.go_t, a.go_t, port, s.rs);
     n_reads_checked++;
+  endfunction
+
+  // A committed beat holds its attempt's host data with device writes over it,
+  // or a value of the line's history as the host ordered it at GO
+  function bit rdc_ref::spec_value_ok(input line_rec ls, input attempt_rec a, input spec_rec s,
+                                      input int port, output string why);
+    why = "";
+    for (int b = 0; b < REF_STRB_W; b++) begin
+      bit [7:0] got = byte_of(s.data, b);
+      bit ok = a.data_seen && byte_of(a.host_data, b) == got;
+      foreach (ls.hist[i]) begin
+        wr_rec r = ls.hist[i];
+        if (!ok && !r.host && r.strb[b] && byte_of(r.data, b) == got && r.t_start <= s.tr &&
+            r.t_end >= a.req_t && !(r.port == port && r.aw_t > s.rs))
+          ok = 1;
+      end
+      if (!ok) ok = byte_ok(ls, b, got, s.rs, s.tr, a.go_t, a.go_t, port, s.rs);
+      if (!ok) begin
+        why = byte_why(ls, b, got);
+        return 0;
+      end
+    end
+    return 1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -1194,6 +1248,7 @@ package rdc_ref_pkg;
       else check_value("DirtyEvict", line, data, now(), now(), now(), now(), -1, now());
       ls.home_known = 1;
       ls.home_data = data;
+      writes_delivered(ls, data);
     end else begin
       if (!owned && !lenient)
         fail($sformatf("CleanEvict of %s, which the device does not own (state %0d)",
@@ -1271,6 +1326,8 @@ package rdc_ref_pkg;
       return;
     end
     a.data_seen = 1;
+    a.data_time = now();
+    a.host_data = data;
 
     // Learn a line nobody described
     ls = get_line(a.line);
@@ -1385,6 +1442,7 @@ package rdc_ref_pkg;
       else check_value("RspFwdM", s.line, data, s.t, now(), s.t, now(), -1, s.t);
       ls.home_known = 1;
       ls.home_data = data;
+      writes_delivered(ls, data);
       mark_clean(ls);
     end
 
@@ -1517,6 +1575,7 @@ package rdc_ref_pkg;
         fail($sformatf("device-memory write-back of unmodified %s", line_str(r.line)));
       check_value("device-memory write", r.line, data, now(), now(), now(), now(), -1, now());
       ls.dm_retry_data = data;
+      writes_delivered(ls, data);
     end
     dm_wr_out[r.id] = r;
   endfunction

@@ -387,6 +387,11 @@ module rdc_tb;
     rst_n_q <= rst_n;
     cycles_since_reset <= rst_n ? cycles_since_reset + 1 : 0;
     if (cycle >= max_cycles) begin
+      g_port[0].u_lookup.dump();
+      g_port[1].u_lookup.dump();
+      g_port[2].u_lookup.dump();
+      g_port[3].u_lookup.dump();
+      u_host.dump();
       $display("FAIL %s", test_name);
       $fatal(1, "watchdog: test %s still running after %0d cycles", test_name, max_cycles);
     end

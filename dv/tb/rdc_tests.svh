@@ -1424,6 +1424,510 @@
             lines_per_cycle * LINE_BYTES * CLOCK_MHZ / 1000.0, "GB/s", 18.0, 1'b0, 1'b0);
   endtask
 
+  // Host-lane helpers for the directed coherence tests
+
+  function automatic int count_snoop_responses(tb_addr_t address);
+    int count;
+    count = 0;
+    foreach (u_host.snoop_log[index]) begin
+      if (u_host.snoop_log[index].line == line_of(address)) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic int last_snoop_response(tb_addr_t address);
+    int response;
+    response = -1;
+    foreach (u_host.snoop_log[index]) begin
+      if (u_host.snoop_log[index].line == line_of(address)) begin
+        response = int'(u_host.snoop_log[index].response);
+      end
+    end
+    return response;
+  endfunction
+
+  task automatic wait_rd_presented(tb_addr_t address, int limit, output bit seen);
+    seen = 1'b0;
+    for (int waited = 0; waited < limit && !seen; waited++) begin
+      @(posedge clk);
+      seen = req_rd_valid && req_rd_addr == line_of(address);
+    end
+  endtask
+
+  task automatic wait_ev_presented(tb_addr_t address, int limit, output bit seen);
+    seen = 1'b0;
+    for (int waited = 0; waited < limit && !seen; waited++) begin
+      @(posedge clk);
+      seen = req_ev_valid && req_ev_addr == line_of(address);
+    end
+  endtask
+
+  task automatic wait_snoop_answered(tb_addr_t address, int count_before, int limit,
+                                     output bit seen);
+    seen = 1'b0;
+    for (int waited = 0; waited < limit && !seen; waited++) begin
+      @(posedge clk);
+      seen = count_snoop_responses(address) > count_before;
+    end
+  endtask
+
+  task automatic wait_snoop_accepted(longint count_before, int limit, output bit seen);
+    seen = 1'b0;
+    for (int waited = 0; waited < limit && !seen; waited++) begin
+      @(posedge clk);
+      seen = u_host.snoop_count > count_before;
+    end
+  endtask
+
+  task automatic wait_requests(tb_addr_t address, int count, int limit, output bit seen);
+    seen = 1'b0;
+    for (int waited = 0; waited < limit && !seen; waited++) begin
+      @(posedge clk);
+      seen = count_requests(address) >= count;
+    end
+  endtask
+
+  // Snoops meeting a request or an evict of their line that waits to be presented
+
+  task automatic test_snoop_interlock();
+    tb_addr_t blocker;
+    tb_addr_t line;
+    tb_line_t expected;
+    tb_line_t data;
+    tb_strb_t strobe;
+    int handles[2];
+    longint snoops_before;
+    bit seen;
+    bit upgrade;
+    logic [1:0] opcode;
+    start(60000);
+    set_host_latency(10, 30, 10, 50);
+
+    // Requests held behind a read lane that a blocking request occupies
+    for (int round = 0; round < 8; round++) begin
+      blocker = make_addr(200 + round, 20 + round, round % 4);
+      line = make_addr(220 + round, 30 + round, (round + 1) % 4);
+      upgrade = round >= 4;
+      opcode = (round % 2 == 0) ? SNP_INV : SNP_DATA;
+      expected = host_mem_read(line_of(line));
+      if (upgrade) begin
+        u_host.core_shared[line_of(line)] = 1'b1;
+        expect_line(2, line, expected, "read of a shared line");
+      end
+      u_host.rd_ready_percent = 0;
+      handles[0] = read_req(0, 1, blocker);
+      wait_rd_presented(blocker, 200, seen);
+      if (!seen) tb_error("the blocking request was never presented");
+      if (upgrade) begin
+        strobe = random_strobe();
+        expected = merge_bytes(expected, value_pattern(300 + round), strobe);
+        handles[1] = write_req(1, 2, line, value_pattern(300 + round), strobe);
+      end else begin
+        handles[1] = read_req(1, 2, line);
+      end
+
+      // Snoop the waiting line, hold its response, then open the read lane
+      repeat (2 * (round % 4)) @(posedge clk);
+      u_host.snprsp_ready_percent = 0;
+      snoops_before = u_host.snoop_count;
+      if (!u_host.send_snoop(opcode, line_of(line)))
+        tb_error("snoop of the waiting line not queued");
+      wait_snoop_accepted(snoops_before, 200, seen);
+      if (!seen) tb_error("snoop of the waiting line never accepted");
+      u_host.rd_ready_percent = 100;
+      for (int waited = 0; waited < 40; waited++) begin
+        @(posedge clk);
+        if (req_rd_valid && req_rd_addr == line_of(line)) begin
+          tb_error($sformatf(
+                   "request for line 0x%0h presented while its snoop response waits", line_of(line)
+                   ));
+          break;
+        end
+      end
+      u_host.snprsp_ready_percent = 100;
+      wait_txn(0, handles[0]);
+      wait_txn(1, handles[1]);
+      if (!upgrade && txn_data(1, handles[1]) !== expected) begin
+        tb_error("read held behind a snoop returned the wrong data");
+      end
+      wait_quiet();
+      if (upgrade) expect_line(3, line, expected, "write held behind a snoop");
+    end
+
+    // Evicts held behind an evict lane that another evict occupies. Port 3
+    // fills way 0 only, so each of its misses replaces its previous line.
+    reg_write(REG_WAY_MASK0 + 12'd4, 32'h0000_0001);
+    reg_write(REG_PORT_PART, 32'h0000_1000);
+    commit();
+    for (int round = 0; round < 12; round++) begin
+      tb_addr_t first;
+      tb_addr_t victim;
+      tb_addr_t next;
+      bit dirty;
+      int handle;
+      int responses_before;
+      int expected_response;
+      opcode = 2'(round % 3);
+      dirty  = round >= 6;
+      first  = make_addr(400 + 3 * round, 150 + round, round % 4);
+      victim = make_addr(401 + 3 * round, 150 + round, round % 4);
+      next   = make_addr(402 + 3 * round, 150 + round, round % 4);
+      read_line(3, first, data);
+      u_host.ev_ready_percent = 0;
+      if (dirty) write_line(3, victim, value_pattern(400 + round));
+      else read_line(3, victim, data);
+      wait_ev_presented(first, 200, seen);
+      if (!seen) tb_error("the evict of the replaced line was never presented");
+
+      // Replace the victim and snoop it around that moment
+      handle = read_req(3, 5, next);
+      while (txn_ar_cycle(3, handle) < 0) @(posedge clk);
+      repeat (round % 6) @(posedge clk);
+      responses_before = count_snoop_responses(victim);
+      if (!u_host.send_snoop(opcode, line_of(victim))) tb_error("snoop of the victim not queued");
+      wait_snoop_answered(victim, responses_before, 300, seen);
+      if (!seen) begin
+        tb_error($sformatf(
+                 "snoop %0d of line 0x%0h not answered while another line's evict held the lane",
+                 opcode,
+                 line_of(
+                     victim
+                 )
+                 ));
+      end
+      u_host.ev_ready_percent = 100;
+
+      // Stop at a deadlock, which nothing after it could undo
+      if (!seen) wait_snoop_answered(victim, responses_before, 1000, seen);
+      if (!seen) begin
+        tb_error($sformatf(
+                 "snoop of line 0x%0h still unanswered after the evict lane opened", line_of(victim)
+                 ));
+        return;
+      end
+      wait_txn(3, handle);
+      wait_quiet();
+
+      // Check the answer and what left on the evict lane
+      if (dirty) expected_response = int'(RSP_FWD_M);
+      else expected_response = (opcode == SNP_INV) ? int'(RSP_I) : int'(RSP_S);
+      if (last_snoop_response(victim) != expected_response) begin
+        tb_error($sformatf(
+                 "snoop %0d of a %s victim answered %0d, expected %0d",
+                 opcode,
+                 pick(
+                     dirty, "dirty", "clean"
+                 ),
+                 last_snoop_response(
+                     victim
+                 ),
+                 expected_response
+                 ));
+      end
+      expect_count("evicts of the first line", count_evicts(first), 1);
+      expect_count("DirtyEvicts of the snooped victim", count_evicts(victim, int'(EV_DIRTY)), 0);
+      expect_count("CleanEvicts of the snooped victim", count_evicts(victim, int'(EV_CLEAN)),
+                   (opcode == SNP_CUR) ? 1 : 0);
+      if (dirty) expect_line(0, victim, value_pattern(400 + round), "snooped dirty victim");
+    end
+  endtask
+
+  // GO-Retry answered to several attempts in a row on one line
+
+  task automatic test_retry_repeat();
+    tb_addr_t line;
+    tb_line_t value;
+    tb_strb_t strobe;
+    tb_line_t expected;
+    int handles[2];
+    int retries;
+    int total_retries;
+    longint squashes_before;
+    logic [31:0] retry_before;
+    logic [31:0] retry_after;
+    bit seen;
+    start(40000);
+    set_host_latency(20, 20, 10, 100, 5);
+    reg_read(REG_RETRY, retry_before);
+    total_retries = 0;
+
+    for (int round = 0; round < 3; round++) begin
+      line = make_addr(500 + round, 60 + round, round % 4);
+      retries = 3 + round;
+      total_retries += retries;
+      u_host.retry_percent = 100;
+      u_host.retry_data_percent = (round == 0) ? 100 : 50;
+      squashes_before = port_stat(0, "squashes") + port_stat(1, "squashes");
+      case (round)
+        0: begin
+          // Two merged reads, delivered speculatively and squashed each time
+          expected   = host_mem_read(line_of(line));
+          handles[0] = read_req(0, 1, line);
+          handles[1] = read_req(1, 1, line);
+        end
+        1: begin
+          // Partial write, its bytes kept over every retry
+          strobe = random_strobe();
+          value = value_pattern(500 + round);
+          expected = merge_bytes(host_mem_read(line_of(line)), value, strobe);
+          handles[0] = write_req(2, 1, line, value, strobe);
+          handles[1] = -1;
+        end
+        default: begin
+          // Full-line write with RdOwnNoData
+          value = value_pattern(500 + round);
+          expected = value;
+          handles[0] = write_req(3, 1, line, value);
+          handles[1] = -1;
+        end
+      endcase
+
+      // Let the host retry the first attempts, then answer normally
+      wait_requests(line, retries, 2000, seen);
+      if (!seen)
+        tb_error($sformatf("only %0d requests for the retried line", count_requests(line)));
+      u_host.retry_percent = 0;
+      case (round)
+        0: begin
+          wait_txn(0, handles[0]);
+          wait_txn(1, handles[1]);
+          if (txn_data(0, handles[0]) !== expected || txn_data(1, handles[1]) !== expected) begin
+            tb_error("read after repeated GO-Retry returned the wrong data");
+          end
+          if (port_stat(0, "squashes") + port_stat(1, "squashes") == squashes_before) begin
+            tb_error("no squash of the deliveries made before GO-Retry");
+          end
+        end
+        1: wait_txn(2, handles[0]);
+        default: wait_txn(3, handles[0]);
+      endcase
+      expect_count("requests for the retried line", count_requests(line), retries + 1);
+      expect_count("GO-Retry sent for the line", u_host.retry_cycles[line_of(line)].size(),
+                   retries);
+
+      // Each resend comes at least 16 cycles after its GO-Retry
+      for (int retry = 0; retry < u_host.retry_cycles[line_of(line)].size(); retry++) begin
+        int seen_requests;
+        longint resend_cycle;
+        seen_requests = 0;
+        resend_cycle  = -1;
+        foreach (u_host.request_log[index]) begin
+          if (u_host.request_log[index].line == line_of(line)) begin
+            if (seen_requests == retry + 1) resend_cycle = u_host.request_log[index].cycle;
+            seen_requests++;
+          end
+        end
+        $display("retry_repeat: line 0x%0h GO-Retry %0d at cycle %0d, resent at cycle %0d",
+                 line_of(line), retry, u_host.retry_cycles[line_of(line)][retry], resend_cycle);
+        if (resend_cycle - u_host.retry_cycles[line_of(line)][retry] < 16) begin
+          tb_error($sformatf(
+                   "request resent %0d cycles after GO-Retry",
+                   resend_cycle - u_host.retry_cycles[line_of(
+                       line
+                   )][retry]
+                   ));
+        end
+      end
+      wait_quiet();
+      expect_line((round + 1) % 4, line, expected, "line after repeated GO-Retry");
+    end
+    reg_read(REG_RETRY, retry_after);
+    expect_count("RETRY counter", int'(retry_after - retry_before), total_retries);
+    wait_quiet();
+  endtask
+
+  // SnpInv one cycle before GO and in the cycle of GO, with speculative
+  // deliveries to two ports
+
+  task automatic test_snoop_at_go();
+    tb_addr_t line;
+    int handles[2];
+    longint squashes_before;
+    longint squashes;
+    longint offset;
+    bit same_cycle;
+    bit shared;
+    bit seen;
+    start(40000);
+    set_host_latency(400, 400, 380, 100, 380);
+
+    for (int round = 0; round < 4; round++) begin
+      same_cycle = round % 2 == 1;
+      shared = round >= 2;
+      line = make_addr(600 + round, 70 + round, round % 4);
+      if (shared) u_host.core_shared[line_of(line)] = 1'b1;
+      squashes_before = port_stat(0, "squashes") + port_stat(1, "squashes");
+      handles[0] = read_req(0, 1, line);
+      handles[1] = read_req(1, 1, line);
+
+      // Wait for both speculative deliveries, then time the snoop against GO
+      seen = 1'b0;
+      for (int waited = 0; waited < 300 && !seen; waited++) begin
+        @(posedge clk);
+        seen = txn_speculative(0, handles[0]) && txn_speculative(1, handles[1]);
+      end
+      if (!seen) tb_error("the two reads were not delivered speculatively before GO");
+      u_host.go_cycle_of.delete(line_of(line));
+      u_host.snoop_accept_of.delete(line_of(line));
+      if (!u_host.snoop_at_go(SNP_INV, line_of(line), same_cycle)) begin
+        tb_error("snoop at GO could not be armed");
+      end
+      while (!u_host.go_cycle_of.exists(
+          line_of(line)
+      ) || !u_host.snoop_accept_of.exists(
+          line_of(line)
+      )) begin
+        @(posedge clk);
+      end
+      offset = u_host.go_cycle_of[line_of(line)] - u_host.snoop_accept_of[line_of(line)];
+      if (offset != (same_cycle ? 0 : 1)) begin
+        tb_error($sformatf(
+                 "snoop accepted %0d cycles before GO, wanted %0d", offset, same_cycle ? 0 : 1));
+      end
+      wait_txn(0, handles[0]);
+      wait_txn(1, handles[1]);
+      wait_quiet();
+
+      // Before GO the miss is poisoned; with GO the snoop finds the granted line
+      squashes = port_stat(0, "squashes") + port_stat(1, "squashes") - squashes_before;
+      if (last_snoop_response(line) != int'(RSP_I)) begin
+        tb_error($sformatf("SnpInv at GO answered %0d", last_snoop_response(line)));
+      end
+      if (same_cycle) begin
+        expect_count("squashes with a SnpInv in the cycle of GO", int'(squashes), 0);
+        expect_count("requests with a SnpInv in the cycle of GO", count_requests(line), 1);
+        expect_count("evicts with a SnpInv in the cycle of GO", count_evicts(line), 0);
+      end else begin
+        if (squashes < 2) begin
+          tb_error($sformatf(
+                   "%0d squashes with a SnpInv before GO, expected both deliveries", squashes));
+        end
+        expect_count("requests with a SnpInv before GO", count_requests(line), 2);
+        expect_count("CleanEvicts with a SnpInv before GO", count_evicts(line, int'(EV_CLEAN)),
+                     shared ? 0 : 1);
+      end
+      for (int port = 0; port < 2; port++) begin
+        if (txn_data(port, handles[port]) !== host_mem_read(line_of(line))) begin
+          tb_error($sformatf("port %0d read around a SnpInv at GO returned the wrong data", port));
+        end
+      end
+      expect_line(2, line, host_mem_read(line_of(line)), "line after a SnpInv at GO");
+    end
+  endtask
+
+  // Write misses poisoned by SnpInv between host data and GO keep their bytes
+
+  task automatic test_write_miss_poison();
+    tb_addr_t line;
+    tb_line_t value;
+    tb_line_t expected;
+    tb_strb_t strobe;
+    int handle;
+    int read_handle;
+    bit full;
+    bit with_read;
+    bit seen;
+    start(40000);
+    set_host_latency(150, 150, 130, 100, 130);
+
+    for (int round = 0; round < 4; round++) begin
+      full = round % 2 == 1;
+      with_read = round >= 2;
+      line = make_addr(700 + round, 80 + round, round % 4);
+      strobe = full ? '1 : random_strobe();
+      value = value_pattern(700 + round);
+
+      // The scoreboard orders writers by registration, but the host's write
+      // lands before the resend that installs the port's bytes
+      if (!full) sb_forget(line_of(line));
+      handle = write_req(2, 3, line, value, strobe);
+      wait_requests(line, 1, 500, seen);
+      if (!seen) tb_error("no request for the write miss");
+
+      // Merge a read, then poison the miss once its host data has come
+      if (!full) begin
+        seen = 1'b0;
+        for (int waited = 0; waited < 200 && !seen; waited++) begin
+          @(posedge clk);
+          seen = u_host.data_went(line_of(line));
+        end
+        if (!seen) tb_error("no host data for the partial write miss");
+      end
+      read_handle = -1;
+      if (with_read) begin
+        read_handle = read_req(0, 4, line);
+        repeat (30) @(posedge clk);
+      end
+      if (full) seen = u_host.send_snoop(SNP_INV, line_of(line));
+      else seen = u_host.core_write(line_of(line), value_pattern(750 + round), random_strobe());
+      if (!seen) tb_error("SnpInv for the write miss not queued");
+      wait_txn(2, handle);
+      if (read_handle >= 0) wait_txn(0, read_handle);
+      wait_quiet();
+
+      // The resend installs the write bytes over the host's newer line
+      expected = merge_bytes(host_mem_read(line_of(line)), value, strobe);
+      expect_count("requests of the poisoned write miss", count_requests(
+                   line, full ? int'(REQ_RD_OWN_NO_DATA) : int'(REQ_RD_OWN)), 2);
+      expect_count("CleanEvicts of the poisoned GO-M", count_evicts(line, int'(EV_CLEAN)), 1);
+      if (u_host.poison_count == 0) tb_error("the SnpInv did not find the miss outstanding");
+      expect_line(1, line, expected, "write bytes after a poisoned write miss");
+    end
+  endtask
+
+  // Same-port writes to one line while every miss of its bank is busy
+
+  task automatic test_mshr_full_same_line();
+    tb_addr_t line;
+    tb_line_t values[2];
+    tb_strb_t strobes[2];
+    tb_line_t expected;
+    int handles[3];
+    int requests_before;
+    int line_requests;
+    bit shared;
+    start(40000);
+    set_host_latency(1, 1, 0, 100);
+
+    for (int round = 0; round < 3; round++) begin
+      shared = round == 1;
+      line   = make_addr(800 + round, 90 + round, 0);
+      if (shared) begin
+        u_host.core_shared[line_of(line)] = 1'b1;
+        expect_line(1, line, host_mem_read(line_of(line)), "read of a shared line");
+      end
+      line_requests = count_requests(line);
+
+      // Occupy all 32 misses of bank 0 from ports 1 to 3
+      u_host.hold_responses = 1'b1;
+      requests_before = u_host.request_log.size();
+      for (int index = 0; index < 32; index++) begin
+        void'(read_req(1 + index % 3, index, make_addr(900 + 40 * round + index, 100 + index, 0)));
+      end
+      while (u_host.request_log.size() < requests_before + 32) @(posedge clk);
+
+      // Older write, a read between, then a younger overlapping write
+      values[0]  = value_pattern(800 + 2 * round);
+      values[1]  = value_pattern(801 + 2 * round);
+      strobes[0] = (round == 1) ? '1 : random_strobe();
+      strobes[1] = (round == 2) ? '1 : random_strobe();
+      handles[0] = write_req(0, 1, line, values[0], strobes[0]);
+      handles[1] = read_req(0, 3, line);
+      handles[2] = write_req(0, 2, line, values[1], strobes[1]);
+      repeat (60) @(posedge clk);
+      expect_count("requests for the line while its bank's misses are busy", count_requests(line
+                   ) - line_requests, 0);
+      u_host.hold_responses = 1'b0;
+      wait_txn(0, handles[0]);
+      wait_txn(0, handles[1]);
+      wait_txn(0, handles[2]);
+      wait_quiet();
+      expected = merge_bytes(merge_bytes(host_mem_read(line_of(line)), values[0], strobes[0]),
+                             values[1], strobes[1]);
+      expect_line(2, line, expected, "same-port writes with the bank's misses busy");
+    end
+  endtask
+
   // Select a test by name
   task automatic run_test(string name);
     case (name)
@@ -1438,6 +1942,11 @@
       "unsupported_bursts": test_unsupported_bursts();
       "protocol_errors": test_protocol_errors();
       "host_data_burst": test_host_data_burst();
+      "snoop_interlock": test_snoop_interlock();
+      "retry_repeat": test_retry_repeat();
+      "snoop_at_go": test_snoop_at_go();
+      "write_miss_poison": test_write_miss_poison();
+      "mshr_full_same_line": test_mshr_full_same_line();
       "reset_mid_traffic": test_reset_mid_traffic();
       "random": test_random();
       "measure_hit_latency": test_measure_hit_latency();
