@@ -25,9 +25,11 @@ make_copy() {
     return 0
   fi
   if [ "$(sed -n "${line}p" "$file")" != "$old" ]; then
-    line=$(OLD_TEXT="$old" awk '$0 == ENVIRON["OLD_TEXT"] { print NR }' "$file")
-    if [ "$(printf '%s\n' "$line" | grep -c .)" -ne 1 ]; then
-      echo "equiv: $id text of $file is no longer there once"
+    line=$(OLD_TEXT="$old" awk -v want="$line" '
+      $0 == ENVIRON["OLD_TEXT"] { d = NR - want; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } }
+      END { print best }' "$file")
+    if [ -z "$line" ]; then
+      echo "equiv: $id text of $file is no longer there"
       return 1
     fi
   fi

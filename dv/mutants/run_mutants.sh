@@ -11,6 +11,13 @@ root=build/mutants
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$root"
 
+# Line of the occurrence of a text nearest a given line, empty if none
+nearest_line() {
+  OLD_TEXT="$3" awk -v want="$2" '
+    $0 == ENVIRON["OLD_TEXT"] { d = NR - want; if (d < 0) d = -d; if (best == "" || d < bestd) { best = NR; bestd = d } }
+    END { print best }' "$1"
+}
+
 # Run one mutant and leave its verdict in its folder
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
@@ -20,15 +27,13 @@ run_one() {
   cp -r rtl dv "$work/"
 
   # The drawn text must still be there; when edits above it moved it, it is
-  # followed to its new line if it occurs exactly once
+  # followed to the occurrence nearest its drawn line
   if [ "$(sed -n "${line}p" "$work/$file")" != "$old" ]; then
-    local found
-    found=$(OLD_TEXT="$old" awk '$0 == ENVIRON["OLD_TEXT"] { print NR }' "$work/$file")
-    if [ "$(printf '%s\n' "$found" | grep -c .)" -ne 1 ]; then
+    line=$(nearest_line "$work/$file" "$line" "$old")
+    if [ -z "$line" ]; then
       echo GONE >"$work/verdict"
       return
     fi
-    line=$found
   fi
   NEW_TEXT="$new" awk -v n="$line" 'NR == n { print ENVIRON["NEW_TEXT"]; next } { print }' \
     "$work/$file" >"$work/$file.mut" && mv "$work/$file.mut" "$work/$file"
