@@ -233,8 +233,10 @@ holds a speculation ID from the port's pool of 64. A non-speculative beat has
 ``RUSER`` equal to 0 and its data is final. A speculative beat is final only
 when its ID is committed on the sideband, and it must be discarded and
 reissued by the master when its ID is squashed. A hit on a line that is still
-awaiting GO is also speculative, and so is a read merged into a write miss
-before GO. Device-memory fills are final on arrival, so their beats are not
+awaiting GO is also speculative, and so is a read merged into a partial-line
+write miss (RdOwn) before GO. A read merged into a full-line write miss
+(RdOwnNoData) has no host data to be delivered from, so it is delivered after
+GO and is not speculative. Device-memory fills are final on arrival, so their beats are not
 speculative.
 
 A port has at most 4 speculative deliveries outstanding against one miss. A
