@@ -5,7 +5,7 @@ set -u
 cd "$(dirname "$0")/../.."
 : "${SIM_RUN:?SIM_RUN must name the simulator command (see tools/tools.mk)}"
 table=dv/mutants/mutants.tsv
-units=dv/mutants/ci_units.txt
+units=${MUTANT_UNITS:-dv/mutants/ci_units.txt}
 waivers=dv/mutants/waivers.tsv
 root=build/mutants
 jobs=${JOBS:-$(nproc)}

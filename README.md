@@ -132,9 +132,11 @@ registers and at macro pins:
   yet, and neither is throughput to other regions during a flip.
 - Coverage (line and branch, 90 %) and formal proofs are not set up. They are
   not part of `make ci`.
-- The planted-fault share of the lookup port and the crossbar has not been
-  drawn yet, so `make mutants` covers the other units only. Two planted
-  faults are waived with their reasons in `dv/mutants/waivers.tsv`.
+- The planted-fault share of the lookup port and the crossbar (M25 to M30)
+  is drawn but not yet in `make mutants`: M28 and M30 survive their test.
+  Both add one loop pass that only writes past the end of an array and look
+  equivalent, but no proof has been run. Two planted faults of the other
+  units are waived with their reasons in `dv/mutants/waivers.tsv`.
 - Of the protocol-model counterexamples in
   [doc/protocol_model.rst](doc/protocol_model.rst), only C1 has a directed
   top-level test (`snoop_interlock`). C2 to C7 have none yet.
