@@ -218,7 +218,9 @@ Snoops
 it looks up the region bias and each miss tracker slice compares the line
 with its MSHRs, and in the cycle after that the slice applies the snoop to
 the matching MSHR, after any GO or data of the same cycle. A snoop that hits
-a pre-GO MSHR is answered from this check. A snoop that finds GO received and
+a pre-GO MSHR is answered from this check. A SnpInv on an S upgrade also runs
+a tag operation that invalidates the S line, and its response waits for that
+operation, so it never leaves while the S copy can still be read. A snoop that finds GO received and
 the fill not yet written waits for the fill. A snoop that finds a poisoned
 miss whose CleanEvict is presented but not yet accepted waits for the
 acceptance. Otherwise the snoop runs as an operation in the bank's tag

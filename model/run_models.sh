@@ -1,0 +1,121 @@
+#!/bin/bash
+# Protocol model checks
+#
+# Usage: model/run_models.sh [--long]
+# Checks both models as specified, then each weakened rule, which must fail.
+# --long adds the pipeline model with two snoops in flight.
+
+set -u
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+build="$root/build/model"
+mkdir -p "$build"
+
+long=0
+if [ "${1:-}" = "--long" ]; then
+  long=1
+fi
+
+for tool in rumur cc timeout nproc; do
+  if ! command -v "$tool" > /dev/null; then
+    echo "run_models: $tool not found (apt-get install -y rumur)" >&2
+    exit 2
+  fi
+done
+
+jobs_max=$(nproc)
+failures=0
+passed=0
+
+# Call ACTION NAME MODEL EXPECT LIMIT [SED...] for every check.
+# EXPECT is "clean" (no error) or "error" (a counterexample).
+each_check() {
+  local action=$1 f
+
+  # Rules as specified
+  $action rdc_msg rdc_msg clean 600
+  $action rdc_pipe rdc_pipe clean 600
+  if [ "$long" -eq 1 ]; then
+    $action rdc_pipe_two_snoops rdc_pipe clean 1200 's/^  SNOOP_SLOTS: 1;/  SNOOP_SLOTS: 2;/'
+  fi
+
+  # Weakened rules
+  for f in 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15; do
+    $action "rdc_msg_fault$f" rdc_msg error 300 "s/^  FAULT: 0;/  FAULT: $f;/"
+  done
+  for f in 1 2 3 4 5 6 7; do
+    $action "rdc_pipe_fault$f" rdc_pipe error 300 "s/^  FAULT: 0;/  FAULT: $f;/"
+  done
+}
+
+# Generate and compile one verifier in the background
+build() {
+  local name=$1 model=$2 expect=$3
+  shift 4
+  local src="$build/$name.m" threads=0 expr
+  # Weakened variants run on one thread, so their counterexample is repeatable
+  if [ "$expect" = error ]; then
+    threads=1
+  fi
+  cp "$root/model/$model.m" "$src"
+  for expr in "$@"; do
+    sed -i "$expr" "$src"
+  done
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
+    wait -n
+  done
+  (
+    rm -f "$build/$name"
+    rumur --quiet --pack-state off --threads "$threads" --output "$build/$name.c" "$src" \
+      && cc -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread
+  ) > "$build/$name.build.log" 2>&1 &
+}
+
+# Run one verifier and judge its result
+check() {
+  local name=$1 expect=$3 limit=$4
+  local log="$build/$name.log" result states status start elapsed
+
+  if [ ! -x "$build/$name" ]; then
+    echo "run_models: $name: FAIL, build error (see $build/$name.build.log)"
+    failures=$((failures + 1))
+    return
+  fi
+
+  echo "run_models: $name: checking (limit ${limit}s)"
+  start=$SECONDS
+  timeout "$limit" "$build/$name" > "$log" 2>&1
+  status=$?
+  elapsed=$((SECONDS - start))
+  states=$(grep -Eo '[0-9]+ states, [0-9]+ rules fired' "$log" | tail -1)
+
+  if ! grep -q 'State Space Explored' "$log"; then
+    result="did not finish (status $status)"
+  elif [ "$status" -eq 0 ] && grep -q 'No error found' "$log"; then
+    result="clean"
+  elif grep -q 'error(s) found' "$log"; then
+    result="error: $(grep -A3 'error trace for the error' "$log" | sed -n '2,4p' \
+      | grep -v '^[[:space:]]*$' | head -1 \
+      | sed 's/^[[:space:]]*//; s/^Assertion failed: [^ ]*: /assertion: /')"
+  else
+    result="unexpected checker output (status $status)"
+  fi
+
+  if { [ "$expect" = clean ] && [ "$result" = clean ]; } \
+     || { [ "$expect" = error ] && [ "${result#error: }" != "$result" ]; }; then
+    echo "run_models: $name: ok, $result, $states, ${elapsed}s"
+    passed=$((passed + 1))
+  else
+    echo "run_models: $name: FAIL, expected $expect, got $result, $states, ${elapsed}s (see $log)"
+    failures=$((failures + 1))
+  fi
+}
+
+echo "run_models: generating and compiling the verifiers ($jobs_max at a time)"
+each_check build
+wait
+
+each_check check
+
+echo "$passed passed, $failures failed"
+[ "$failures" -eq 0 ]
