@@ -55,6 +55,11 @@ module rdc_snoop
 
   localparam int COUNT_W = $clog2(SNOOPS + 1);
 
+  // A retried lookup also goes again on a periodic tick. A snoop that met a
+  // victim still being handed over gets no wake until that entry leaves, and
+  // the entry's evict may be held back by this very snoop.
+  localparam int RETRY_POLL_W = 3;
+
   typedef enum logic [2:0] {
     TRK_FREE      = 3'd0,
     TRK_CHECK     = 3'd1,
@@ -67,69 +72,64 @@ module rdc_snoop
   } trk_state_e;
 
   // Trackers
-  trk_state_e [SNOOPS-1:0]                  state_r;
-  trk_state_e [SNOOPS-1:0]                  state_nxt;
-  snp_op_e    [SNOOPS-1:0]                  op_r;
-  logic       [SNOOPS-1:0][LINE_ADDR_W-1:0] line_r;
-  logic       [SNOOPS-1:0][   SNP_ID_W-1:0] id_r;
-  snp_rsp_e   [SNOOPS-1:0]                  rsp_r;
-  snp_rsp_e   [SNOOPS-1:0]                  rsp_nxt;
-  logic       [SNOOPS-1:0]                  inv_only_r;
-  logic       [SNOOPS-1:0]                  inv_only_nxt;
-  logic       [SNOOPS-1:0][     MSHR_W-1:0] fill_idx_r;
-  logic       [SNOOPS-1:0]                  pend_valid_r;
-  // A retried lookup also goes again on a periodic tick. A snoop that met a
-  // victim still being handed over gets no wake until that entry leaves, and
-  // the entry's evict may be held back by this very snoop.
-  localparam int RETRY_POLL_W = 3;
-
-  logic     [      SNOOPS-1:0]              wake_seen_r;
-  logic     [RETRY_POLL_W-1:0]              poll_r;
-  logic                                     poll_tick;
-  logic     [      SNOOPS-1:0]              wake_seen_nxt;
-  logic     [      SNOOPS-1:0]              data_load;
-  logic     [      SNOOPS-1:0][ DATA_W-1:0] data_r;
+  trk_state_e [      SNOOPS-1:0]                  state_r;
+  trk_state_e [      SNOOPS-1:0]                  state_nxt;
+  snp_op_e    [      SNOOPS-1:0]                  op_r;
+  logic       [      SNOOPS-1:0][LINE_ADDR_W-1:0] line_r;
+  logic       [      SNOOPS-1:0][   SNP_ID_W-1:0] id_r;
+  snp_rsp_e   [      SNOOPS-1:0]                  rsp_r;
+  snp_rsp_e   [      SNOOPS-1:0]                  rsp_nxt;
+  logic       [      SNOOPS-1:0]                  inv_only_r;
+  logic       [      SNOOPS-1:0]                  inv_only_nxt;
+  logic       [      SNOOPS-1:0][     MSHR_W-1:0] fill_idx_r;
+  logic       [      SNOOPS-1:0]                  pend_valid_r;
+  logic       [      SNOOPS-1:0]                  wake_seen_r;
+  logic       [RETRY_POLL_W-1:0]                  poll_r;
+  logic                                           poll_tick;
+  logic       [      SNOOPS-1:0]                  wake_seen_nxt;
+  logic       [      SNOOPS-1:0]                  data_load;
+  logic       [      SNOOPS-1:0][     DATA_W-1:0] data_r;
 
   // Same-line order: dep_r[i][j] set while tracker i must wait for older tracker j
-  logic     [      SNOOPS-1:0][ SNOOPS-1:0] dep_r;
-  logic     [      SNOOPS-1:0][ SNOOPS-1:0] dep_nxt;
+  logic       [      SNOOPS-1:0][     SNOOPS-1:0] dep_r;
+  logic       [      SNOOPS-1:0][     SNOOPS-1:0] dep_nxt;
 
   // Arrival queue
-  logic     [     SNOOP_W-1:0]              head_r;
-  logic     [     SNOOP_W-1:0]              tail_r;
-  logic     [     COUNT_W-1:0]              count_r;
-  logic     [     COUNT_W-1:0]              count_nxt;
-  logic                                     snp_ready_r;
+  logic       [     SNOOP_W-1:0]                  head_r;
+  logic       [     SNOOP_W-1:0]                  tail_r;
+  logic       [     COUNT_W-1:0]                  count_r;
+  logic       [     COUNT_W-1:0]                  count_nxt;
+  logic                                           snp_ready_r;
 
   // Bias stage, then the MSHR check stage
-  logic                                     bias_valid_r;
-  logic     [     SNOOP_W-1:0]              bias_trk_r;
-  logic     [ LINE_ADDR_W-1:0]              bias_line_r;
-  snp_op_e                                  bias_op_r;
-  logic                                     bias_bad_op_r;
-  logic                                     chk_valid_r;
-  logic     [     SNOOP_W-1:0]              chk_trk_r;
-  logic     [ LINE_ADDR_W-1:0]              chk_line_r;
-  snp_op_e                                  chk_op_r;
-  logic                                     chk_bad_op_r;
-  logic                                     chk_device_r;
-  logic     [      BANK_W-1:0]              chk_bank;
-  snp_chk_t                                 chk;
-  logic                                     chk_issue;
-  logic                                     proto_err_r;
+  logic                                           bias_valid_r;
+  logic       [     SNOOP_W-1:0]                  bias_trk_r;
+  logic       [ LINE_ADDR_W-1:0]                  bias_line_r;
+  snp_op_e                                        bias_op_r;
+  logic                                           bias_bad_op_r;
+  logic                                           chk_valid_r;
+  logic       [     SNOOP_W-1:0]                  chk_trk_r;
+  logic       [ LINE_ADDR_W-1:0]                  chk_line_r;
+  snp_op_e                                        chk_op_r;
+  logic                                           chk_bad_op_r;
+  logic                                           chk_device_r;
+  logic       [      BANK_W-1:0]                  chk_bank;
+  snp_chk_t                                       chk;
+  logic                                           chk_issue;
+  logic                                           proto_err_r;
 
   // Bank operation registers
-  logic     [   NUM_BANKS-1:0]              op_valid_r;
-  logic     [   NUM_BANKS-1:0][SNOOP_W-1:0] op_trk_r;
-  logic     [   NUM_BANKS-1:0]              op_load;
-  logic     [   NUM_BANKS-1:0][SNOOP_W-1:0] op_pick;
-  logic     [      SNOOPS-1:0]              pending;
-  logic     [      SNOOPS-1:0]              eligible;
-  logic     [      SNOOPS-1:0]              issued;
-  logic     [   NUM_BANKS-1:0]              bank_wake;
+  logic       [   NUM_BANKS-1:0]                  op_valid_r;
+  logic       [   NUM_BANKS-1:0][    SNOOP_W-1:0] op_trk_r;
+  logic       [   NUM_BANKS-1:0]                  op_load;
+  logic       [   NUM_BANKS-1:0][    SNOOP_W-1:0] op_pick;
+  logic       [      SNOOPS-1:0]                  pending;
+  logic       [      SNOOPS-1:0]                  eligible;
+  logic       [      SNOOPS-1:0]                  issued;
+  logic       [   NUM_BANKS-1:0]                  bank_wake;
 
-  logic                                     accept;
-  logic                                     rsp_take;
+  logic                                           accept;
+  logic                                           rsp_take;
 
   // Oldest requesting tracker: the lowest at or above the queue head, else the lowest
   function automatic logic [SNOOP_W-1:0] oldest_trk(input logic [SNOOPS-1:0] req,
