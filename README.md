@@ -60,7 +60,8 @@ make ci
 It runs `make lint` (Verilator `-Wall` and slang on `rtl/rdc_top.f`),
 `make elab` (synthesis lint: no latch, loop, undriven or multiply driven net),
 `make test` (unit and top-level tests in both simulators) and `make mutants`
-(planted faults of the units whose tests pass). `make model` runs the
+(planted faults of the units whose tests pass, with equivalence proofs for
+the survivors that have one). `make model` runs the
 protocol models and `make synth` the full-size synthesis. The tools behind
 these targets are listed in [tools/README.rst](tools/README.rst).
 
@@ -140,6 +141,7 @@ registers and at macro pins:
 - Of the protocol-model counterexamples in
   [doc/protocol_model.rst](doc/protocol_model.rst), only C1 has a directed
   top-level test (`snoop_interlock`). C2 to C7 have none yet.
-- The Verilator build of the top-level testbench takes several minutes,
-  because the test tasks compile into one large function. It is built
-  without optimisation for that reason.
+- `make ci` took 14 minutes on an 8-core machine, above the 10-minute aim.
+  Most of it is the Verilator build of the top-level testbench (the test
+  tasks compile into one large function, so it is built without
+  optimisation) and the two equivalence proofs of `make mutants`.
