@@ -90,8 +90,9 @@ module rdc_mshr_issue
   end
 
   // Host read lane
-  rdc_mshr_arb #(
-      .N(MSHRS)
+  rdc_rr_arb #(
+      .N(MSHRS),
+      .ADVANCE_ONLY_ON_GRANT(1'b1)
   ) u_rd_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -128,8 +129,9 @@ module rdc_mshr_issue
   assign o_rd = rd_r;
 
   // Device-memory reads
-  rdc_mshr_arb #(
-      .N(MSHRS)
+  rdc_rr_arb #(
+      .N(MSHRS),
+      .ADVANCE_ONLY_ON_GRANT(1'b1)
   ) u_dm_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -164,8 +166,9 @@ module rdc_mshr_issue
   assign o_dm_rd = dm_r;
 
   // CleanEvict: nothing is loaded while a snoop check may be cancelling it
-  rdc_mshr_arb #(
-      .N(MSHRS)
+  rdc_rr_arb #(
+      .N(MSHRS),
+      .ADVANCE_ONLY_ON_GRANT(1'b1)
   ) u_ev_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),

@@ -411,8 +411,9 @@ module rdc_mshr_slice
     end
   end
 
-  rdc_mshr_arb #(
-      .N(MSHRS)
+  rdc_rr_arb #(
+      .N(MSHRS),
+      .ADVANCE_ONLY_ON_GRANT(1'b1)
   ) u_fill_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -422,8 +423,9 @@ module rdc_mshr_slice
       .o_grant_idx(fill_pick)
   );
 
-  rdc_mshr_arb #(
-      .N(MSHRS)
+  rdc_rr_arb #(
+      .N(MSHRS),
+      .ADVANCE_ONLY_ON_GRANT(1'b1)
   ) u_dlv_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),

@@ -12,7 +12,6 @@ rtl/rdc_tag_bank_victim.sv
 rtl/rdc_tag_bank.sv
 rtl/rdc_data_bank.sv
 rtl/rdc_mshr_pkg.sv
-rtl/rdc_mshr_arb.sv
 rtl/rdc_mshr_fbuf.sv
 rtl/rdc_mshr_table.sv
 rtl/rdc_mshr_lookup.sv

@@ -2,7 +2,7 @@ rtl/rdc_pkg.sv
 rtl/rdc_sram_sp.sv
 rtl/rdc_fifo.sv
 rtl/rdc_mshr_pkg.sv
-rtl/rdc_mshr_arb.sv
+rtl/rdc_rr_arb.sv
 rtl/rdc_mshr_fbuf.sv
 rtl/rdc_mshr_table.sv
 rtl/rdc_mshr_lookup.sv
