@@ -511,23 +511,29 @@ Each region is in one of four states.
 =========  ====  =============================================================
 State      Code  Routing
 =========  ====  =============================================================
-HOST       0     misses to the host (RdShared, RdOwn, RdOwnNoData), evicts to
-                 the host
-DEVICE     1     misses to device memory, filled in E (M for a write), dirty
-                 victims written to device memory, clean victims dropped
+HOST       0     misses to the host (RdShared, RdOwn, RdOwnNoData)
+DEVICE     1     misses to device memory, filled in E (M for a write)
 TO_HOST    2     device-to-host flip running (see `Flips`_)
 TO_DEVICE  3     host-to-device flip running, misses to the host with RdOwn
-                 or RdOwnNoData, victims as in DEVICE
+                 or RdOwnNoData and filled device-bias
 =========  ====  =============================================================
 
 The code puts the target bias in bit 0 and a running flip in bit 1.
 
-A line filled under DEVICE is device-bias until it leaves the cache, even if
-its region flips to HOST meanwhile (the flip writes it back). A line filled
-under HOST leaves as host-bias, except in a region that is TO_DEVICE or
-DEVICE: there a dirty line is written to device memory and a clean line is
-dropped. The device sends nothing to the host for a line of a DEVICE region,
-and snoops to such a line are handled as described in `Snoops`_.
+Every cached line is either host-bias or device-bias, and it leaves the cache
+by its own bias, whatever its region's state is by then:
+
+* A host-bias line leaves with DirtyEvict (M) or CleanEvict (E), or silently
+  (S).
+* A device-bias line is written to device memory when dirty and dropped when
+  clean. The device sends nothing to the host for it.
+
+A line filled from device memory, or from the host while its region is
+TO_DEVICE, is device-bias. A host-to-device flip also makes every E and M
+line of its region device-bias (see `Flips`_). Every other line is
+host-bias. Snoops to a line of a DEVICE region are handled as described in
+`Snoops`_. Snoops to the other states, TO_HOST and TO_DEVICE included, are
+handled as for HOST.
 
 Setting bias directly
 ~~~~~~~~~~~~~~~~~~~~~
@@ -541,57 +547,80 @@ Flips
 ~~~~~
 
 A flip changes one region's bias with traffic running. It is started by a
-commit with ``FLIP_CMD.START`` set. Host software must not access a region
-while it flips. A flip to the bias the region already has ends at once.
+commit with ``FLIP_CMD.START`` set, which puts the region in its transitional
+state. A flip to the bias the region already has ends at once. Host software
+should not access a region while it flips. The block keeps every request to
+it correct, but such requests can wait until the flip ends.
+
+Every flip and range operation runs in three phases in every bank:
+
+1. Drain of the misses to the region (or range) that are outstanding at the
+   commit, including misses allocated in the few cycles after it from
+   lookups that saw the old state.
+2. The walk.
+3. For flips only, a drain of every miss and writeback entry of the region.
+   For range operations, a drain of the writeback entries that the walk
+   created.
 
 Host to device (TO_DEVICE) takes ownership of every line of the region so
 that no host cache keeps a copy:
 
 * Misses to the region send RdOwn (RdOwnNoData for full-line writes) for the
-  whole flip and are not held.
-* The walker steps through the region's lines. A line the device holds in E
-  or M needs nothing. An S line is upgraded with RdOwnNoData and becomes E at
-  GO, unless it was snooped away first, in which case nothing is installed.
-  A line the device does not hold gets RdOwnNoData and nothing is installed.
-* Dirty victims of the region are written to device memory, and their
-  entries free on the write response. Clean victims are dropped. No evict of
-  the region is sent to the host.
-* After the walk, new misses to the region are held while its outstanding
-  misses and writeback entries drain. The region then becomes DEVICE.
+  whole flip. Their lines are installed device-bias.
+* The walk steps through the region's 8,192 lines of each bank by address. A
+  line the device holds in E or M is marked device-bias, with no message. An
+  S line is upgraded with RdOwnNoData and becomes device-bias E at GO,
+  unless it was snooped away first, in which case nothing is installed. A
+  line the device does not hold gets RdOwnNoData and nothing is installed. A
+  line with an outstanding miss needs nothing, because the miss sends RdOwn.
+  A line in the writeback buffer is walked again once the entry has freed.
+* Requests to the region are held during phases 1 and 3, hits included, and
+  are served in the walk phase.
+* When the region has no miss and no writeback entry left, it becomes
+  DEVICE.
 
 Device to host (TO_HOST) walks the 256 sets of every bank and keeps a done bit
 per set:
 
-* From the start of the flip, requests to a set of the region not yet done
-  are held, hits included, and the set is walked next.
-* A first pass writes the region's dirty lines to device memory while hits
-  continue.
-* A second, short pass holds requests, writes back lines dirtied since and
-  invalidates every line of the region.
-* A set is done only when the region's misses in that set have drained,
-  their fills have been walked, and its write responses have returned.
-  Requests in a done set are host-bias.
-* When every set is done and the region's misses and writeback entries have
-  drained, the region becomes HOST.
+* Requests to the region are held in phase 1 and, in phase 2, in every set
+  whose done bit is clear, hits included. A set with a held request is
+  walked next.
+* The walk invalidates every line of the region in the set. A dirty line
+  (device-bias) is written to device memory. The set is done when no line of
+  the region is left in it. Requests to a done set are host-bias.
+* A miss to a line whose device-memory write has not yet had its response
+  waits for that response.
+* When every set of every bank is done and the region's writeback entries
+  have drained, the region becomes HOST.
+
+A held request keeps its response slot and its place in its ID's order, and
+is looked up again when its set is done or the phase ends.
 
 Range operations
 ~~~~~~~~~~~~~~~~
 
 A range operation covers a naturally aligned power-of-two range, given by a
-base and a log2 size from one line (6) to the whole address space (52).
-Flush writes back dirty lines and invalidates them, and keeps clean lines.
-Invalidate writes back dirty lines and invalidates every line. Dirty lines go
-to their home by their bias (DirtyEvict or a device-memory write), and clean
-E lines of host-bias regions leave with CleanEvict on invalidate.
+base and a log2 size from one line (6) to the whole address space (52). It
+walks the 256 sets of every bank.
+
+* Flush writes back dirty lines and invalidates them, and keeps clean lines.
+* Invalidate writes back dirty lines and invalidates every line.
+
+Lines leave by their own bias (see `Bias regions`_): a dirty host-bias line
+with DirtyEvict, a clean host-bias E line with CleanEvict on invalidate, a
+dirty device-bias line with a device-memory write.
 
 An operation covers every line that is valid or being filled at the commit
-that starts it. It waits for the range's misses outstanding at the commit
-before walking. Lines brought in after the commit are not affected.
+that starts it. Lines brought in after the commit may or may not be
+affected. Requests to the range are never held.
 
-Flips and range operations use idle tag-pipeline slots and at least one slot
-in 16 when a bank is busy, and at most ``WALK_QUOTA`` misses and writeback
-entries per bank. One operation runs at a time. ``STATUS.BUSY`` is 1 while it
-runs, and ``IRQ_STATUS.OP_DONE`` is set when it ends.
+Flips and range operations use idle tag-pipeline slots, and at least one
+slot in 16 when a bank is busy. The walk of a bank uses at most
+``WALK_QUOTA`` misses and at most ``WALK_QUOTA`` writeback entries at a time.
+One operation runs at a time. ``STATUS.BUSY`` is 1 from the commit that
+starts it until it ends, and ``IRQ_STATUS.OP_DONE`` is set when it ends. A
+device-memory write that is dropped after its last try while an operation
+runs sets ``STATUS.OP_FAIL`` when the operation ends.
 
 Way masks and partitions
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -794,7 +823,8 @@ Partition commit and requests in flight        Requests accepted after the commi
                                                new IDs.
 Flip and outstanding misses to the region      Drained as described in `Flips`_.
 Range operation and outstanding misses         The operation waits for them before walking.
-Range operation and later fills                Not affected.
+Range operation and later fills                Order is free: the line may or may not be
+                                               written back or invalidated.
 Device-memory read error on a merged miss      SLVERR to every merged requester.
 Host data for many misses of one bank on       All accepted, one per cycle, no back-pressure.
 consecutive cycles

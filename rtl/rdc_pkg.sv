@@ -170,7 +170,8 @@ package rdc_pkg;
     WAIT_MSHR_ANY = 3'd1,
     WAIT_MSHR     = 3'd2,
     WAIT_WBB_ANY  = 3'd3,
-    WAIT_WBB      = 3'd4
+    WAIT_WBB      = 3'd4,
+    WAIT_HOLD     = 3'd5
   } wait_e;
 
   // Result kinds returned to a port slot
@@ -223,6 +224,7 @@ package rdc_pkg;
     logic [MSHRS-1:0]  mshr;
     logic              wbb_any;
     logic [WBBS-1:0]   wbb;
+    logic              hold;
   } wake_t;
 
   // Per-MSHR status seen by the tag pipeline lookup
@@ -257,6 +259,8 @@ package rdc_pkg;
     logic [SLOT_W-1:0]    slot;
     logic                 write;
     logic [STRB_W-1:0]    strb;
+    logic                 walk;
+    logic                 to_device;
   } mshr_cmd_t;
 
   // Fill operation from a miss tracker slice into the tag pipeline
@@ -267,6 +271,7 @@ package rdc_pkg;
     logic [TAG_W-1:0]   tag;
     line_state_e        state;
     logic               device;
+    logic               tag_only;
   } fill_t;
 
   // Victim handed to the writeback buffer
@@ -280,6 +285,7 @@ package rdc_pkg;
     logic [WBB_W-1:0]       idx;
     logic [BANK_LINE_W-1:0] line;
     vict_kind_e             kind;
+    logic                   walk;
   } vict_t;
 
   // Writeback buffer lookup
@@ -348,6 +354,45 @@ package rdc_pkg;
     logic [NUM_PARTS-1:0][NUM_WAYS-1:0]   way_mask;
     logic [2:0]                           walk_quota;
   } cfg_t;
+
+  // Ownership operations
+  typedef enum logic [2:0] {
+    WALK_NONE      = 3'd0,
+    WALK_TO_HOST   = 3'd1,
+    WALK_TO_DEVICE = 3'd2,
+    WALK_FLUSH     = 3'd3,
+    WALK_INVAL     = 3'd4
+  } walk_op_e;
+
+  typedef enum logic [1:0] {
+    PHASE_IDLE  = 2'd0,
+    PHASE_SNAP  = 2'd1,
+    PHASE_WALK  = 2'd2,
+    PHASE_DRAIN = 2'd3
+  } walk_phase_e;
+
+  // Operation seen by the banks; a mask bit of 1 is compared against base
+  typedef struct packed {
+    walk_op_e               op;
+    walk_phase_e            phase;
+    logic                   snap;
+    logic                   start;
+    logic [LINE_ADDR_W-1:0] base;
+    logic [LINE_ADDR_W-1:0] mask;
+  } walk_ctl_t;
+
+  // Operation started by a commit
+  typedef struct packed {
+    logic                   flip;
+    logic [REGION_W-1:0]    region;
+    logic                   target;
+    logic [LINE_ADDR_W-1:0] base;
+    logic [5:0]             log2;
+    logic [1:0]             range_op;
+  } op_cmd_t;
+
+  localparam logic [1:0] RANGE_FLUSH = 2'd1;
+  localparam logic [1:0] RANGE_INVAL = 2'd2;
 
   // Event counts per cycle for the counters
   typedef struct packed {

@@ -545,6 +545,9 @@ module rdc_top
         .o_dm_wr_err      (dm_wr_err[b]),
         .o_dm_wr_err_line (dm_wr_err_line[b])
     );
+
+    // No request is held until the flip sequencer exists
+    assign wake[b].hold = 1'b0;
   end
 
   // Host request lanes and response routing
