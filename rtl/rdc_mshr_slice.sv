@@ -84,8 +84,23 @@ module rdc_mshr_slice
     output logic                   o_proto_err,
     output logic                   o_dm_rd_err,
     output logic [LINE_ADDR_W-1:0] o_dm_rd_err_line,
-    output logic                   o_retry_evt
+    output logic                   o_retry_evt,
+
+    // Ownership walk
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  walk_ctl_t              i_walk,
+    input  logic       [      2:0] i_walk_quota,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                   o_walk_avail,
+    output logic                   o_snap_busy,
+    output logic                   o_match_busy
 );
+
+  // No walker miss and no operation drain until the walker exists
+  assign o_walk_avail = 1'b0;
+  assign o_snap_busy  = 1'b0;
+  assign o_match_busy = 1'b0;
+
 
   localparam int DLV_DEPTH = 3;
   localparam int USED_W = $clog2(DLV_DEPTH + 3);
@@ -466,6 +481,7 @@ module rdc_mshr_slice
     op_fill.tag          = info[fill_pick].line[SET_W+:TAG_W];
     op_fill.way          = info[fill_pick].way;
     op_fill.device       = info[fill_pick].device;
+    op_fill.tag_only     = 1'b0;
     if (info[fill_pick].write) begin
       op_fill.state = LINE_M;
     end else if (info[fill_pick].device) begin

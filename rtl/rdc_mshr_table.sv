@@ -9,7 +9,10 @@ module rdc_mshr_table
 
     // Tag pipeline commands
     input logic      i_cmd_valid,
+    // Walker misses are not built yet
+    /* verilator lint_off UNUSEDSIGNAL */
     input mshr_cmd_t i_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Host messages of this cycle, one-hot by MSHR
     input logic     [MSHRS-1:0] i_go_sel,

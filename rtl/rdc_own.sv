@@ -20,8 +20,28 @@ module rdc_own
     // Live table for register reads
     output bias_e [REGIONS-1:0] o_bias_live,
 
-    output logic o_busy
+    output logic o_busy,
+
+    // Operations
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                      i_op_start,
+    input  op_cmd_t                   i_op_cmd,
+    input  logic      [NUM_BANKS-1:0] i_walk_done,
+    input  logic      [NUM_BANKS-1:0] i_snap_busy,
+    input  logic      [NUM_BANKS-1:0] i_mshr_match_busy,
+    input  logic      [NUM_BANKS-1:0] i_wbb_match_busy,
+    input  logic      [NUM_BANKS-1:0] i_wbb_walk_busy,
+    input  logic                      i_dm_wr_err,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output walk_ctl_t                 o_walk,
+    output logic                      o_op_done,
+    output logic                      o_op_fail
 );
+
+  assign o_walk    = '0;
+  assign o_op_done = 1'b0;
+  assign o_op_fail = 1'b0;
+
 
   // Line address fields: region is address bits [28:21], window base [51:29]
   localparam int REGION_LSB = 21 - LINE_OFFSET_W;

@@ -239,6 +239,7 @@ package rdc_pkg;
     logic                           full;
     logic [NUM_PORTS-1:0]           spec_full;
     logic                           device;
+    logic                           walk;
   } mshr_cam_t;
 
   // Tag pipeline command to the miss tracker slice
@@ -390,9 +391,6 @@ package rdc_pkg;
     logic [5:0]             log2;
     logic [1:0]             range_op;
   } op_cmd_t;
-
-  localparam logic [1:0] RANGE_FLUSH = 2'd1;
-  localparam logic [1:0] RANGE_INVAL = 2'd2;
 
   // Event counts per cycle for the counters
   typedef struct packed {

@@ -252,6 +252,7 @@ module rdc_port
       WAIT_MSHR:     return wake.mshr[key];
       WAIT_WBB_ANY:  return wake.wbb_any;
       WAIT_WBB:      return wake.wbb[key[WBB_W-1:0]];
+      WAIT_HOLD:     return wake.hold;
       default:       return 1'b0;
     endcase
   endfunction

@@ -40,8 +40,21 @@ module rdc_regs
     input logic      [NUM_PORTS-1:0] i_squash_evt,
     input logic      [NUM_BANKS-1:0] i_retry_evt,
 
-    output logic o_irq
+    output logic o_irq,
+
+    // Flip and range operations
+    output logic    o_op_start,
+    output op_cmd_t o_op_cmd,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic    i_op_done,
+    input  logic    i_op_fail
+    /* verilator lint_on UNUSEDSIGNAL */
 );
+
+  // No operation starts until the flip sequencer exists
+  assign o_op_start = 1'b0;
+  assign o_op_cmd   = '0;
+
 
   // Widths
   localparam int STRB_BYTES = APB_DATA_W / 8;

@@ -79,8 +79,22 @@ module rdc_tag_bank
     input  logic [DATA_W-1:0] i_data_rdata,
 
     // Counter events
-    output bank_evt_t o_evt
+    output bank_evt_t o_evt,
+
+    // Ownership walk
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  walk_ctl_t i_walk,
+    input  logic      i_walk_mshr_avail,
+    input  logic      i_walk_wbb_avail,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      o_walk_done,
+    output logic      o_wake_hold
 );
+
+  // No walk step and no hold until the bank walker exists
+  assign o_walk_done = 1'b1;
+  assign o_wake_hold = 1'b0;
+
 
   typedef enum logic [1:0] {
     OP_PORT  = 2'd0,

@@ -140,6 +140,7 @@ module rdc_tag_bank_decide
     o_vict.idx        = i_wbb_free_idx;
     o_vict.line       = {vic_entry.tag, i_line[SET_W-1:0]};
     o_vict.kind       = vic_kind;
+    o_vict.walk       = 1'b0;
     o_vict_data       = 1'b0;
     o_snp_res_valid   = 1'b0;
     o_snp_res.tracker = i_tracker;

@@ -127,16 +127,25 @@ module rdc_top
 );
 
   // Configuration and status
-  // The walk quota has no reader until the range walker exists
-  /* verilator lint_off UNUSEDSIGNAL */
   cfg_t                                         cfg;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                         commit;
   bias_e     [    REGIONS-1:0]                  bias_shadow;
   bias_e     [    REGIONS-1:0]                  bias_live;
   logic      [  NUM_BANKS-1:0]                  bank_init_done;
   logic                                         init_done;
   logic                                         own_busy;
+  logic                                         op_start;
+  op_cmd_t                                      op_cmd;
+  logic                                         op_done;
+  logic                                         op_fail;
+  walk_ctl_t                                    walk;
+  logic      [  NUM_BANKS-1:0]                  walk_done;
+  logic      [  NUM_BANKS-1:0]                  walk_mshr_avail;
+  logic      [  NUM_BANKS-1:0]                  walk_wbb_avail;
+  logic      [  NUM_BANKS-1:0]                  snap_busy;
+  logic      [  NUM_BANKS-1:0]                  mshr_match_busy;
+  logic      [  NUM_BANKS-1:0]                  wbb_match_busy;
+  logic      [  NUM_BANKS-1:0]                  wbb_walk_busy;
 
   // Port to crossbar
   logic      [  NUM_PORTS-1:0][  NUM_BANKS-1:0] port_req_valid;
@@ -433,7 +442,12 @@ module rdc_top
         .o_data_way       (data_way[b]),
         .o_data_wdata     (data_wdata[b]),
         .i_data_rdata     (data_rdata[b]),
-        .o_evt            (bank_evt[b])
+        .o_evt            (bank_evt[b]),
+        .i_walk           (walk),
+        .i_walk_mshr_avail(walk_mshr_avail[b]),
+        .i_walk_wbb_avail (walk_wbb_avail[b]),
+        .o_walk_done      (walk_done[b]),
+        .o_wake_hold      (wake[b].hold)
     );
 
     rdc_data_bank u_data_bank (
@@ -505,7 +519,12 @@ module rdc_top
         .o_proto_err      (mshr_proto_err[b]),
         .o_dm_rd_err      (dm_rd_err[b]),
         .o_dm_rd_err_line (dm_rd_err_line[b]),
-        .o_retry_evt      (retry_evt[b])
+        .o_retry_evt      (retry_evt[b]),
+        .i_walk           (walk),
+        .i_walk_quota     (cfg.walk_quota),
+        .o_walk_avail     (walk_mshr_avail[b]),
+        .o_snap_busy      (snap_busy[b]),
+        .o_match_busy     (mshr_match_busy[b])
     );
 
     rdc_wbb #(
@@ -543,11 +562,13 @@ module rdc_top
         .o_wake_wbb_any   (wake[b].wbb_any),
         .o_wake_wbb       (wake[b].wbb),
         .o_dm_wr_err      (dm_wr_err[b]),
-        .o_dm_wr_err_line (dm_wr_err_line[b])
+        .o_dm_wr_err_line (dm_wr_err_line[b]),
+        .i_walk           (walk),
+        .i_walk_quota     (cfg.walk_quota),
+        .o_walk_avail     (walk_wbb_avail[b]),
+        .o_match_busy     (wbb_match_busy[b]),
+        .o_walk_busy      (wbb_walk_busy[b])
     );
-
-    // No request is held until the flip sequencer exists
-    assign wake[b].hold = 1'b0;
   end
 
   // Host request lanes and response routing
@@ -717,7 +738,18 @@ module rdc_top
       .i_snp_line   (snp_bias_line),
       .o_snp_bias   (snp_bias),
       .o_bias_live  (bias_live),
-      .o_busy       (own_busy)
+      .o_busy       (own_busy),
+      .i_op_start       (op_start),
+      .i_op_cmd         (op_cmd),
+      .i_walk_done      (walk_done),
+      .i_snap_busy      (snap_busy),
+      .i_mshr_match_busy(mshr_match_busy),
+      .i_wbb_match_busy (wbb_match_busy),
+      .i_wbb_walk_busy  (wbb_walk_busy),
+      .i_dm_wr_err      (dm_wr_err_any),
+      .o_walk           (walk),
+      .o_op_done        (op_done),
+      .o_op_fail        (op_fail)
   );
 
   // Error collection
@@ -765,7 +797,11 @@ module rdc_top
       .i_bank_evt      (bank_evt),
       .i_squash_evt    (squash_evt),
       .i_retry_evt     (retry_evt),
-      .o_irq           (o_irq)
+      .o_irq           (o_irq),
+      .o_op_start      (op_start),
+      .o_op_cmd        (op_cmd),
+      .i_op_done       (op_done),
+      .i_op_fail       (op_fail)
   );
 
 endmodule

@@ -20,7 +20,10 @@ module rdc_wbb
 
     // Victims
     input logic               i_vict_valid,
+    // Walker entries are not counted apart until the walker exists
+    /* verilator lint_off UNUSEDSIGNAL */
     input vict_t              i_vict,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic               i_vict_data_valid,
     input logic  [ WBB_W-1:0] i_vict_data_idx,
     input logic  [DATA_W-1:0] i_vict_data,
@@ -51,8 +54,23 @@ module rdc_wbb
     output logic                   o_wake_wbb_any,
     output logic [       WBBS-1:0] o_wake_wbb,
     output logic                   o_dm_wr_err,
-    output logic [LINE_ADDR_W-1:0] o_dm_wr_err_line
+    output logic [LINE_ADDR_W-1:0] o_dm_wr_err_line,
+
+    // Ownership walk
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  walk_ctl_t              i_walk,
+    input  logic       [      2:0] i_walk_quota,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                   o_walk_avail,
+    output logic                   o_match_busy,
+    output logic                   o_walk_busy
 );
+
+  // No walker entry and no operation drain until the walker exists
+  assign o_walk_avail = 1'b0;
+  assign o_match_busy = 1'b0;
+  assign o_walk_busy  = 1'b0;
+
 
   localparam int TRIES_W = $clog2(DM_WRITE_TRIES + 1);
 
