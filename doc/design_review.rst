@@ -194,3 +194,61 @@ Second review
      - Dirty lines are written back in a first pass during which hits
        continue. Requests are held only during a short second pass.
      - Not built yet (bias flips). Rule in ``interface.rst``.
+
+Review of the flip and range-operation design
+---------------------------------------------
+
+The flip sequencer, the bank walker and the range operations were designed
+after the first two reviews and changed the plan. The changed design was
+worked through in the same way, case by case, before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1
+     - A host-to-device flip starts while a RdShared miss to a line of the
+       region is outstanding. The walk passes the line while it is still
+       absent from the tags, and the miss then installs it in S. The
+       region becomes DEVICE while the host keeps a copy.
+     - high
+     - Every operation first drains the misses to its region or range
+       that are outstanding at the commit, including misses allocated in
+       the cycles after it by lookups that read the old state. Only then
+       does the walk start.
+     - Top-level test ``flip_to_device`` (MSHRs to the region outstanding
+       at the commit).
+   * - F2
+     - A device-to-host flip starts while a device-memory read of the
+       region is outstanding. Its set is walked and marked done before the
+       fill, which then installs a device-bias line in a done set. The line
+       is hit after the region is HOST and is never written back.
+     - high
+     - The same drain of outstanding misses before the walk.
+     - Top-level test ``flip_to_host``.
+   * - F3
+     - Routing a victim by its region's current state needs a second bias
+       lookup, of the victim's line, in the decision stage, which is the
+       bank's critical stage.
+     - medium
+     - A line leaves by its own device-bias bit. Misses during a
+       host-to-device flip install device-bias lines, and the walk marks
+       every E and M line of the region device-bias.
+     - Top-level tests ``flip_to_device`` and ``device_bias``.
+   * - F4
+     - The two-pass device-to-host flip (write back while hits continue,
+       then hold and invalidate) needs a second walk per set and a rule
+       for lines dirtied between the passes, for a case (traffic to a
+       flipping region) that host software is told to avoid.
+     - medium
+     - One pass. A request to a set not yet done is parked in its port
+       slot with its own wake condition, and its set is walked next, so a
+       hold lasts about one set walk and its device-memory writes. Traffic
+       to other regions is never held.
+     - Top-level tests ``flip_to_host`` (traffic to the region) and
+       ``measure_flip_impact_to_host``.
