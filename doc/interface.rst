@@ -239,10 +239,12 @@ write miss (RdOwn) before GO. A read merged into a full-line write miss
 GO and is not speculative. Device-memory fills are final on arrival, so their beats are not
 speculative.
 
-A port has at most 4 speculative deliveries outstanding against one miss. A
-further read of that port to the line waits for GO and is then delivered
-non-speculatively. When the port has no free speculation ID, a speculative
-delivery waits until an ID frees or GO arrives.
+A miss takes at most 4 merged requests, from all ports together. A further
+request to the line waits until the line is installed and is then looked up
+again, so it hits. A port has at most 4 speculative deliveries outstanding
+against one miss. When the port has no free speculation ID, a speculative
+delivery waits until an ID frees or GO arrives, and after GO it is delivered
+non-speculatively.
 
 Commit and squash sideband
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -265,8 +267,11 @@ Latency
 
 A read hit has ``RVALID`` no later than the 6th cycle after its AR handshake
 (handshake in cycle 0) when the bank is free and no older response of the same
-ID is pending. The first beat of a read miss is valid no later than the 4th
-cycle after the host data handshake. A master that reissues a squashed read in
+ID is pending. The first beat of the read that allocated a miss is valid no
+later than the 4th cycle after the host data handshake. Reads merged into the
+miss before its data are served after it from the fill buffer, one per bank
+and cycle. With every R channel free, the n-th of them is valid no later than
+the (7 + n)-th cycle after the data handshake. A master that reissues a squashed read in
 the cycle after the squash has its AR accepted within 10 cycles of the
 poisoning SnpInv or GO-Retry handshake, or of the R beat if that is later.
 
