@@ -233,7 +233,8 @@ holds a speculation ID from the port's pool of 64. A non-speculative beat has
 ``RUSER`` equal to 0 and its data is final. A speculative beat is final only
 when its ID is committed on the sideband, and it must be discarded and
 reissued by the master when its ID is squashed. A hit on a line that is still
-awaiting GO is also speculative, and so is a read merged into a partial-line
+awaiting GO is also speculative, except a read hit on an S line whose upgrade
+(RdOwn or RdOwnNoData) is outstanding, which returns the S value and is final, and so is a read merged into a partial-line
 write miss (RdOwn) before GO. A read merged into a full-line write miss
 (RdOwnNoData) has no host data to be delivered from, so it is delivered after
 GO and is not speculative. Device-memory fills are final on arrival, so their beats are not
@@ -555,7 +556,12 @@ A flip changes one region's bias with traffic running. It is started by a
 commit with ``FLIP_CMD.START`` set, which puts the region in its transitional
 state. A flip to the bias the region already has ends at once. Host software
 should not access a region while it flips. The block keeps every request to
-it correct, but such requests can wait until the flip ends.
+it correct, but such requests can wait until the flip ends. A request whose
+AR or AW handshake is in the cycle after the COMMIT write or later is looked up
+in the new state. Earlier requests can still be looked up in the old state, and
+their misses are the ones that phase 1 drains. A GO-M to a walk request
+(RdOwnNoData for a line the device does not hold) gives the device nothing to
+write back, because nothing is installed.
 
 Every flip and range operation runs in three phases in every bank:
 
@@ -641,7 +647,8 @@ was allocated, even if a later commit removed that way from the mask.
 Registers
 ---------
 
-The registers are 32 bits wide at word-aligned byte addresses. Writes honour
+The registers are 32 bits wide at word-aligned byte addresses. An address
+with bits [1:0] not zero is outside the map. Writes honour
 ``PSTRB``. Reads and writes of addresses outside the map return 0, are
 ignored and answer ``PSLVERR``. Writes to read-only registers are ignored.
 Every access completes without wait states.
@@ -725,8 +732,8 @@ BIASw          [2i+1:2i]  ENTRY_i    region 16w + i: read the live state code, w
 
 ``o_irq`` is 1 while ``IRQ_STATUS & IRQ_EN`` is not zero.
 
-``ERR_ADDR`` captures the line address of a device-memory read or write
-error when both ``DM_READ`` and ``DM_WRITE`` are clear, so it keeps the first
+``ERR_ADDR`` captures the line address of a device-memory read error, or of a
+write dropped after its last try, when both ``DM_READ`` and ``DM_WRITE`` are clear, so it keeps the first
 such error until you clear them.
 
 Counters are 32 bits and wrap. Every line request of a supported burst
