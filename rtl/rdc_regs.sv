@@ -45,16 +45,9 @@ module rdc_regs
     // Flip and range operations
     output logic    o_op_start,
     output op_cmd_t o_op_cmd,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic    i_op_done,
     input  logic    i_op_fail
-    /* verilator lint_on UNUSEDSIGNAL */
 );
-
-  // No operation starts until the flip sequencer exists
-  assign o_op_start = 1'b0;
-  assign o_op_cmd   = '0;
-
 
   // Widths
   localparam int STRB_BYTES = APB_DATA_W / 8;
@@ -114,6 +107,7 @@ module rdc_regs
   localparam int CTRL_CNT_CLR = 1;
   localparam int STATUS_INIT_DONE = 0;
   localparam int STATUS_BUSY = 1;
+  localparam int STATUS_OP_FAIL = 2;
   localparam int PORT_PART_STRIDE = 4;
   localparam int FLIP_REGION_LSB = 0;
   localparam int FLIP_TARGET = 8;
@@ -125,10 +119,18 @@ module rdc_regs
   localparam int ERR_REFUSED = 1;
   localparam int ERR_DM_READ = 2;
   localparam int ERR_DM_WRITE = 3;
+  localparam int IRQ_OP_DONE = 4;
 
   // Walker quota limits applied to the live copy
   localparam logic [QUOTA_W-1:0] QUOTA_MIN = 3'd1;
   localparam logic [QUOTA_W-1:0] QUOTA_MAX = 3'd4;
+
+  // Range size limits applied to a started operation
+  localparam logic [LOG2_W-1:0] LOG2_MIN = LOG2_W'(LINE_OFFSET_W);
+  localparam logic [LOG2_W-1:0] LOG2_MAX = LOG2_W'(ADDR_W);
+
+  // Region index position in a line address
+  localparam int REGION_LSB = 21 - LINE_OFFSET_W;
 
   localparam cfg_t CFG_RESET = '{hdm_base: '0, port_part: '0, way_mask: '1, walk_quota: 3'd2};
 
@@ -206,7 +208,9 @@ module rdc_regs
   cfg_t                                  cfg_r;
   cfg_t                                  cfg_nxt;
   logic                                  commit_write;
+  logic                                  commit_req_r;
   logic                                  commit_refuse;
+  logic                                  start_both;
   logic                                  way_mask_empty;
   logic                                  live_not_host;
   logic                                  hdm_base_change;
@@ -221,6 +225,9 @@ module rdc_regs
   logic                                  dm_err_held;
   logic     [      IRQ_W-1:0]            irq_en_r;
   logic     [      IRQ_W-1:0]            irq_en_nxt;
+  logic     [      IRQ_W-1:0]            irq_src_nxt;
+  logic                                  op_done_r;
+  logic                                  op_done_nxt;
   logic                                  irq_r;
 
   // Counters
@@ -355,7 +362,8 @@ module rdc_regs
 
     status_image                       = '0;
     status_image[STATUS_INIT_DONE]     = i_init_done;
-    status_image[STATUS_BUSY]          = i_busy;
+    status_image[STATUS_BUSY]          = i_busy || o_op_start;
+    status_image[STATUS_OP_FAIL]       = i_op_fail && !o_op_start;
 
     hdm_lo_image                       = '0;
     hdm_lo_image[HDM_LO_LSB+:HDM_LO_W] = cfg_sh_r.hdm_base[HDM_LO_W-1:0];
@@ -390,6 +398,7 @@ module rdc_regs
 
     irq_en_image = APB_DATA_W'(irq_en_r);
     irq_status_image = APB_DATA_W'(err_r);
+    irq_status_image[IRQ_OP_DONE] = op_done_r;
   end
 
   // Select read data
@@ -503,6 +512,16 @@ module rdc_regs
         end
       endcase
     end
+
+    // Clear the START bit of a started operation, and give a flipped
+    // region its target so that a later commit keeps it
+    if (o_commit) begin
+      flip_start_sh_nxt  = 1'b0;
+      range_start_sh_nxt = 1'b0;
+      if (flip_start_sh_r) begin
+        bias_target_sh_nxt[flip_region_sh_r] = flip_target_sh_r;
+      end
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -552,14 +571,51 @@ module rdc_regs
     end
   end
 
-  // Refuse a commit that would start a flip or a range operation, because the
-  // block has no flip sequencer or range engine to run it.
-  assign hdm_base_change = (cfg_sh_r.hdm_base != cfg_r.hdm_base);
+  // Register the COMMIT write
+  // The commit is decided and applied in the next cycle, from registers
+  // only, because it enables every live register and the whole bias table.
+  // No other write can complete in that cycle.
   assign commit_write = apb_wr && (dec_r.sel == REG_COMMIT) && wmask[COMMIT_BIT] &&
       i_apb_pwdata[COMMIT_BIT];
-  assign commit_refuse = !i_init_done || i_busy || way_mask_empty || flip_start_sh_r ||
-      range_start_sh_r || (hdm_base_change && live_not_host);
-  assign o_commit = commit_write && !commit_refuse;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_req_r <= 1'b0;
+    end else begin
+      commit_req_r <= commit_write;
+    end
+  end
+
+  // Decide the commit
+  assign hdm_base_change = (cfg_sh_r.hdm_base != cfg_r.hdm_base);
+  assign start_both = flip_start_sh_r && range_start_sh_r;
+  assign commit_refuse = !i_init_done || i_busy || way_mask_empty || start_both ||
+      (hdm_base_change && live_not_host);
+  assign o_commit = commit_req_r && !commit_refuse;
+
+  // Start the flip or range operation of an accepted commit
+  assign o_op_start = o_commit && (flip_start_sh_r || range_start_sh_r);
+
+  always_comb begin
+    o_op_cmd          = '0;
+    o_op_cmd.flip     = flip_start_sh_r;
+    o_op_cmd.region   = flip_region_sh_r;
+    o_op_cmd.target   = flip_target_sh_r;
+    o_op_cmd.range_op = range_op_sh_r;
+    o_op_cmd.log2     = range_log2_sh_r;
+    if (range_log2_sh_r < LOG2_MIN) begin
+      o_op_cmd.log2 = LOG2_MIN;
+    end else if (range_log2_sh_r > LOG2_MAX) begin
+      o_op_cmd.log2 = LOG2_MAX;
+    end
+
+    // A flip carries the first line of its region under the new window base
+    if (flip_start_sh_r) begin
+      o_op_cmd.base = {cfg_sh_r.hdm_base, flip_region_sh_r, REGION_LSB'(0)};
+    end else begin
+      o_op_cmd.base = range_base_sh_r;
+    end
+  end
 
   // Copy shadow to live
   always_comb begin
@@ -588,7 +644,7 @@ module rdc_regs
   always_comb begin
     err_set               = '0;
     err_set[ERR_PROTOCOL] = i_proto_err;
-    err_set[ERR_REFUSED]  = commit_write && commit_refuse;
+    err_set[ERR_REFUSED]  = commit_req_r && commit_refuse;
     err_set[ERR_DM_READ]  = i_dm_rd_err;
     err_set[ERR_DM_WRITE] = i_dm_wr_err;
 
@@ -609,17 +665,31 @@ module rdc_regs
         err_line_nxt = i_dm_wr_err_line;
       end
     end
+
+    // Operation done: a set in the cycle of its W1C wins
+    op_done_nxt = op_done_r;
+    if (apb_wr && (dec_r.sel == REG_IRQ_STATUS) && wmask[IRQ_OP_DONE] &&
+        i_apb_pwdata[IRQ_OP_DONE]) begin
+      op_done_nxt = 1'b0;
+    end
+    if (i_op_done) begin
+      op_done_nxt = 1'b1;
+    end
+    irq_src_nxt              = IRQ_W'(err_nxt);
+    irq_src_nxt[IRQ_OP_DONE] = op_done_nxt;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       err_r      <= '0;
       err_line_r <= '0;
+      op_done_r  <= 1'b0;
       irq_r      <= 1'b0;
     end else begin
       err_r      <= err_nxt;
       err_line_r <= err_line_nxt;
-      irq_r      <= |(IRQ_W'(err_nxt) & irq_en_nxt);
+      op_done_r  <= op_done_nxt;
+      irq_r      <= |(irq_src_nxt & irq_en_nxt);
     end
   end
 
@@ -711,7 +781,33 @@ module rdc_regs
 
   // Interrupt follows enabled sources
   a_irq_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_irq == |(IRQ_W'(err_r) & irq_en_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_irq == |({op_done_r, err_r} & irq_en_r));
+
+  // Registered commit
+  a_commit_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> $past(commit_write));
+  a_no_write_after_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_req_r |-> !apb_wr);
+  a_commit_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |=> !o_commit);
+  a_commit_refusal_rules :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_commit |-> !start_both && !(hdm_base_change && live_not_host));
+
+  // Operation start
+  a_start_one_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_start |=> !o_op_start);
+  a_start_with_commit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_start |-> o_commit);
+  a_start_clears_bits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_op_start |=> !flip_start_sh_r && !range_start_sh_r);
+  a_start_log2_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_op_start |-> (o_op_cmd.log2 >= LOG2_MIN) && (o_op_cmd.log2 <= LOG2_MAX));
+  a_busy_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_start |=> i_busy);
 `endif
 
 endmodule

@@ -1,5 +1,8 @@
 #!/usr/bin/env bash
-# Run every unit testbench in the simulator and in Verilator
+# Run the unit testbenches in the simulator and in Verilator
+#
+# Usage: dv/unit/run_unit.sh [testbench ...], for example rdc_own_tb; with no
+# argument every dv/unit/*_tb.f is run.
 set -u
 cd "$(dirname "$0")/../.."
 : "${SIM_RUN:?SIM_RUN must name the simulator command (see tools/tools.mk)}"
@@ -37,8 +40,16 @@ run_verilator() {
   fi
 }
 
+flists=(dv/unit/*_tb.f)
+if [ $# -gt 0 ]; then
+  flists=()
+  for name in "$@"; do
+    flists+=("dv/unit/${name%.f}.f")
+  done
+fi
+
 tops=()
-for flist in dv/unit/*_tb.f; do
+for flist in "${flists[@]}"; do
   top=$(basename "$flist" .f)
   tops+=("$top")
   echo "unit: starting $top in the simulator and in Verilator"
