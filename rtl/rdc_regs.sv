@@ -257,6 +257,8 @@ module rdc_regs
   logic     [ APB_DATA_W-1:0]            err_hi_image;
   logic     [ APB_DATA_W-1:0]            irq_en_image;
   logic     [ APB_DATA_W-1:0]            irq_status_image;
+  logic     [ APB_DATA_W-1:0]            bias_image;
+  logic     [      ERR_W-1:0]            err_view;
 
   // Protection type does not restrict any register
   logic                                  unused_pprot;
@@ -380,7 +382,7 @@ module rdc_regs
     flip_image = '0;
     flip_image[FLIP_REGION_LSB+:REGION_W] = flip_region_sh_r;
     flip_image[FLIP_TARGET] = flip_target_sh_r;
-    flip_image[CMD_START] = flip_start_sh_r;
+    flip_image[CMD_START] = flip_start_sh_r && !o_commit;
 
     range_lo_image = '0;
     range_lo_image[LINE_OFFSET_W+:LINE_LO_W] = range_base_sh_r[LINE_LO_W-1:0];
@@ -389,16 +391,38 @@ module rdc_regs
     range_cmd_image = '0;
     range_cmd_image[RANGE_LOG2_LSB+:LOG2_W] = range_log2_sh_r;
     range_cmd_image[RANGE_OP_LSB+:RANGE_OP_W] = range_op_sh_r;
-    range_cmd_image[CMD_START] = range_start_sh_r;
+    range_cmd_image[CMD_START] = range_start_sh_r && !o_commit;
 
-    err_image = APB_DATA_W'(err_r);
+    err_view = err_r;
+    err_view[ERR_REFUSED] = err_r[ERR_REFUSED] || (commit_req_r && commit_refuse);
+    err_image = APB_DATA_W'(err_view);
     err_lo_image = '0;
     err_lo_image[LINE_OFFSET_W+:LINE_LO_W] = err_line_r[LINE_LO_W-1:0];
     err_hi_image = APB_DATA_W'(err_line_r[LINE_LO_W+:LINE_HI_W]);
 
     irq_en_image = APB_DATA_W'(irq_en_r);
-    irq_status_image = APB_DATA_W'(err_r);
+    irq_status_image = APB_DATA_W'(err_view);
     irq_status_image[IRQ_OP_DONE] = op_done_r;
+  end
+
+  // Build the live bias word of a read
+  // A read whose setup phase is the commit cycle sees the committed table:
+  // shadow codes, and the transitional state of a flip that starts.
+  always_comb begin
+    for (int i = 0; i < BIAS_PER_WORD; i++) begin
+      logic [REGION_W-1:0] region;
+      logic                shadow_bit;
+      logic                flip_here;
+      region     = {dec.index, (REGION_W - INDEX_W)'(i)};
+      shadow_bit = bias_target_sh_r[region];
+      flip_here  = o_op_start && flip_start_sh_r && (region == flip_region_sh_r);
+      if (o_commit) begin
+        bias_image[2*i]   = flip_here ? flip_target_sh_r : shadow_bit;
+        bias_image[2*i+1] = flip_here && (flip_target_sh_r != shadow_bit);
+      end else begin
+        bias_image[2*i+:2] = i_bias_live[region];
+      end
+    end
   end
 
   // Select read data
@@ -426,7 +450,7 @@ module rdc_regs
       REG_MISS:          rd_data = miss_cnt_r[dec.index[PORT_W-1:0]];
       REG_SQUASH:        rd_data = squash_cnt_r;
       REG_RETRY:         rd_data = retry_cnt_r;
-      REG_BIAS:          rd_data = i_bias_live[dec.index*BIAS_PER_WORD+:BIAS_PER_WORD];
+      REG_BIAS:          rd_data = bias_image;
       default:           rd_data = '0;
     endcase
   end

@@ -34,6 +34,10 @@ module rdc_regs_tb;
   localparam logic [31:0] ERR_DM_READ = 32'h4;
   localparam logic [31:0] ERR_DM_WRITE = 32'h8;
   localparam logic [31:0] START = 32'h8000_0000;
+  localparam logic [31:0] INIT_DONE = 32'h1;
+  localparam logic [31:0] BUSY = 32'h2;
+  localparam logic [31:0] OP_FAIL = 32'h4;
+  localparam logic [31:0] OP_DONE = 32'h10;
 
   typedef struct {
     logic [11:0] addr;
@@ -72,9 +76,19 @@ module rdc_regs_tb;
   bias_e     [   NUM_BANKS-1:0]                  bank_bias;
   logic      [ LINE_ADDR_W-1:0]                  snp_line;
   bias_e                                         snp_bias;
+  logic                                          op_start;
+  op_cmd_t                                       op_cmd;
+  logic                                          op_done;
+  logic                                          op_fail;
+  walk_ctl_t                                     walk;
+  logic      [   NUM_BANKS-1:0]                  walk_done;
+  logic      [   NUM_BANKS-1:0]                  snap_busy;
+  logic      [   NUM_BANKS-1:0]                  drain_busy;
 
   int                                            errors;
   int                                            commits;
+  int                                            starts;
+  op_cmd_t                                       last_cmd;
 
   rdc_regs u_regs (
       .i_clk           (clk),
@@ -94,7 +108,7 @@ module rdc_regs_tb;
       .o_bias_shadow   (bias_shadow),
       .i_bias_live     (bias_live),
       .i_init_done     (init_done),
-      .i_busy          (busy),
+      .i_busy          (busy || own_busy),
       .i_proto_err     (proto_err),
       .i_dm_rd_err     (dm_rd_err),
       .i_dm_rd_err_line(dm_rd_err_line),
@@ -103,22 +117,49 @@ module rdc_regs_tb;
       .i_bank_evt      (bank_evt),
       .i_squash_evt    (squash_evt),
       .i_retry_evt     (retry_evt),
-      .o_irq           (irq)
+      .o_irq           (irq),
+      .o_op_start      (op_start),
+      .o_op_cmd        (op_cmd),
+      .i_op_done       (op_done),
+      .i_op_fail       (op_fail)
   );
 
+  // The ownership unit runs the operations; the testbench plays the banks
   rdc_own u_own (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_hdm_base   (cfg.hdm_base),
-      .i_commit     (commit),
-      .i_bias_shadow(bias_shadow),
-      .i_bank_line  (bank_line),
-      .o_bank_bias  (bank_bias),
-      .i_snp_line   (snp_line),
-      .o_snp_bias   (snp_bias),
-      .o_bias_live  (bias_live),
-      .o_busy       (own_busy)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_hdm_base       (cfg.hdm_base),
+      .i_commit         (commit),
+      .i_bias_shadow    (bias_shadow),
+      .i_bank_line      (bank_line),
+      .o_bank_bias      (bank_bias),
+      .i_snp_line       (snp_line),
+      .o_snp_bias       (snp_bias),
+      .o_bias_live      (bias_live),
+      .o_busy           (own_busy),
+      .i_op_start       (op_start),
+      .i_op_cmd         (op_cmd),
+      .i_walk_done      (walk_done),
+      .i_snap_busy      (snap_busy),
+      .i_mshr_match_busy(drain_busy),
+      .i_wbb_match_busy (drain_busy),
+      .i_wbb_walk_busy  (drain_busy),
+      .i_dm_wr_err      (dm_wr_err),
+      .o_walk           (walk),
+      .o_op_done        (op_done),
+      .o_op_fail        (op_fail)
   );
+
+  // Banks clear their walk done level at the start and finish one cycle later
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      walk_done <= '1;
+    end else if (walk.start) begin
+      walk_done <= '0;
+    end else begin
+      walk_done <= '1;
+    end
+  end
 
   initial begin
     clk = 1'b0;
@@ -129,6 +170,14 @@ module rdc_regs_tb;
   always @(posedge clk) begin
     if (rst_n && commit) begin
       commits <= commits + 1;
+    end
+  end
+
+  // Record operation starts
+  always @(posedge clk) begin
+    if (rst_n && op_start) begin
+      starts   <= starts + 1;
+      last_cmd <= op_cmd;
     end
   end
 
@@ -194,8 +243,11 @@ module rdc_regs_tb;
     check_eq(64'(data), 64'(want), $sformatf("read of 0x%03h", addr));
   endtask
 
+  // The live copy changes at the end of the cycle after the COMMIT write
   task automatic do_commit();
     apb_write(COMMIT, 32'h1);
+    @(posedge clk);
+    @(negedge clk);
   endtask
 
   task automatic idle(input int cycles);
@@ -396,12 +448,15 @@ module rdc_regs_tb;
   task automatic expect_refused(input string why);
     cfg_t cfg_before;
     int   commits_before;
+    int   starts_before;
     cfg_before     = cfg;
     commits_before = commits;
+    starts_before  = starts;
     do_commit();
     idle(2);
     check(cfg == cfg_before, $sformatf("o_cfg changed on a commit refused for %s", why));
     check_eq(64'(commits), 64'(commits_before), $sformatf("commit pulse, refused for %s", why));
+    check_eq(64'(starts), 64'(starts_before), $sformatf("operation start, refused for %s", why));
     read_check(ERR_STATUS, ERR_REFUSED);
     apb_write(ERR_STATUS, ERR_REFUSED);
   endtask
@@ -419,12 +474,11 @@ module rdc_regs_tb;
     apb_write(WAY_MASK0 + 12'h8, 32'hFFFF);
 
     apb_write(FLIP_CMD, START | 32'h105);
-    expect_refused("FLIP_CMD.START");
-    read_check(FLIP_CMD, START | 32'h105);
-    apb_write(FLIP_CMD, 32'h0);
-
     apb_write(RANGE_CMD, START | 32'h10C);
-    expect_refused("RANGE_CMD.START");
+    expect_refused("both START bits");
+    read_check(FLIP_CMD, START | 32'h105);
+    read_check(RANGE_CMD, START | 32'h10C);
+    apb_write(FLIP_CMD, 32'h0);
     apb_write(RANGE_CMD, 32'h0);
 
     do_commit();
@@ -501,6 +555,355 @@ module rdc_regs_tb;
     bank_line[0] = make_line(cfg.hdm_base, 8'h0, 15'h0);
     #1;
     check_eq(64'(bank_bias[0]), 64'(BIAS_HOST), "bias after clearing the table");
+  endtask
+
+
+  // COMMIT write followed at once by a read whose setup phase is the next
+  // cycle; samples the commit pulse and o_cfg around the write
+  task automatic commit_then_read(input logic [11:0] raddr, output logic [31:0] data,
+                                  output logic [2:0] commit_seen, output cfg_t cfg_next,
+                                  output cfg_t cfg_after);
+    @(posedge clk);
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= 1'b1;
+    paddr   <= COMMIT;
+    pwdata  <= 32'h1;
+    pstrb   <= 4'hF;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(negedge clk);
+    check(pready && !pslverr, "COMMIT write response");
+    commit_seen[0] = commit;
+    @(posedge clk);
+    penable <= 1'b0;
+    pwrite  <= 1'b0;
+    paddr   <= raddr;
+    pwdata  <= 32'h0;
+    pstrb   <= 4'h0;
+    @(negedge clk);
+    commit_seen[1] = commit;
+    cfg_next       = cfg;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(negedge clk);
+    commit_seen[2] = commit;
+    cfg_after      = cfg;
+    check(pready && !pslverr, $sformatf("read of 0x%03h right after COMMIT", raddr));
+    data = prdata;
+    @(posedge clk);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    @(negedge clk);
+  endtask
+
+  // Commit with a STATUS read right behind it; returns the STATUS value
+  task automatic commit_status(output logic [31:0] status);
+    logic [2:0] seen;
+    cfg_t       cfg_next;
+    cfg_t       cfg_after;
+    commit_then_read(STATUS, status, seen, cfg_next, cfg_after);
+  endtask
+
+  task automatic wait_not_busy(input string what);
+    logic [31:0] data;
+    for (int i = 0; i < 100; i++) begin
+      apb_read(STATUS, data);
+      if (!data[1]) begin
+        return;
+      end
+    end
+    errors++;
+    $error("%s: STATUS.BUSY still 1", what);
+  endtask
+
+  // The live copy changes one cycle after the COMMIT write, and the commit
+  // takes nothing from the APB inputs of its own cycle
+  task automatic test_commit_timing();
+    logic [31:0] data;
+    logic [ 2:0] seen;
+    cfg_t        cfg_before;
+    cfg_t        cfg_next;
+    cfg_t        cfg_after;
+    $display("test: registered commit timing");
+    apb_write(PORT_PART, 32'h0000_2143);
+    apb_write(WAY_MASK0 + 12'h1C, 32'h0000_0F0F);
+    cfg_before = cfg;
+    commit_then_read(STATUS, data, seen, cfg_next, cfg_after);
+    check_eq(64'(seen), 64'b010, "commit pulse only in the cycle after the COMMIT write");
+    check(cfg_next == cfg_before, "o_cfg changed in the cycle after the COMMIT write");
+    check_eq(64'(cfg_after.port_part), 64'({3'd2, 3'd1, 3'd4, 3'd3}),
+             "live partitions two cycles after the COMMIT write");
+    check_eq(64'(cfg_after.way_mask[7]), 64'h0F0F, "live way mask 7 after the commit");
+    check_eq(64'(data), 64'(INIT_DONE), "STATUS right after a commit that starts nothing");
+    read_check(ERR_STATUS, 32'h0);
+
+    // A refused commit shows nothing busy either
+    apb_write(WAY_MASK0 + 12'h1C, 32'h0);
+    cfg_before = cfg;
+    commit_then_read(STATUS, data, seen, cfg_next, cfg_after);
+    check_eq(64'(seen), 64'b000, "commit pulse of a refused commit");
+    check(cfg_after == cfg_before, "o_cfg changed by a refused commit");
+    check_eq(64'(data), 64'(INIT_DONE), "STATUS right after a refused commit");
+    read_check(ERR_STATUS, ERR_REFUSED);
+    apb_write(ERR_STATUS, ERR_REFUSED);
+
+    // Flags and the live table read right after the COMMIT write show its outcome
+    commit_then_read(ERR_STATUS, data, seen, cfg_next, cfg_after);
+    check_eq(64'(data), 64'(ERR_REFUSED), "ERR_STATUS right after a refused commit");
+    apb_write(ERR_STATUS, ERR_REFUSED);
+    commit_then_read(IRQ_STATUS, data, seen, cfg_next, cfg_after);
+    check_eq(64'(data), 64'(ERR_REFUSED), "IRQ_STATUS right after a refused commit");
+    apb_write(ERR_STATUS, ERR_REFUSED);
+    apb_write(WAY_MASK0 + 12'h1C, 32'hFFFF);
+    apb_write(BIAS0 + 12'h14, 32'h5555_1555);
+    commit_then_read(BIAS0 + 12'h14, data, seen, cfg_next, cfg_after);
+    check_eq(64'(seen), 64'b010, "commit pulse of a bias commit");
+    check_eq(64'(data), 64'h5555_1555, "BIAS5 right after its commit");
+    read_check(BIAS0 + 12'h14, 32'h5555_1555);
+    apb_write(BIAS0 + 12'h14, 32'h0);
+    commit_then_read(BIAS0 + 12'h14, data, seen, cfg_next, cfg_after);
+    check_eq(64'(data), 64'h0, "BIAS5 right after clearing it");
+    apb_write(PORT_PART, 32'h0);
+    do_commit();
+    check(cfg.way_mask[7] == 16'hFFFF && cfg.port_part == '0, "configuration restored");
+    read_check(ERR_STATUS, 32'h0);
+  endtask
+
+  // Flips started by FLIP_CMD.START, with the interrupt at the end
+  task automatic test_flip();
+    logic [31:0] data;
+    logic [ 2:0] seen;
+    cfg_t        cfg_next;
+    cfg_t        cfg_after;
+    int          starts_before;
+    $display("test: flips");
+    apb_write(IRQ_EN, OP_DONE);
+    snap_busy <= '1;
+    apb_write(FLIP_CMD, START | 32'h123);
+    read_check(FLIP_CMD, START | 32'h123);
+    starts_before = starts;
+    commit_status(data);
+    check_eq(64'(data), 64'(INIT_DONE | BUSY), "STATUS right after the COMMIT that starts a flip");
+    check_eq(64'(starts), 64'(starts_before + 1), "flip start pulses");
+    check_eq(64'(last_cmd.flip), 64'h1, "flip command kind");
+    check_eq(64'(last_cmd.region), 64'h23, "flip region");
+    check_eq(64'(last_cmd.target), 64'h1, "flip target");
+    check_eq(64'(last_cmd.base), 64'({cfg.hdm_base, 8'h23, 15'h0}), "flip base line");
+
+    // START clears, region and target stay, the shadow entry takes the target
+    read_check(FLIP_CMD, 32'h123);
+    check_eq(64'(bias_shadow[8'h23]), 64'(BIAS_DEVICE), "shadow entry of the flipped region");
+    read_check(STATUS, INIT_DONE | BUSY);
+    read_check(BIAS0 + 12'h8, 32'h0000_00C0);
+
+    // A commit during the flip is refused and the interrupt waits for the end
+    expect_refused("a running flip");
+    read_check(IRQ_STATUS, 32'h0);
+    check(!irq, "interrupt before the flip ends");
+
+    snap_busy <= '0;
+    wait_not_busy("flip to device");
+    read_check(IRQ_STATUS, OP_DONE);
+    check(irq, "no interrupt at the end of the flip");
+    read_check(STATUS, INIT_DONE);
+    read_check(BIAS0 + 12'h8, 32'h0000_0040);
+    read_check(ERR_STATUS, 32'h0);
+
+    // IRQ_STATUS: error bits ignore writes, OP_DONE is W1C
+    apb_write(IRQ_STATUS, 32'h0000_000F);
+    read_check(IRQ_STATUS, OP_DONE);
+    apb_write(IRQ_STATUS, OP_DONE, 4'b1110);
+    read_check(IRQ_STATUS, OP_DONE);
+    apb_write(IRQ_STATUS, OP_DONE);
+    read_check(IRQ_STATUS, 32'h0);
+    idle(1);
+    check(!irq, "interrupt after clearing OP_DONE");
+
+    // A later commit keeps the flipped bias
+    do_commit();
+    read_check(BIAS0 + 12'h8, 32'h0000_0040);
+    check_eq(64'(starts), 64'(starts_before + 1), "start pulse from a plain commit");
+
+    // Flip back to host
+    apb_write(FLIP_CMD, START | 32'h023);
+    snap_busy <= '1;
+    commit_then_read(BIAS0 + 12'h8, data, seen, cfg_next, cfg_after);
+    check_eq(64'(data), 64'h0000_0080, "BIAS2 right after the COMMIT of a flip to host");
+    read_check(STATUS, INIT_DONE | BUSY);
+    read_check(BIAS0 + 12'h8, 32'h0000_0080);
+    check_eq(64'(bias_shadow[8'h23]), 64'(BIAS_HOST), "shadow entry after a flip to host");
+    snap_busy <= '0;
+    wait_not_busy("flip to host");
+    read_check(BIAS0 + 12'h8, 32'h0000_0000);
+    read_check(IRQ_STATUS, OP_DONE);
+    apb_write(IRQ_STATUS, OP_DONE);
+
+    // A flip to the bias the region has ends at once, and still reports done
+    apb_write(FLIP_CMD, START | 32'h023);
+    commit_status(data);
+    check_eq(64'(data), 64'(INIT_DONE | BUSY),
+             "STATUS right after the COMMIT of a flip to the same bias");
+    apb_write(FLIP_CMD, START | 32'h023);
+    commit_then_read(FLIP_CMD, data, seen, cfg_next, cfg_after);
+    check_eq(64'(data), 64'h023, "FLIP_CMD right after the COMMIT of a flip");
+    idle(2);
+    read_check(STATUS, INIT_DONE);
+    read_check(IRQ_STATUS, OP_DONE);
+    read_check(BIAS0 + 12'h8, 32'h0000_0000);
+    apb_write(IRQ_STATUS, OP_DONE);
+    apb_write(IRQ_EN, 32'h0);
+    check_eq(64'(starts), 64'(starts_before + 4), "flip start pulses");
+  endtask
+
+  // Range operations started by RANGE_CMD.START, size clamped to 6..52
+  task automatic test_range();
+    logic [           31:0] data;
+    logic [            2:0] seen;
+    cfg_t                   cfg_next;
+    cfg_t                   cfg_after;
+    logic [LINE_ADDR_W-1:0] base;
+    int                     sizes         [7] = '{0, 5, 6, 30, 52, 53, 63};
+    int                     want;
+    int                     starts_before;
+    $display("test: range operations");
+    apb_write(RANGE_BASE_LO, 32'hDEAD_BEFF);
+    apb_write(RANGE_BASE_HI, 32'hFFFA_5A5A);
+    read_check(RANGE_BASE_LO, 32'hDEAD_BEC0);
+    read_check(RANGE_BASE_HI, 32'h000A_5A5A);
+    base = {20'hA5A5A, 26'(32'hDEAD_BEC0 >> 6)};
+    foreach (sizes[i]) begin
+      logic [1:0] op;
+      op            = 2'(i + 1);
+      want          = (sizes[i] < 6) ? 6 : (sizes[i] > 52) ? 52 : sizes[i];
+      starts_before = starts;
+      apb_write(RANGE_CMD, START | (32'(op) << 8) | 32'(sizes[i]));
+      commit_status(data);
+      check_eq(64'(data), 64'(INIT_DONE | BUSY), $sformatf(
+               "STATUS right after the COMMIT of range operation %0d", op));
+      check_eq(64'(starts), 64'(starts_before + 1), "range start pulses");
+      check_eq(64'(last_cmd.flip), 64'h0, "range command kind");
+      check_eq(64'(last_cmd.base), 64'(base), "range base line");
+      check_eq(64'(last_cmd.log2), 64'(want), $sformatf("range size of LOG2 %0d", sizes[i]));
+      check_eq(64'(last_cmd.range_op), 64'(op), "range operation");
+      read_check(RANGE_CMD, (32'(op) << 8) | 32'(sizes[i]));
+      wait_not_busy("range operation");
+      read_check(IRQ_STATUS, OP_DONE);
+      read_check(STATUS, INIT_DONE);
+      apb_write(IRQ_STATUS, OP_DONE);
+    end
+
+    // START reads 0 from the cycle after the COMMIT write
+    apb_write(RANGE_CMD, START | 32'h0214);
+    commit_then_read(RANGE_CMD, data, seen, cfg_next, cfg_after);
+    check_eq(64'(data), 64'h0214, "RANGE_CMD right after the COMMIT of a range operation");
+    wait_not_busy("range operation");
+    apb_write(IRQ_STATUS, OP_DONE);
+    for (int w = 0; w < 16; w++) begin
+      read_check(BIAS0 + 12'(4 * w), 32'h0);
+    end
+    apb_write(RANGE_CMD, 32'h0);
+  endtask
+
+  // START bits at a refused commit stay set and start nothing
+  task automatic test_start_refused();
+    logic [31:0] data;
+    int          starts_before;
+    $display("test: refused starts");
+    starts_before = starts;
+    apb_write(FLIP_CMD, START | 32'h1FF);
+    apb_write(RANGE_CMD, START | 32'h0120);
+    commit_status(data);
+    check_eq(64'(data), 64'(INIT_DONE), "STATUS after a commit with both START bits");
+    read_check(ERR_STATUS, ERR_REFUSED);
+    read_check(FLIP_CMD, START | 32'h1FF);
+    read_check(RANGE_CMD, START | 32'h0120);
+    check_eq(64'(bias_shadow[8'hFF]), 64'(BIAS_HOST), "shadow entry after a refused flip");
+    apb_write(ERR_STATUS, ERR_REFUSED);
+    apb_write(RANGE_CMD, 32'h0);
+
+    // Refused during the reset walk
+    init_done <= 1'b0;
+    commit_status(data);
+    check_eq(64'(data), 64'h0, "STATUS of a flip refused during the reset walk");
+    read_check(ERR_STATUS, ERR_REFUSED);
+    read_check(FLIP_CMD, START | 32'h1FF);
+    read_check(BIAS0 + 12'h3C, 32'h0);
+    init_done <= 1'b1;
+    apb_write(ERR_STATUS, ERR_REFUSED);
+    apb_write(FLIP_CMD, 32'h0);
+    read_check(IRQ_STATUS, 32'h0);
+    check_eq(64'(starts), 64'(starts_before), "start pulses of refused commits");
+  endtask
+
+  // A flip in the commit that moves the window uses the new base
+  task automatic test_flip_new_base();
+    logic [31:0] data;
+    logic [HDM_BASE_W-1:0] base;
+    $display("test: flip with a new window base");
+    base = {20'h12345, 3'd2};
+    apb_write(HDM_BASE_LO, 32'h4000_0000);
+    apb_write(HDM_BASE_HI, 32'h0001_2345);
+    apb_write(FLIP_CMD, START | 32'h107);
+    commit_status(data);
+    check_eq(64'(data), 64'(INIT_DONE | BUSY), "STATUS right after the COMMIT");
+    check_eq(64'(cfg.hdm_base), 64'(base), "live window base");
+    check_eq(64'(last_cmd.base), 64'({base, 8'h07, 15'h0}), "flip base under the new window");
+    wait_not_busy("flip with a new window base");
+    bank_line[0] = {base, 8'h07, 15'h1234};
+    bank_line[1] = {base ^ 23'h4, 8'h07, 15'h1234};
+    #1;
+    check_eq(64'(bank_bias[0]), 64'(BIAS_DEVICE), "bias after the flip in the new window");
+    check_eq(64'(bank_bias[1]), 64'(BIAS_HOST), "bias outside the new window");
+
+    // The base may not move while the region is device
+    apb_write(HDM_BASE_HI, 32'h0);
+    expect_refused("a window move with a device region");
+    apb_write(HDM_BASE_HI, 32'h0001_2345);
+    apb_write(FLIP_CMD, START | 32'h007);
+    do_commit();
+    wait_not_busy("flip back to host");
+    read_check(BIAS0, 32'h0);
+    read_check(IRQ_STATUS, OP_DONE);
+    apb_write(IRQ_STATUS, OP_DONE);
+  endtask
+
+  // Device-memory write errors during an operation show in STATUS.OP_FAIL
+  task automatic test_op_fail();
+    logic [31:0] data;
+    logic [LINE_ADDR_W-1:0] line;
+    $display("test: operation failure");
+    line = 46'h1234_5678_9AB;
+    snap_busy <= '1;
+    apb_write(FLIP_CMD, START | 32'h140);
+    do_commit();
+    pulse_errors(1'b0, 1'b0, '0, 1'b1, line);
+    read_check(STATUS, INIT_DONE | BUSY);
+    snap_busy <= '0;
+    wait_not_busy("flip with a write error");
+    read_check(STATUS, INIT_DONE | OP_FAIL);
+    read_check(ERR_STATUS, ERR_DM_WRITE);
+    read_err_addr(line);
+    read_check(IRQ_STATUS, OP_DONE | ERR_DM_WRITE);
+    apb_write(ERR_STATUS, ERR_DM_WRITE);
+    apb_write(IRQ_STATUS, OP_DONE);
+
+    // A plain commit keeps it, the next start clears it
+    do_commit();
+    read_check(STATUS, INIT_DONE | OP_FAIL);
+    apb_write(FLIP_CMD, START | 32'h040);
+    commit_status(data);
+    check_eq(64'(data), 64'(INIT_DONE | BUSY), "STATUS right after the COMMIT of the next flip");
+    wait_not_busy("clean flip");
+    read_check(STATUS, INIT_DONE);
+    read_check(BIAS0 + 12'h10, 32'h0);
+
+    // An error with no operation running does not count
+    pulse_errors(1'b0, 1'b0, '0, 1'b1, line);
+    read_check(STATUS, INIT_DONE);
+    apb_write(ERR_STATUS, ERR_DM_WRITE);
+    apb_write(IRQ_STATUS, OP_DONE);
+    read_check(IRQ_STATUS, 32'h0);
   endtask
 
   // Errors, captured address, W1C and the interrupt
@@ -750,6 +1153,10 @@ module rdc_regs_tb;
     retry_evt      = '0;
     bank_line      = '0;
     snp_line       = '0;
+    snap_busy      = '0;
+    drain_busy     = '0;
+    starts         = 0;
+    last_cmd       = '0;
     reset_dut();
 
     test_reset_and_access();
@@ -757,6 +1164,12 @@ module rdc_regs_tb;
     test_shadow_commit();
     test_refused();
     test_bias();
+    test_commit_timing();
+    test_flip();
+    test_range();
+    test_start_refused();
+    test_flip_new_base();
+    test_op_fail();
     test_errors_irq();
     test_counters();
     test_back_to_back();
