@@ -617,8 +617,11 @@ affected. Requests to the range are never held.
 Flips and range operations use idle tag-pipeline slots, and at least one
 slot in 16 when a bank is busy. The walk of a bank uses at most
 ``WALK_QUOTA`` misses and at most ``WALK_QUOTA`` writeback entries at a time.
-One operation runs at a time. ``STATUS.BUSY`` is 1 from the commit that
-starts it until it ends, and ``IRQ_STATUS.OP_DONE`` is set when it ends. A
+One operation runs at a time. ``STATUS.BUSY`` reads 1 from the first access
+after the COMMIT write that starts it until it ends. ``IRQ_STATUS.OP_DONE``
+is set when it ends, so it is already set when you first read ``BUSY`` as 0.
+An operation with nothing to do (a flip to the bias the region already has,
+or ``RANGE_CMD.OP`` 0 or 3) ends at once and still sets ``OP_DONE``. A
 device-memory write that is dropped after its last try while an operation
 runs sets ``STATUS.OP_FAIL`` when the operation ends.
 
@@ -686,7 +689,7 @@ ID             [31:0]     ID         "RDCH" in ASCII
 CTRL           [0]        CNT_EN     counters count while 1
 CTRL           [1]        CNT_CLR    write 1 to clear every counter, reads 0
 STATUS         [0]        INIT_DONE  1 once the reset walk has finished
-STATUS         [1]        BUSY       flip or range operation running
+STATUS         [1]        BUSY       flip or range operation running (see `Range operations`_)
 STATUS         [2]        OP_FAIL    the last operation lost a line to a device-memory write
                                      error, cleared by the next commit that starts one
 HDM_BASE_LO    [31:29]    BASE       address bits [31:29] of the window base
@@ -736,9 +739,13 @@ Commit
 ~~~~~~
 
 A write of 1 to ``COMMIT`` copies every shadow register to its live copy in
-one cycle and starts the flip or range operation whose ``START`` bit is set.
-Requests accepted after the cycle in which the COMMIT write completes use the
-new partition IDs, and victim choices made after it use the new way masks.
+one cycle, the cycle after the COMMIT write completes, and starts the flip or
+range operation whose ``START`` bit is set. That ``START`` bit is cleared.
+Requests accepted from the second cycle after the COMMIT write use the new
+partition IDs, and victim choices made from that cycle on use the new way
+masks. Every register access after the COMMIT write sees the outcome of the
+commit: the live bias codes, the cleared ``START`` bit, ``STATUS.BUSY`` of
+the operation it started and ``ERR_STATUS.REFUSED`` of a refused commit.
 When a flip starts, the region takes its transitional state and its shadow
 bias entry takes the target, so that a later commit does not undo the flip.
 

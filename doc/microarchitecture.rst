@@ -47,7 +47,7 @@ Units
      - Four victims per bank, evict lane and device-memory writes
    * - Ownership unit
      - ``rdc_own``
-     - Region bias table and the HDM window
+     - Region bias table, HDM window, flip and range-operation sequencer
    * - Register block
      - ``rdc_regs``
      - APB4, shadow and live registers, commit, errors, counters
@@ -233,6 +233,64 @@ evict of the same line into its output registers. ``rdc_snoop`` exports the
 lines of its busy trackers and of the snoop being accepted for this compare,
 and only the request that the round-robin pick offers is compared, so the
 check costs eight line compares per lane.
+
+Ownership unit
+--------------
+
+``rdc_own`` keeps the 256-entry bias table in flops and looks up the region of
+every bank's C2 line and of the snoop being checked. It also runs flips and
+range operations. The operation is broadcast to every bank, miss tracker
+slice and writeback buffer as one registered ``walk_ctl_t``: the walk kind,
+the phase, the snapshot window, the walk start, and a base and a mask as line
+addresses (a mask bit of 1 is compared). A flip compares line bits [45:15]
+with its region's first line, and a range operation compares line bits
+[45:log2-6] with its base.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 44
+
+   * - Phase
+     - Entered
+     - Left when
+   * - ``PHASE_SNAP``
+     - In the cycle after the start. ``snap`` is 1 for its first 4 cycles.
+     - After the window, no bank reports ``snap_busy``.
+   * - ``PHASE_WALK``
+     - With ``start`` at 1 for one cycle.
+     - Every bank reports ``walk_done``. The level is not sampled in the
+       start cycle, because it still shows the previous walk.
+   * - ``PHASE_DRAIN``
+     - After the walk.
+     - ``WALK_TO_DEVICE``: no MSHR and no writeback entry matches.
+       ``WALK_TO_HOST``: no writeback entry matches. Flush and invalidate:
+       no walk-created writeback entry is left.
+
+At the end the flipped region takes HOST or DEVICE, ``o_op_done`` pulses and
+the phase returns to ``PHASE_IDLE``. The transitional state is written at the
+start, in the commit cycle, on top of the commit's copy of the shadow table. A
+flip is compared with the region's shadow entry, which is the bias that the
+commit gives it, and a flip to that same bias writes nothing. Such a flip, and
+a range operation 0 or 3, only pulses ``o_op_done`` in the next cycle.
+``o_busy`` stays 1 through the cycle of the done pulse, so ``rdc_regs`` has
+set ``OP_DONE`` before ``STATUS.BUSY`` reads 0. ``o_op_fail`` is set at the
+end when a device-memory write was dropped between the start and the end,
+and cleared at the next start.
+
+Register block and commit
+-------------------------
+
+``rdc_regs`` registers the COMMIT write. In the next cycle it decides the
+refusal from registers only, and when the commit is accepted it enables every
+live register and the bias table, and pulses ``o_op_start`` with the
+operation. The extra cycle keeps the APB inputs away from those several
+hundred enables. No other write can complete in that cycle, because an APB
+transfer takes two. A read captures its data in its setup phase, which can be
+that same cycle, so the read images of ``STATUS.BUSY``, ``STATUS.OP_FAIL``,
+``REFUSED``, the ``START`` bits and the bias words show the outcome of the
+commit there instead of the registers it has not yet written. A flip's
+command carries its region's first line under the shadow window base,
+because the live base changes at the same commit.
 
 Reset
 -----

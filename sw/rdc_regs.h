@@ -128,10 +128,10 @@
 #define RDC_RANGE_LOG2_MAX           52u
 
 /*
- * COMMIT. The block has no flip sequencer or range engine, so a commit with
- * FLIP_CMD.START or RANGE_CMD.START set is refused and sets
- * ERR_STATUS.REFUSED, and STATUS.BUSY, STATUS.OP_FAIL and
- * IRQ_STATUS.OP_DONE stay 0.
+ * COMMIT. A commit with FLIP_CMD.START or RANGE_CMD.START set starts that
+ * operation and clears the bit; with both set it is refused. STATUS.BUSY
+ * reads 1 from the next access until the operation ends, and
+ * IRQ_STATUS.OP_DONE is set by then.
  */
 #define RDC_COMMIT_COMMIT_SHIFT      0u
 #define RDC_COMMIT_COMMIT_MASK       0x00000001u
