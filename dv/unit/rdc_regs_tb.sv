@@ -291,6 +291,7 @@ module rdc_regs_tb;
     regs.push_back(info(ID, 32'h5244_4348, 32'h0));
     regs.push_back(info(VERSION, 32'h0001_0000, 32'h0));
     regs.push_back(info(CTRL, 32'h1, 32'h1));
+    regs.push_back(info(STATUS, 32'h0, 32'h0));
     regs.push_back(info(HDM_BASE_LO, 32'h0, 32'hE000_0000));
     regs.push_back(info(HDM_BASE_HI, 32'h0, 32'h000F_FFFF));
     regs.push_back(info(PORT_PART, 32'h0, 32'h0000_7777));
