@@ -1,9 +1,11 @@
-// MSHR lookups of one miss tracker slice: tag pipeline CAM and snoop check
+// MSHR lookups of one miss tracker slice: tag pipeline CAM, snoop check and operation match
 
 module rdc_mshr_lookup
   import rdc_pkg::*;
   import rdc_mshr_pkg::*;
-(
+#(
+    parameter logic [BANK_W-1:0] BANK = '0
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -22,10 +24,13 @@ module rdc_mshr_lookup
     input  logic      [      SET_W-1:0] i_rsv_set,
     output logic      [   NUM_WAYS-1:0] o_rsv_ways,
 
-    // Allocation of this cycle
+    // Allocation and frees of this cycle
     input logic                   i_alloc_valid,
     input logic [     MSHR_W-1:0] i_alloc_idx,
     input logic [BANK_LINE_W-1:0] i_alloc_line,
+    input logic                   i_alloc_walk,
+    input logic [      MSHRS-1:0] i_free_now,
+    input logic                   i_free_avail_nxt,
 
     // Snoop check; the line comes one cycle ahead of the check
     input  logic                       i_snp_chk_valid,
@@ -43,32 +48,62 @@ module rdc_mshr_lookup
     output logic [MSHRS-1:0] o_snp_poison,
     output logic [MSHRS-1:0] o_snp_unupgrade,
     output logic [MSHRS-1:0] o_snp_cancel_ev,
-    output logic [MSHRS-1:0] o_snp_drop_ev
+    output logic [MSHRS-1:0] o_snp_drop_ev,
+
+    // Ownership operation
+    input  logic                   i_snap,
+    input  logic [LINE_ADDR_W-1:0] i_op_base,
+    input  logic [LINE_ADDR_W-1:0] i_op_mask,
+    input  logic [            2:0] i_walk_quota,
+    output logic                   o_walk_avail,
+    output logic                   o_snap_busy,
+    output logic                   o_match_busy
 );
 
-  logic     [ MSHRS-1:0] cam_match;
-  logic     [ MSHRS-1:0] line_match_r;
-  logic     [ MSHRS-1:0] snp_match;
-  logic                  snp_hit;
-  logic     [MSHR_W-1:0] snp_idx;
+  logic     [     MSHRS-1:0]             cam_match;
+  logic     [     MSHRS-1:0]             line_match_r;
+  logic     [     MSHRS-1:0]             snp_match;
+  logic                                  snp_hit;
+  logic     [    MSHR_W-1:0]             snp_idx;
 
   // Fields of the snooped MSHR
-  phase_e                s_phase;
-  logic                  s_device;
-  logic                  s_poisoned;
-  logic                  s_upgrade;
-  logic                  s_go_in;
-  go_kind_e              s_go_kind;
-  logic                  s_ev_drop;
-  logic                  s_go_now;
-  logic                  s_ev_presented;
-  logic                  s_ev_accepted;
+  phase_e                                s_phase;
+  logic                                  s_device;
+  logic                                  s_poisoned;
+  logic                                  s_upgrade;
+  logic                                  s_go_in;
+  go_kind_e                              s_go_kind;
+  logic                                  s_ev_drop;
+  logic                                  s_go_now;
+  logic                                  s_ev_presented;
+  logic                                  s_ev_accepted;
 
   // Snoop outcome before the valid
-  logic                  poison;
-  logic                  unupgrade;
-  logic                  cancel_ev;
-  logic                  drop_ev;
+  logic                                  poison;
+  logic                                  unupgrade;
+  logic                                  cancel_ev;
+  logic                                  drop_ev;
+
+  // Operation match and snapshot marks
+  logic     [     MSHRS-1:0]             valid;
+  logic     [     MSHRS-1:0]             stay;
+  logic     [     MSHRS-1:0]             alloc_sel;
+  logic     [     MSHRS-1:0]             op_match;
+  logic                                  alloc_match;
+  logic     [     MSHRS-1:0]             mark_r;
+  logic     [     MSHRS-1:0]             mark_nxt;
+  logic                                  match_busy_r;
+
+  // Walker slots: each valid walker miss holds one, which frees with its MSHR
+  logic     [  WALK_MAX-1:0]             slot_valid_r;
+  logic     [  WALK_MAX-1:0][MSHR_W-1:0] slot_idx_r;
+  logic     [  WALK_MAX-1:0]             slot_keep;
+  logic     [  WALK_MAX-1:0]             slot_take;
+  logic     [  WALK_MAX-1:0]             slot_valid_nxt;
+  logic     [WALK_CNT_W-1:0]             walk_count;
+  logic     [WALK_CNT_W-1:0]             walk_count_nxt;
+  logic     [WALK_CNT_W-1:0]             walk_quota;
+  logic                                  walk_avail_r;
 
   // Tag pipeline lookup
   always_comb begin
@@ -88,7 +123,12 @@ module rdc_mshr_lookup
         o_cam.device    = o_cam.device | i_info[i].device;
         o_cam.spec_full = o_cam.spec_full | i_spec_full[i];
       end
-      if (i_active[i] && i_info[i].line[SET_W-1:0] == i_rsv_set) begin
+      if (cam_match[i]) begin
+        o_cam.walk = o_cam.walk | i_info[i].walk;
+      end
+      // A walker miss that is not an upgrade installs nothing, so it holds no way
+      if (i_active[i] && i_info[i].line[SET_W-1:0] == i_rsv_set
+          && !(i_info[i].walk && !i_ctl[i].upgrade)) begin
         o_rsv_ways[i_info[i].way] = 1'b1;
       end
     end
@@ -197,11 +237,119 @@ module rdc_mshr_lookup
   assign o_snp_cancel_ev = (cancel_ev && i_snp_chk_valid) ? snp_match : '0;
   assign o_snp_drop_ev   = (drop_ev && i_snp_chk_valid) ? snp_match : '0;
 
+  // Compare every MSHR line, and the one allocated now, with the operation's base and mask
+  function automatic logic in_op(input logic [BANK_LINE_W-1:0] line,
+                                 input logic [LINE_ADDR_W-1:0] base,
+                                 input logic [LINE_ADDR_W-1:0] mask);
+    return (({line, BANK} ^ base) & mask) == '0;
+  endfunction
+
+  always_comb begin
+    for (int i = 0; i < MSHRS; i++) begin
+      valid[i]     = i_ctl[i].phase != PH_IDLE;
+      stay[i]      = valid[i] && !i_free_now[i];
+      alloc_sel[i] = i_alloc_valid && i_alloc_idx == MSHR_W'(i);
+      op_match[i]  = in_op(i_info[i].line, i_op_base, i_op_mask);
+    end
+    alloc_match = in_op(i_alloc_line, i_op_base, i_op_mask);
+  end
+
+  // Mark the matching MSHRs while the snapshot is open; a mark clears when its MSHR frees
+  always_comb begin
+    for (int i = 0; i < MSHRS; i++) begin
+      mark_nxt[i] = (stay[i] && (mark_r[i] || (i_snap && op_match[i])))
+                 || (alloc_sel[i] && i_snap && alloc_match);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_r       <= '0;
+      match_busy_r <= 1'b0;
+    end else begin
+      mark_r       <= mark_nxt;
+      match_busy_r <= (|(stay & op_match)) || (i_alloc_valid && alloc_match);
+    end
+  end
+
+  assign o_snap_busy  = |mark_r;
+  assign o_match_busy = match_busy_r;
+
+  // Walker slots: a new walker miss takes the first slot not held after this cycle's frees
+  always_comb begin
+    slot_take = '0;
+    for (int k = 0; k < WALK_MAX; k++) begin
+      slot_keep[k] = slot_valid_r[k] && !i_free_now[slot_idx_r[k]];
+    end
+    for (int k = WALK_MAX - 1; k >= 0; k--) begin
+      if (!slot_keep[k]) begin
+        slot_take = '0;
+        slot_take[k] = i_alloc_valid && i_alloc_walk;
+      end
+    end
+    slot_valid_nxt = slot_keep | slot_take;
+    walk_count     = '0;
+    walk_count_nxt = '0;
+    for (int k = 0; k < WALK_MAX; k++) begin
+      walk_count     = walk_count + WALK_CNT_W'(slot_valid_r[k]);
+      walk_count_nxt = walk_count_nxt + WALK_CNT_W'(slot_valid_nxt[k]);
+    end
+    walk_quota = walk_limit(i_walk_quota);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r <= '0;
+      slot_idx_r   <= '0;
+      walk_avail_r <= 1'b0;
+    end else begin
+      slot_valid_r <= slot_valid_nxt;
+      for (int k = 0; k < WALK_MAX; k++) begin
+        if (slot_take[k]) begin
+          slot_idx_r[k] <= i_alloc_idx;
+        end
+      end
+      walk_avail_r <= i_free_avail_nxt && (walk_count_nxt < walk_quota);
+    end
+  end
+
+  assign o_walk_avail = walk_avail_r;
+
 `ifndef SYNTHESIS
   a_one_line_cam :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(cam_match));
   a_one_line_snp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_chk_valid |-> $onehot0(snp_match));
+
+  // Walker quota: never more walker misses than the quota, and a slot for every new one; the quota
+  // only changes at a commit, which is refused while an operation runs
+  a_walk_within_quota :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_count <= walk_quota);
+  a_walk_alloc_under_quota :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_valid && i_alloc_walk |-> walk_count < walk_quota && (|slot_take));
+  a_walk_alloc_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid && i_alloc_walk |-> $past(
+      walk_avail_r
+  ));
+
+  // Every valid walker miss holds exactly one slot
+  for (genvar i = 0; i < MSHRS; i++) begin : g_walk_slot
+    logic [WALK_MAX-1:0] held;
+    for (genvar k = 0; k < WALK_MAX; k++) begin : g_slot
+      assign held[k] = slot_valid_r[k] && slot_idx_r[k] == MSHR_W'(i);
+    end
+    a_walk_slot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+        held
+    ) && ((|held) == (valid[i] && i_info[i].walk)));
+  end
+
+  // Marks only on valid MSHRs, and only set while the snapshot is open
+  a_mark_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (mark_r & ~valid) == '0);
+  a_mark_in_snap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_snap |-> (mark_nxt & ~mark_r) == '0);
 `endif
 
 endmodule

@@ -86,21 +86,15 @@ module rdc_mshr_slice
     output logic [LINE_ADDR_W-1:0] o_dm_rd_err_line,
     output logic                   o_retry_evt,
 
-    // Ownership walk
+    // Ownership walk; the slice needs only the snapshot, base and mask
     /* verilator lint_off UNUSEDSIGNAL */
-    input  walk_ctl_t              i_walk,
-    input  logic       [      2:0] i_walk_quota,
+    input  walk_ctl_t       i_walk,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                   o_walk_avail,
-    output logic                   o_snap_busy,
-    output logic                   o_match_busy
+    input  logic      [2:0] i_walk_quota,
+    output logic            o_walk_avail,
+    output logic            o_snap_busy,
+    output logic            o_match_busy
 );
-
-  // No walker miss and no operation drain until the walker exists
-  assign o_walk_avail = 1'b0;
-  assign o_snap_busy  = 1'b0;
-  assign o_match_busy = 1'b0;
-
 
   localparam int DLV_DEPTH = 3;
   localparam int USED_W = $clog2(DLV_DEPTH + 3);
@@ -294,35 +288,47 @@ module rdc_mshr_slice
   );
 
   // Tag pipeline CAM and snoop check
-  rdc_mshr_lookup u_lookup (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_ctl          (ctl),
-      .i_info         (info),
-      .i_active       (active),
-      .i_has_data     (has_data),
-      .i_epoch_go     (epoch_go),
-      .i_list_full    (list_full),
-      .i_spec_full    (spec_full),
-      .i_cam_line     (i_cam_line),
-      .o_cam          (o_cam),
-      .i_rsv_set      (i_rsv_set),
-      .o_rsv_ways     (o_rsv_ways),
-      .i_alloc_valid  (cmd_alloc),
-      .i_alloc_idx    (i_cmd.idx),
-      .i_alloc_line   (i_cmd.line),
-      .i_snp_chk_valid(i_snp_chk_valid),
-      .i_snp_chk_line (i_snp_chk_line),
-      .i_snp_chk_op   (i_snp_chk_op),
-      .o_snp_chk      (o_snp_chk),
-      .i_go_ok        (go_ok),
-      .i_go_kind      (go_kind_r),
-      .i_ev_presented (ev_presented),
-      .i_ev_accepted  (ev_accepted),
-      .o_snp_poison   (snp_poison),
-      .o_snp_unupgrade(snp_unupgrade),
-      .o_snp_cancel_ev(snp_cancel_ev),
-      .o_snp_drop_ev  (snp_drop_ev)
+  rdc_mshr_lookup #(
+      .BANK(BANK)
+  ) u_lookup (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_ctl           (ctl),
+      .i_info          (info),
+      .i_active        (active),
+      .i_has_data      (has_data),
+      .i_epoch_go      (epoch_go),
+      .i_list_full     (list_full),
+      .i_spec_full     (spec_full),
+      .i_cam_line      (i_cam_line),
+      .o_cam           (o_cam),
+      .i_rsv_set       (i_rsv_set),
+      .o_rsv_ways      (o_rsv_ways),
+      .i_alloc_valid   (cmd_alloc),
+      .i_alloc_idx     (i_cmd.idx),
+      .i_alloc_line    (i_cmd.line),
+      .i_alloc_walk    (i_cmd.walk),
+      .i_free_now      (free_now),
+      .i_free_avail_nxt(free_avail_nxt),
+      .i_snp_chk_valid (i_snp_chk_valid),
+      .i_snp_chk_line  (i_snp_chk_line),
+      .i_snp_chk_op    (i_snp_chk_op),
+      .o_snp_chk       (o_snp_chk),
+      .i_go_ok         (go_ok),
+      .i_go_kind       (go_kind_r),
+      .i_ev_presented  (ev_presented),
+      .i_ev_accepted   (ev_accepted),
+      .o_snp_poison    (snp_poison),
+      .o_snp_unupgrade (snp_unupgrade),
+      .o_snp_cancel_ev (snp_cancel_ev),
+      .o_snp_drop_ev   (snp_drop_ev),
+      .i_snap          (i_walk.snap),
+      .i_op_base       (i_walk.base),
+      .i_op_mask       (i_walk.mask),
+      .i_walk_quota    (i_walk_quota),
+      .o_walk_avail    (o_walk_avail),
+      .o_snap_busy     (o_snap_busy),
+      .o_match_busy    (o_match_busy)
   );
 
   // Host read lane, device-memory reads and CleanEvicts
@@ -462,29 +468,30 @@ module rdc_mshr_slice
   always_comb begin
     logic ent_write;
     logic d_err;
-    dlv_ent              = ent_first[dlv_pick];
-    ent_write            = ctl[dlv_pick].ent[dlv_ent].write;
-    d_err                = ctl[dlv_pick].err;
+    dlv_ent = ent_first[dlv_pick];
+    ent_write = ctl[dlv_pick].ent[dlv_ent].write;
+    d_err = ctl[dlv_pick].err;
 
-    op_spec              = !ent_write && !d_err && !epoch_go[dlv_pick];
-    op_dlv.port          = ctl[dlv_pick].ent[dlv_ent].port;
-    op_dlv.slot          = ctl[dlv_pick].ent[dlv_ent].slot;
-    op_dlv.kind          = ent_write ? RES_WRITE : RES_READ;
-    op_dlv.resp          = d_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-    op_dlv.spec          = op_spec;
-    op_dlv.mshr          = dlv_pick;
+    op_spec = !ent_write && !d_err && !epoch_go[dlv_pick];
+    op_dlv.port = ctl[dlv_pick].ent[dlv_ent].port;
+    op_dlv.slot = ctl[dlv_pick].ent[dlv_ent].slot;
+    op_dlv.kind = ent_write ? RES_WRITE : RES_READ;
+    op_dlv.resp = d_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+    op_dlv.spec = op_spec;
+    op_dlv.mshr = dlv_pick;
     op_dlv.epoch.attempt = ctl[dlv_pick].attempt;
-    op_dlv.epoch.go      = epoch_go[dlv_pick];
+    op_dlv.epoch.go = epoch_go[dlv_pick];
 
-    op_fill.idx          = fill_pick;
-    op_fill.set          = info[fill_pick].line[SET_W-1:0];
-    op_fill.tag          = info[fill_pick].line[SET_W+:TAG_W];
-    op_fill.way          = info[fill_pick].way;
-    op_fill.device       = info[fill_pick].device;
-    op_fill.tag_only     = 1'b0;
+    op_fill.idx = fill_pick;
+    op_fill.set = info[fill_pick].line[SET_W-1:0];
+    op_fill.tag = info[fill_pick].line[SET_W+:TAG_W];
+    op_fill.way = info[fill_pick].way;
+    // Misses of a host-to-device flip, the walker's included, install device-bias lines
+    op_fill.device = info[fill_pick].device || info[fill_pick].to_device || info[fill_pick].walk;
+    op_fill.tag_only = info[fill_pick].walk;
     if (info[fill_pick].write) begin
       op_fill.state = LINE_M;
-    end else if (info[fill_pick].device) begin
+    end else if (info[fill_pick].device || info[fill_pick].walk) begin
       op_fill.state = LINE_E;
     end else begin
       case (ctl[fill_pick].go_kind)
@@ -635,6 +642,27 @@ module rdc_mshr_slice
     o_fill_valid |-> !ctl[o_fill.idx].poisoned);
   a_byp_on_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) byp_fire |-> data_ok[data_idx_r]);
+
+  // Walker misses never deliver, and only an upgrade walker fills, with the tag alone
+  a_walk_no_dlv :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dlv_valid |-> !info[o_dlv.mshr].walk);
+  a_walk_no_byp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) byp_fire |-> !info[data_idx_r].walk);
+  a_walk_no_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_dlv |-> !info[dlv_pick].walk);
+  a_tag_only_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fill_valid |-> o_fill.tag_only == info[o_fill.idx].walk);
+  a_tag_only_upgrade :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fill_valid && o_fill.tag_only |-> ctl[o_fill.idx].upgrade && o_fill.device
+                                        && o_fill.state == LINE_E);
+  a_walk_no_spec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_commit_valid |-> !info[o_commit_idx].walk) and (o_squash_valid |-> !info[o_squash_idx].walk));
+  a_to_device_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_fill_valid && info[o_fill.idx].to_device |-> o_fill.device);
 `endif
 
 endmodule

@@ -9,10 +9,7 @@ module rdc_mshr_table
 
     // Tag pipeline commands
     input logic      i_cmd_valid,
-    // Walker misses are not built yet
-    /* verilator lint_off UNUSEDSIGNAL */
     input mshr_cmd_t i_cmd,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // Host messages of this cycle, one-hot by MSHR
     input logic     [MSHRS-1:0] i_go_sel,
@@ -94,6 +91,7 @@ module rdc_mshr_table
   info_t [ MSHRS-1:0]                  info_r;
 
   logic  [ MSHRS-1:0]                  err_done;
+  logic  [ MSHRS-1:0]                  list_empty;
   logic  [ MSHRS-1:0]                  line_ok;
   logic  [ MSHRS-1:0][      ENT_W-1:0] ent_free;
   logic  [ MSHRS-1:0][  NUM_PORTS-1:0] spec_room;
@@ -188,12 +186,11 @@ module rdc_mshr_table
   always_comb begin
     for (int i = 0; i < MSHRS; i++) begin
       logic no_deliveries;
-      logic list_empty;
       no_deliveries = ctl_r[i].out_cnt == '0;
-      list_empty = 1'b1;
+      list_empty[i] = 1'b1;
       for (int e = 0; e < MERGE_DEPTH; e++) begin
         if (ctl_r[i].ent[e].state != ENT_FREE) begin
-          list_empty = 1'b0;
+          list_empty[i] = 1'b0;
         end
       end
       o_fill_req[i] = ctl_r[i].phase == PH_FILL && !ctl_r[i].fill_issued
@@ -203,7 +200,7 @@ module rdc_mshr_table
                  && no_deliveries && !ctl_r[i].squash_pend;
       o_dm_req[i] = ctl_r[i].phase == PH_SEND && info_r[i].device && !ctl_r[i].queued;
       o_ev_req[i] = ctl_r[i].phase == PH_EVICT && !ctl_r[i].queued;
-      o_free_now[i] = ctl_r[i].phase == PH_DONE && list_empty && no_deliveries
+      o_free_now[i] = ctl_r[i].phase == PH_DONE && list_empty[i] && no_deliveries
                    && !ctl_r[i].wrow_pend && !ctl_r[i].commit_pend && !ctl_r[i].squash_pend
                    && !(cmd_merge && i_cmd.idx == MSHR_W'(i));
     end
@@ -249,8 +246,9 @@ module rdc_mshr_table
     commit_pick = '0;
     squash_pick = '0;
     for (int i = MSHRS - 1; i >= 0; i--) begin
-      commit_cand[i] = ctl_r[i].commit_pend || e_end_good[i];
-      squash_cand[i] = ctl_r[i].squash_pend || e_squash[i];
+      // A walker miss has no requester, so it has no speculation ID to commit or squash
+      commit_cand[i] = ctl_r[i].commit_pend || (e_end_good[i] && !info_r[i].walk);
+      squash_cand[i] = ctl_r[i].squash_pend || (e_squash[i] && !info_r[i].walk);
       if (commit_cand[i]) begin
         commit_pick = MSHR_W'(i);
       end
@@ -369,6 +367,10 @@ module rdc_mshr_table
       if (e_end_good[i]) begin
         c.phase   = PH_FILL;
         drop_spec = 1'b1;
+        // A walker installs only the tag of the S line it upgrades, and nothing otherwise
+        if (info_r[i].walk && !c.upgrade) begin
+          c.phase = PH_DONE;
+        end
       end
       if (e_end_poisoned[i]) begin
         c.phase    = (c.go_kind == GO_S || c.ev_drop) ? PH_SEND : PH_EVICT;
@@ -451,7 +453,7 @@ module rdc_mshr_table
         for (int e = 0; e < MERGE_DEPTH; e++) begin
           c.ent[e].state = ENT_FREE;
         end
-        c.ent[0].state = ENT_WAIT;
+        c.ent[0].state = i_cmd.walk ? ENT_FREE : ENT_WAIT;
         c.ent[0].write = i_cmd.write;
         c.ent[0].port  = i_cmd.port;
         c.ent[0].slot  = i_cmd.slot;
@@ -475,6 +477,8 @@ module rdc_mshr_table
       info_r[i_cmd.idx].line   <= i_cmd.line;
       info_r[i_cmd.idx].way    <= i_cmd.way;
       info_r[i_cmd.idx].device <= i_cmd.device;
+      info_r[i_cmd.idx].to_device <= i_cmd.to_device;
+      info_r[i_cmd.idx].walk <= i_cmd.walk;
       info_r[i_cmd.idx].rd_op  <= i_cmd.rd_op;
       info_r[i_cmd.idx].write  <= i_cmd.write;
       info_r[i_cmd.idx].mask   <= i_cmd.write ? i_cmd.strb : '0;
@@ -506,6 +510,28 @@ module rdc_mshr_table
     i_dlv_pop |-> ctl_r[i_dlv_pop_idx].out_cnt != '0);
   a_no_poisoned_end_good :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (e_end_good & e_end_poisoned) == '0);
+
+  // Walker misses: host-bias ownership reads with no requester and no merge
+  a_walk_cmd_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_cmd_valid && i_cmd.walk |-> i_cmd.op == MCMD_ALLOC && !i_cmd.write && !i_cmd.device
+                                  && !i_cmd.to_device && i_cmd.rd_op == REQ_RD_OWN_NODATA);
+  a_to_device_host :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_alloc && i_cmd.to_device |-> !i_cmd.device);
+  a_no_merge_into_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_merge |-> !info_r[i_cmd.idx].walk);
+  for (genvar i = 0; i < MSHRS; i++) begin : g_walk
+    a_walk_no_requester :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ctl_r[i].phase != PH_IDLE && info_r[i].walk |-> ctl_r[i].out_cnt == '0 && list_empty[i]);
+    a_walk_fill_upgrade :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_fill_req[i] && info_r[i].walk |-> ctl_r[i].upgrade);
+    a_walk_no_spec_events :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      info_r[i].walk && ctl_r[i].phase != PH_IDLE |-> !commit_cand[i] && !squash_cand[i]);
+  end
 `endif
 
 endmodule

@@ -20,10 +20,7 @@ module rdc_wbb
 
     // Victims
     input logic               i_vict_valid,
-    // Walker entries are not counted apart until the walker exists
-    /* verilator lint_off UNUSEDSIGNAL */
     input vict_t              i_vict,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic               i_vict_data_valid,
     input logic  [ WBB_W-1:0] i_vict_data_idx,
     input logic  [DATA_W-1:0] i_vict_data,
@@ -56,23 +53,19 @@ module rdc_wbb
     output logic                   o_dm_wr_err,
     output logic [LINE_ADDR_W-1:0] o_dm_wr_err_line,
 
-    // Ownership walk
+    // Ownership walk; the buffer needs only the base and mask
     /* verilator lint_off UNUSEDSIGNAL */
-    input  walk_ctl_t              i_walk,
-    input  logic       [      2:0] i_walk_quota,
+    input  walk_ctl_t       i_walk,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                   o_walk_avail,
-    output logic                   o_match_busy,
-    output logic                   o_walk_busy
+    input  logic      [2:0] i_walk_quota,
+    output logic            o_walk_avail,
+    output logic            o_match_busy,
+    output logic            o_walk_busy
 );
 
-  // No walker entry and no operation drain until the walker exists
-  assign o_walk_avail = 1'b0;
-  assign o_match_busy = 1'b0;
-  assign o_walk_busy  = 1'b0;
-
-
   localparam int TRIES_W = $clog2(DM_WRITE_TRIES + 1);
+  localparam int WALK_MAX = 4;
+  localparam int WALK_CNT_W = $clog2(WBBS + 1);
 
   typedef enum logic [1:0] {
     ENTRY_FREE = 2'd0,
@@ -89,6 +82,8 @@ module rdc_wbb
   logic         [       WBBS-1:0][    TRIES_W-1:0] tries_r;
   logic         [       WBBS-1:0][    TRIES_W-1:0] tries_nxt;
   logic         [       WBBS-1:0][BANK_LINE_W-1:0] line_r;
+  logic         [       WBBS-1:0]                  walk_r;
+  logic         [       WBBS-1:0]                  walk_nxt;
   logic         [       WBBS-1:0][     DATA_W-1:0] data_r;
 
   // Age matrix: older_r[i][j] set when entry i was allocated before entry j
@@ -126,6 +121,16 @@ module rdc_wbb
   logic         [       WBBS-1:0]                  freeing;
   logic         [       WBBS-1:0]                  free_vec;
   logic                                            dm_drop;
+
+  // Operation drain and walker quota
+  logic         [       WBBS-1:0]                  valid_nxt;
+  logic         [       WBBS-1:0]                  match_nxt;
+  logic         [ WALK_CNT_W-1:0]                  walk_count;
+  logic         [ WALK_CNT_W-1:0]                  walk_count_nxt;
+  logic         [ WALK_CNT_W-1:0]                  walk_quota;
+  logic                                            walk_avail_r;
+  logic                                            match_busy_r;
+  logic                                            walk_busy_r;
 
   // Oldest set bit of a request vector
   function automatic logic [WBBS-1:0] oldest(input logic [WBBS-1:0] req,
@@ -273,6 +278,50 @@ module rdc_wbb
     end
   end
 
+  // Walk-created entries and entries in the operation's range, as they stand after this cycle
+  always_comb begin
+    walk_nxt = walk_r;
+    if (i_vict_valid) begin
+      walk_nxt[i_vict.idx] = i_vict.walk;
+    end
+    walk_count     = '0;
+    walk_count_nxt = '0;
+    for (int i = 0; i < WBBS; i++) begin
+      logic [BANK_LINE_W-1:0] line;
+      line = (i_vict_valid && i_vict.idx == WBB_W'(i)) ? i_vict.line : line_r[i];
+      valid_nxt[i] = !free_vec[i];
+      match_nxt[i] = valid_nxt[i] && ((({line, BANK} ^ i_walk.base) & i_walk.mask) == '0);
+      walk_count = walk_count + WALK_CNT_W'(state_r[i] != ENTRY_FREE && walk_r[i]);
+      walk_count_nxt = walk_count_nxt + WALK_CNT_W'(valid_nxt[i] && walk_nxt[i]);
+    end
+    // Quota 0 is taken as 1, and values above the limit as the limit
+    if (i_walk_quota == '0) begin
+      walk_quota = WALK_CNT_W'(1);
+    end else if (int'(i_walk_quota) > WALK_MAX) begin
+      walk_quota = WALK_CNT_W'(WALK_MAX);
+    end else begin
+      walk_quota = WALK_CNT_W'(i_walk_quota);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_r       <= '0;
+      walk_avail_r <= 1'b0;
+      match_busy_r <= 1'b0;
+      walk_busy_r  <= 1'b0;
+    end else begin
+      walk_r       <= walk_nxt;
+      walk_avail_r <= (|free_vec) && (walk_count_nxt < walk_quota);
+      match_busy_r <= |match_nxt;
+      walk_busy_r  <= |(valid_nxt & walk_nxt);
+    end
+  end
+
+  assign o_walk_avail = walk_avail_r;
+  assign o_match_busy = match_busy_r;
+  assign o_walk_busy  = walk_busy_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r       <= {WBBS{ENTRY_FREE}};
@@ -395,6 +444,30 @@ module rdc_wbb
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ev_valid |-> data_ok_r[ev_idx]);
   a_dm_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dm_wr_valid |-> data_ok_r[dm_idx]);
+
+  // Walker entries stay within the quota, which only a commit changes, and a commit is refused
+  // while an operation runs
+  a_walk_within_quota :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_count <= walk_quota);
+  a_walk_vict_under_quota :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_vict_valid && i_vict.walk |-> walk_count < walk_quota);
+  a_walk_vict_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_vict_valid && i_vict.walk |-> $past(
+      walk_avail_r
+  ));
+
+  // A device-memory write entry leaves only on its write response
+  for (genvar i = 0; i < WBBS; i++) begin : g_dm_free
+    a_dm_free_on_b :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      state_r[i] != ENTRY_FREE && kind_r[i] == VICT_DM_WRITE && state_nxt[i] == ENTRY_FREE
+      |-> i_dm_b_valid && i_dm_b_idx == WBB_W'(i) && (!i_dm_b_err || dm_drop));
+  end
+
+  // A dropped write is reported
+  a_dm_drop_err :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dm_b_valid && dm_drop |=> o_dm_wr_err);
 
   // A line sits in at most one entry
   for (genvar i = 0; i < WBBS; i++) begin : g_unique

@@ -88,6 +88,11 @@ module rdc_mshr_slice_tb;
   logic                        dm_rd_err;
   logic      [LINE_ADDR_W-1:0] dm_rd_err_line;
   logic                        retry_evt;
+  walk_ctl_t                   walk;
+  logic      [            2:0] walk_quota;
+  logic                        walk_avail;
+  logic                        snap_busy;
+  logic                        match_busy;
 
   // Scoreboard state
   int                          cycle;
@@ -170,7 +175,12 @@ module rdc_mshr_slice_tb;
       .o_proto_err      (proto_err),
       .o_dm_rd_err      (dm_rd_err),
       .o_dm_rd_err_line (dm_rd_err_line),
-      .o_retry_evt      (retry_evt)
+      .o_retry_evt      (retry_evt),
+      .i_walk           (walk),
+      .i_walk_quota     (walk_quota),
+      .o_walk_avail     (walk_avail),
+      .o_snap_busy      (snap_busy),
+      .o_match_busy     (match_busy)
   );
 
   // Clock
@@ -250,6 +260,10 @@ module rdc_mshr_slice_tb;
       if (wake_mshr_any) begin
         free_wakes <= free_wakes + 1;
       end
+      if (walk_avail && !free_avail) begin
+        errors++;
+        $error("walker offered an MSHR with none free at cycle %0d", cycle);
+      end
     end
   end
 
@@ -285,7 +299,8 @@ module rdc_mshr_slice_tb;
   task automatic alloc(output int idx, input logic [BANK_LINE_W-1:0] line, input int port,
                        input int slot, input bit write = 0, input logic [STRB_W-1:0] strb = '0,
                        input logic [DATA_W-1:0] wdata = '0, input bit device = 0,
-                       input bit upgrade = 0, input int way = 3);
+                       input bit upgrade = 0, input int way = 3, input bit to_device = 0,
+                       input bit own = 0);
     int n;
     n = 0;
     while (!free_avail) begin
@@ -298,20 +313,22 @@ module rdc_mshr_slice_tb;
     end
     idx = int'(free_idx);
     tick();
-    cmd_valid   = 1'b1;
-    cmd         = '0;
-    cmd.op      = MCMD_ALLOC;
-    cmd.idx     = MSHR_W'(idx);
-    cmd.line    = line;
-    cmd.way     = WAY_W'(way);
-    cmd.device  = device;
+    cmd_valid = 1'b1;
+    cmd = '0;
+    cmd.op = MCMD_ALLOC;
+    cmd.idx = MSHR_W'(idx);
+    cmd.line = line;
+    cmd.way = WAY_W'(way);
+    cmd.device = device;
     cmd.upgrade = upgrade;
-    cmd.rd_op   = !write ? REQ_RD_SHARED : (&strb ? REQ_RD_OWN_NODATA : REQ_RD_OWN);
-    cmd.port    = PORT_W'(port);
-    cmd.slot    = SLOT_W'(slot);
-    cmd.write   = write;
-    cmd.strb    = strb;
-    cmd_wdata   = wdata;
+    cmd.rd_op   = !write ? (own ? REQ_RD_OWN : REQ_RD_SHARED) :
+        (&strb ? REQ_RD_OWN_NODATA : REQ_RD_OWN);
+    cmd.to_device = to_device;
+    cmd.port = PORT_W'(port);
+    cmd.slot = SLOT_W'(slot);
+    cmd.write = write;
+    cmd.strb = strb;
+    cmd_wdata = wdata;
     tick();
     cmd_valid = 1'b0;
   endtask
@@ -1062,6 +1079,412 @@ module rdc_mshr_slice_tb;
     expect_quiet("device");
   endtask
 
+  // Walker miss as the bank walk issues it: a free MSHR and room in the walker quota
+  task automatic alloc_walk(output int idx, input logic [BANK_LINE_W-1:0] line,
+                            input bit upgrade = 0, input int way = 0);
+    int n;
+    n = 0;
+    while (!(free_avail && walk_avail)) begin
+      tick();
+      n++;
+      if (n > TIMEOUT) begin
+        check(0, "no MSHR offered to the walker");
+        return;
+      end
+    end
+    idx = int'(free_idx);
+    tick();
+    cmd_valid   = 1'b1;
+    cmd         = '0;
+    cmd.op      = MCMD_ALLOC;
+    cmd.idx     = MSHR_W'(idx);
+    cmd.line    = line;
+    cmd.way     = WAY_W'(way);
+    cmd.upgrade = upgrade;
+    cmd.rd_op   = REQ_RD_OWN_NODATA;
+    cmd.walk    = 1'b1;
+    tick();
+    cmd_valid = 1'b0;
+  endtask
+
+  // Tag-only fill of an upgrade walker: device-bias E into the way of the S line
+  task automatic expect_tag_fill(input int idx, input logic [BANK_LINE_W-1:0] line, input int way);
+    int n;
+    n = 0;
+    while (n < TIMEOUT) begin
+      for (int k = 0; k < fill_q.size(); k++) begin
+        if (fill_q[k].fill.idx == MSHR_W'(idx)) begin
+          check(fill_q[k].fill.tag_only, $sformatf("tag-only fill of MSHR %0d", idx));
+          check(fill_q[k].fill.state == LINE_E, $sformatf("walker fill state of MSHR %0d", idx));
+          check(fill_q[k].fill.device, $sformatf("walker fill bias of MSHR %0d", idx));
+          check(fill_q[k].fill.way == WAY_W'(way), $sformatf("walker fill way of MSHR %0d", idx));
+          check({fill_q[k].fill.tag, fill_q[k].fill.set} == line, $sformatf(
+                "walker fill line of MSHR %0d", idx));
+          fill_q.delete(k);
+          return;
+        end
+      end
+      tick();
+      n++;
+    end
+    check(0, $sformatf("no tag-only fill for MSHR %0d", idx));
+  endtask
+
+  // Wait for the CleanEvict of a poisoned GO-E or GO-M
+  task automatic expect_clean_evict(input logic [BANK_LINE_W-1:0] line, input string what);
+    int n;
+    n = 0;
+    while (ev_q.size() == 0 && n < TIMEOUT) begin
+      tick();
+      n++;
+    end
+    check(ev_q.size() == 1 && ev_q[0].op == REQ_CLEAN_EVICT && ev_q[0].line == {line, BANK}, what);
+    ev_q.delete();
+  endtask
+
+  // Check the lookup of a line against the MSHRs
+  task automatic expect_cam(input logic [BANK_LINE_W-1:0] line, input int idx, input bit is_walk,
+                            input string what);
+    cam_line = line;
+    #1;
+    check(cam.hit && cam.idx == MSHR_W'(idx) && cam.walk == is_walk, what);
+  endtask
+
+  // Walker misses: no requester, RdOwnNoData, an upgrade installs the tag alone
+  task automatic test_walk_miss();
+    int idx;
+    int at;
+    logic [BANK_LINE_W-1:0] line;
+    $display("test: walker misses with GO-E and GO-M, with and without an upgrade");
+    proto_errs = 0;
+
+    // Line not held, GO-E: nothing installed, the MSHR frees
+    line = mkline(20);
+    alloc_walk(idx, line);
+    expect_cam(line, idx, 1, "lookup sees the walker miss");
+    rsv_set = line[SET_W-1:0];
+    #1;
+    check(rsv_ways == '0, "a walker miss that is not an upgrade holds no way");
+    wait_rd(idx, REQ_RD_OWN_NODATA, line, at);
+    host_go(idx, GO_E);
+    wait_idle(idx);
+    tick(6);
+    check(proto_errs == 0, "GO-E accepted by a walker miss");
+    expect_quiet("walker miss, GO-E");
+
+    // Line not held, GO-M; data for a walker miss is unexpected and dropped
+    line = mkline(21);
+    alloc_walk(idx, line);
+    wait_rd(idx, REQ_RD_OWN_NODATA, line, at);
+    host_data(idx, pattern(21));
+    tick(2);
+    check(proto_errs == 1, "data for a walker miss is dropped");
+    check(dut.u_table.ctl_r[idx].phase != 3'd0, "walker miss waits on after dropped data");
+    proto_errs = 0;
+    host_go(idx, GO_M);
+    wait_idle(idx);
+    tick(6);
+    check(proto_errs == 0, "GO-M accepted by a walker miss");
+    expect_quiet("walker miss, GO-M");
+
+    // S upgrade, GO-M: tag-only device-bias E fill into the S way
+    line = mkline(22);
+    alloc_walk(idx, line, 1, 6);
+    expect_cam(line, idx, 1, "lookup sees the upgrade walker miss");
+    rsv_set = line[SET_W-1:0];
+    #1;
+    check(rsv_ways == 16'h0040, "an upgrade walker miss holds the way of its S line");
+    wait_rd(idx, REQ_RD_OWN_NODATA, line, at);
+    host_go(idx, GO_M);
+    expect_tag_fill(idx, line, 6);
+    wait_idle(idx);
+    expect_quiet("upgrade walker miss, GO-M");
+
+    // S upgrade, GO-E
+    line = mkline(23);
+    alloc_walk(idx, line, 1, 11);
+    wait_rd(idx, REQ_RD_OWN_NODATA, line, at);
+    host_go(idx, GO_E);
+    expect_tag_fill(idx, line, 11);
+    wait_idle(idx);
+    check(proto_errs == 0, "no protocol error on upgrade walker misses");
+    expect_quiet("upgrade walker miss, GO-E");
+  endtask
+
+  // Poisoned walker misses: CleanEvict, then the request is sent again
+  task automatic test_walk_poison();
+    int idx;
+    int at;
+    snp_chk_t res;
+    logic [BANK_LINE_W-1:0] line;
+    $display("test: walker misses poisoned by SnpInv before GO");
+
+    // Line not held
+    line = mkline(24);
+    alloc_walk(idx, line);
+    wait_rd(idx, REQ_RD_OWN_NODATA, line, at);
+    snoop(line, SNP_CUR, res);
+    check(res.action == SCHK_ANSWERED && res.rsp == RSP_I, "SnpCur on a walker miss: RspI");
+    snoop(line, SNP_INV, res);
+    check(res.action == SCHK_ANSWERED && res.rsp == RSP_I, "SnpInv on a walker miss: RspI");
+    host_go(idx, GO_E);
+    expect_clean_evict(line, "CleanEvict after a poisoned walker GO-E");
+    ev_done_seen = -1;
+    wait_rd(idx, REQ_RD_OWN_NODATA, line, at);
+    check(ev_done_seen >= 0 && at > ev_done_seen, "walker miss resent after the CleanEvict");
+    host_go(idx, GO_E);
+    wait_idle(idx);
+    tick(6);
+    expect_quiet("poisoned walker miss");
+
+    // S upgrade: the snoop takes the S line, so the resend installs nothing
+    line = mkline(25);
+    alloc_walk(idx, line, 1, 4);
+    wait_rd(idx, REQ_RD_OWN_NODATA, line, at);
+    snoop(line, SNP_DATA, res);
+    check(res.action == SCHK_ANSWERED && res.rsp == RSP_S, "SnpData on an upgrade walker: RspS");
+    snoop(line, SNP_INV, res);
+    check(res.action == SCHK_INV_TAGS && res.rsp == RSP_I,
+          "SnpInv on an upgrade walker invalidates the S line");
+    host_go(idx, GO_M);
+    expect_clean_evict(line, "CleanEvict after a poisoned upgrade walker GO-M");
+    wait_rd(idx, REQ_RD_OWN_NODATA, line, at);
+    host_go(idx, GO_E);
+    wait_idle(idx);
+    tick(6);
+    expect_quiet("poisoned upgrade walker miss");
+  endtask
+
+  // GO-Retry on walker misses: sent again after the backoff
+  task automatic test_walk_retry();
+    int idx;
+    int at;
+    int retry_cycle;
+    logic [BANK_LINE_W-1:0] line;
+    $display("test: GO-Retry on walker misses");
+    retry_evts = 0;
+    line = mkline(26);
+    alloc_walk(idx, line, 1, 2);
+    wait_rd(idx, REQ_RD_OWN_NODATA, line, at);
+    retry_cycle = cycle;
+    host_go(idx, GO_RETRY);
+    wait_rd(idx, REQ_RD_OWN_NODATA, line, at);
+    check(at - retry_cycle >= RETRY_BACKOFF, $sformatf(
+          "walker miss resent %0d cycles after GO-Retry", at - retry_cycle));
+    host_go(idx, GO_E);
+    expect_tag_fill(idx, line, 2);
+    wait_idle(idx);
+
+    line = mkline(27);
+    alloc_walk(idx, line);
+    wait_rd(idx, REQ_RD_OWN_NODATA, line, at);
+    retry_cycle = cycle;
+    host_go(idx, GO_RETRY);
+    wait_rd(idx, REQ_RD_OWN_NODATA, line, at);
+    check(at - retry_cycle >= RETRY_BACKOFF, "second walker miss resent after the backoff");
+    host_go(idx, GO_M);
+    wait_idle(idx);
+    tick(6);
+    check(retry_evts == 2, "two retry events");
+    retry_evts = 0;
+    expect_quiet("walker GO-Retry");
+  endtask
+
+  // Walker quota: 0 is taken as 1, above 4 as 4; port misses do not count
+  task automatic test_walk_quota();
+    int w  [5];
+    int p;
+    int at;
+    $display("test: walker quota and availability");
+    walk_quota = 3'd2;
+    tick(2);
+    check(walk_avail, "quota 2 with no walker miss");
+    alloc_walk(w[0], mkline(30));
+    check(walk_avail, "quota 2 with one walker miss");
+    alloc(p, mkline(31), 0, 60);
+    check(walk_avail, "a port miss does not count against the quota");
+    alloc_walk(w[1], mkline(32));
+    check(!walk_avail, "quota 2 used up");
+    tick(3);
+    check(!walk_avail, "quota 2 stays used up");
+    wait_rd(w[0], REQ_RD_OWN_NODATA, mkline(30), at);
+    host_go(w[0], GO_E);
+    wait_idle(w[0]);
+    check(walk_avail, "a freed walker miss gives its place back at once");
+    walk_quota = 3'd0;
+    tick(2);
+    check(!walk_avail, "quota 0 is taken as 1");
+    walk_quota = 3'd1;
+    tick(2);
+    check(!walk_avail, "quota 1 used up");
+    walk_quota = 3'd7;
+    tick(2);
+    check(walk_avail, "quota 7 is taken as 4");
+    alloc_walk(w[2], mkline(33));
+    alloc_walk(w[3], mkline(34));
+    check(walk_avail, "three of four");
+    alloc_walk(w[4], mkline(35));
+    check(!walk_avail, "quota 7 stops at four walker misses");
+    walk_quota = 3'd4;
+    tick(2);
+    check(!walk_avail, "quota 4 used up");
+    walk_quota = 3'd5;
+    tick(2);
+    check(!walk_avail, "quota 5 is taken as 4");
+    for (int k = 1; k < 5; k++) begin
+      wait_rd(w[k], REQ_RD_OWN_NODATA, mkline(31 + k), at);
+    end
+    host_go(w[1], GO_E);
+    host_go(w[2], GO_M);
+    host_go(w[3], GO_E);
+    host_go(w[4], GO_E);
+    for (int k = 1; k < 5; k++) begin
+      wait_idle(w[k]);
+    end
+    check(walk_avail, "every walker miss freed");
+    wait_rd(p, REQ_RD_SHARED, mkline(31), at);
+    host_both(p, pattern(31), GO_S);
+    expect_read(0, 60, pattern(31), 1, p, rec_dummy);
+    expect_event(commit_q, p, "commit");
+    expect_fill(p, LINE_S, pattern(31), mkline(31));
+    wait_idle(p);
+    walk_quota = 3'd2;
+    expect_quiet("walker quota");
+  endtask
+
+  // Lines inside and outside one 2 MiB region of this bank
+  function automatic logic [BANK_LINE_W-1:0] region_line(input int n, input bit in_region);
+    return BANK_LINE_W'(64'h0_0123_4000_0000 + (in_region ? 0 : 64'h2000) + 64'(n) * 64'h41);
+  endfunction
+
+  // Snapshot marks and the operation match of the drain
+  task automatic test_snapshot();
+    int a;
+    int b;
+    int c;
+    int d;
+    int e;
+    int at;
+    logic [BANK_LINE_W-1:0] line;
+    $display("test: snapshot marks and operation match");
+    walk.op    = WALK_TO_DEVICE;
+    walk.phase = PHASE_SNAP;
+    walk.base  = {region_line(0, 1), BANK};
+    walk.mask  = {{(LINE_ADDR_W - 15) {1'b1}}, 15'b0};
+    tick(2);
+    check(!snap_busy && !match_busy, "nothing marked or matching");
+
+    alloc(a, region_line(1, 1), 0, 1);
+    alloc(b, region_line(2, 0), 1, 2);
+    check(match_busy, "a miss to the region matches");
+    alloc_walk(c, region_line(3, 1));
+    check(!snap_busy, "no mark before the snapshot");
+
+    walk.snap = 1'b1;
+    tick(4);
+    walk.snap = 1'b0;
+    tick();
+    check(snap_busy, "misses to the region marked");
+    alloc(d, region_line(4, 1), 2, 3);
+    tick(2);
+
+    // Free the region's marked misses one by one; the later miss keeps no mark
+    wait_rd(a, REQ_RD_SHARED, region_line(1, 1), at);
+    host_both(a, pattern(61), GO_E);
+    expect_read(0, 1, pattern(61), 1, a, rec_dummy);
+    expect_event(commit_q, a, "commit");
+    expect_fill(a, LINE_E, pattern(61), region_line(1, 1));
+    wait_idle(a);
+    check(snap_busy, "one marked miss left");
+    wait_rd(c, REQ_RD_OWN_NODATA, region_line(3, 1), at);
+    host_go(c, GO_E);
+    wait_idle(c);
+    check(!snap_busy, "marks clear as their misses free");
+    check(match_busy, "the later miss still matches");
+
+    wait_rd(d, REQ_RD_SHARED, region_line(4, 1), at);
+    host_both(d, pattern(62), GO_S);
+    expect_read(2, 3, pattern(62), 1, d, rec_dummy);
+    expect_event(commit_q, d, "commit");
+    expect_fill(d, LINE_S, pattern(62), region_line(4, 1));
+    wait_idle(d);
+    check(!match_busy, "a miss outside the region does not match");
+    wait_rd(b, REQ_RD_SHARED, region_line(2, 0), at);
+    host_both(b, pattern(63), GO_S);
+    expect_read(1, 2, pattern(63), 1, b, rec_dummy);
+    expect_event(commit_q, b, "commit");
+    expect_fill(b, LINE_S, pattern(63), region_line(2, 0));
+    wait_idle(b);
+
+    // A miss allocated while the snapshot is open is marked
+    walk.snap = 1'b1;
+    alloc(e, region_line(5, 1), 3, 4);
+    walk.snap = 1'b0;
+    tick();
+    check(snap_busy, "miss allocated during the snapshot marked");
+
+    // One-line range: the bank bits are compared too
+    walk.op    = WALK_INVAL;
+    walk.phase = PHASE_DRAIN;
+    walk.base  = {region_line(5, 1), BANK};
+    walk.mask  = '1;
+    tick(2);
+    check(match_busy, "one-line range matches its miss");
+    walk.base = {region_line(5, 1), BANK + 2'd1};
+    tick(2);
+    check(!match_busy, "one-line range of another bank");
+    walk.base = {region_line(6, 1), BANK};
+    tick(2);
+    check(!match_busy, "one-line range of another line");
+    wait_rd(e, REQ_RD_SHARED, region_line(5, 1), at);
+    host_both(e, pattern(64), GO_E);
+    expect_read(3, 4, pattern(64), 1, e, rec_dummy);
+    expect_event(commit_q, e, "commit");
+    expect_fill(e, LINE_E, pattern(64), region_line(5, 1));
+    wait_idle(e);
+    check(!snap_busy, "no mark left");
+    walk = '0;
+    expect_quiet("snapshot");
+  endtask
+
+  // Port misses of a host-to-device flip install device-bias lines
+  task automatic test_to_device();
+    int idx;
+    int at;
+    dlv_rec_t rec;
+    logic [BANK_LINE_W-1:0] line;
+    $display("test: misses of a host-to-device flip fill device-bias lines");
+    line = mkline(70);
+    alloc(idx, line, 2, 62, 0, '0, '0, 0, 0, 3, 1, 1);
+    expect_cam(line, idx, 0, "a port miss is not a walker miss");
+    wait_rd(idx, REQ_RD_OWN, line, at);
+    host_data(idx, pattern(70));
+    expect_read(2, 62, pattern(70), 1, idx, rec);
+    host_go(idx, GO_E);
+    expect_event(commit_q, idx, "commit");
+    expect_fill(idx, LINE_E, pattern(70), line, 1);
+    wait_idle(idx);
+
+    line = mkline(71);
+    alloc(idx, line, 3, 63, 0, '0, '0, 0, 0, 3, 1, 1);
+    wait_rd(idx, REQ_RD_OWN, line, at);
+    host_both(idx, pattern(71), GO_M);
+    expect_read(3, 63, pattern(71), 1, idx, rec);
+    expect_event(commit_q, idx, "commit");
+    expect_fill(idx, LINE_M, pattern(71), line, 1);
+    wait_idle(idx);
+
+    line = mkline(72);
+    alloc(idx, line, 0, 62, 1, '1, pattern(72), 0, 0, 3, 1);
+    wait_rd(idx, REQ_RD_OWN_NODATA, line, at);
+    host_go(idx, GO_E);
+    expect_event(commit_q, idx, "commit");
+    expect_fill(idx, LINE_M, pattern(72), line, 1);
+    expect_write(0, 62, AXI_RESP_OKAY);
+    wait_idle(idx);
+    expect_quiet("host-to-device misses");
+  endtask
+
   initial begin
     snp_chk_t res;
     errors          = 0;
@@ -1099,6 +1522,8 @@ module rdc_mshr_slice_tb;
     snp_chk_valid   = 1'b0;
     snp_chk_line    = '0;
     snp_chk_op      = SNP_INV;
+    walk            = '0;
+    walk_quota      = 3'd2;
     i_rst_n         = 1'b0;
     repeat (4) @(negedge i_clk);
     i_rst_n = 1'b1;
@@ -1118,6 +1543,12 @@ module rdc_mshr_slice_tb;
     test_device();
     dlv_ready_pct = 100;
     test_merge();
+    test_walk_miss();
+    test_walk_poison();
+    test_walk_retry();
+    test_walk_quota();
+    test_snapshot();
+    test_to_device();
 
     check(free_wakes > 0, "free wake events seen");
     snoop(mkline(1), SNP_CUR, res);

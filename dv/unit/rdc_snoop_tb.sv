@@ -266,7 +266,12 @@ module rdc_snoop_tb;
         .o_wake_wbb_any   (wake[b].wbb_any),
         .o_wake_wbb       (wake[b].wbb),
         .o_dm_wr_err      (dm_wr_err[b]),
-        .o_dm_wr_err_line (dm_wr_err_line[b])
+        .o_dm_wr_err_line (dm_wr_err_line[b]),
+        .i_walk           ('0),
+        .i_walk_quota     (3'd2),
+        .o_walk_avail     (),
+        .o_match_busy     (),
+        .o_walk_busy      ()
     );
 
     assign wake[b].mshr_any = 1'b0;
@@ -495,6 +500,7 @@ module rdc_snoop_tb;
     vict[b].idx   = free_idx[b];
     vict[b].line  = l[LINE_ADDR_W-1:BANK_W];
     vict[b].kind  = kind;
+    vict[b].walk  = 1'b0;
     tag_st[l]     = LINE_I;
     tick();
     vict_valid[b] = 1'b0;
@@ -668,7 +674,7 @@ module rdc_snoop_tb;
     ticks(30);
     if (responses != n0) fail("response left before the held evict was accepted");
     ev_hold[1] = 1'b0;
-    ev_delay = saved_delay;
+    ev_delay   = saved_delay;
     wait_idle(100);
     if (!ev_count.exists(
             x1
