@@ -34,7 +34,7 @@ Units
      - ``rdc_mshr_slice`` x4, ``rdc_host_req``, ``rdc_dmem_master``
      - 32 MSHRs per bank with merge lists, fill buffer, host and
        device-memory requests, GO and data handling, poison, GO-Retry,
-       deliveries to the ports
+       walker misses, deliveries to the ports
    * - Speculation tracker
      - ``rdc_spec``
      - 64 spec IDs per port, epoch check, commit and squash sideband
@@ -210,6 +210,67 @@ epoch it was decided under, and ``rdc_spec`` compares it with the MSHR's
 current epoch when it records the spec ID. If the attempt has moved on the
 ID is squashed at once, and if GO arrived in the meantime it is committed at
 once.
+
+A miss of a port request to a region in ``TO_DEVICE`` arrives with
+``to_device`` set. It runs as a host miss, and its fill installs the line
+device-bias.
+
+Walker misses
+~~~~~~~~~~~~~
+
+The host-to-device walk allocates MSHRs of its own, marked ``walk``. A walker
+miss has no requester, so it never delivers, never takes a spec ID, and
+emits no commit or squash. It sends RdOwnNoData and expects no data. When its
+attempt ends with GO-E or GO-M and it is not poisoned, an upgrade of an S
+line issues a tag-only fill, which writes the tag entry of its way as E and
+device-bias and leaves the data in place. A walker miss for a line that the
+device does not hold installs nothing and frees at once. Poison and GO-Retry
+work as for port misses. A SnpInv that poisons an upgrade also takes the S
+line, so the resend installs nothing. Only an upgrade walker miss reserves a
+way. The tag pipeline parks a port request that hits a walker miss instead of
+merging it, and it sees such a miss through ``walk`` in the MSHR lookup.
+
+Each slice and each writeback buffer keeps the walk of its bank within
+``WALK_QUOTA``. The slice gives each valid walker miss one of four slots,
+which frees with the MSHR, and the writeback buffer flags each entry that a
+walk created. The outputs below are registered and count exactly the MSHRs
+and entries that are valid in the cycle they are seen, including an
+allocation made in the cycle before. The tag bank must count its own
+allocations that are still in flight.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Output
+     - Unit
+     - Asserted when
+   * - ``o_walk_avail``
+     - slice
+     - An MSHR is free and fewer walker misses are valid than the quota
+       allows (0 counts as 1, values above 4 as 4)
+   * - ``o_snap_busy``
+     - slice
+     - Some MSHR still carries a snapshot mark
+   * - ``o_match_busy``
+     - slice
+     - Some valid MSHR has a line inside the operation's base and mask
+   * - ``o_walk_avail``
+     - writeback buffer
+     - An entry is free and fewer walk-created entries are valid than the
+       quota allows
+   * - ``o_match_busy``
+     - writeback buffer
+     - Some valid entry has a line inside the operation's base and mask
+   * - ``o_walk_busy``
+     - writeback buffer
+     - Some walk-created entry is still valid
+
+While ``snap`` is 1 the slice marks every valid MSHR whose line is inside the
+operation, and also an MSHR allocated in that cycle. A mark clears only when
+its MSHR frees, so misses allocated after the snapshot never hold up the
+walk. A writeback entry for device memory frees only on its write response,
+including the one of its last try after a write has failed.
 
 Snoops
 ------

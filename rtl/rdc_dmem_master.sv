@@ -162,7 +162,8 @@ module rdc_dmem_master
     if (i_dm_rvalid && o_dm_rready) begin
       r_id_r   <= i_dm_rid;
       r_data_r <= i_dm_rdata;
-      r_err_r  <= i_dm_rresp != AXI_RESP_OKAY;
+      // SLVERR and DECERR are errors, OKAY and EXOKAY are not
+      r_err_r  <= i_dm_rresp[1];
     end
   end
 
@@ -242,7 +243,7 @@ module rdc_dmem_master
 
   always_ff @(posedge i_clk) begin
     b_id_r  <= i_dm_bid;
-    b_err_r <= i_dm_bresp != AXI_RESP_OKAY;
+    b_err_r <= i_dm_bresp[1];
   end
 
   assign o_dm_bready = b_ready_r;
@@ -257,7 +258,7 @@ module rdc_dmem_master
 
 `ifndef SYNTHESIS
   logic unused_ok;
-  assign unused_ok = ^{i_dm_rlast, b_id_r[DM_ID_W-1:WBB_W+BANK_W]};
+  assign unused_ok = ^{i_dm_rlast, i_dm_rresp[0], i_dm_bresp[0], b_id_r[DM_ID_W-1:WBB_W+BANK_W]};
 
   a_ar_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
