@@ -28,6 +28,13 @@ module rdc_mshr_slice_tb;
     int      cycle;
   } rd_rec_t;
 
+  // Tag-only fill due from a walker miss
+  typedef struct {
+    int                     idx;
+    logic [BANK_LINE_W-1:0] line;
+    int                     way;
+  } tag_fill_t;
+
   logic                        i_clk;
   logic                        i_rst_n;
 
@@ -103,15 +110,17 @@ module rdc_mshr_slice_tb;
   int                          retry_evts;
   int                          dm_rd_errs;
   int                          free_wakes;
+  int                          walk_peak;
+  int                          walk_frees_same_cycle;
   dlv_rec_t                    rec_dummy;
-  dlv_rec_t                    dlv_q           [$];
-  fill_rec_t                   fill_q          [$];
-  rd_rec_t                     rd_q            [$];
-  dm_rd_t                      dm_q            [$];
-  req_ev_t                     ev_q            [$];
-  int                          commit_q        [$];
-  int                          squash_q        [$];
-  done_rec_t                   fill_done_q     [$];
+  dlv_rec_t                    dlv_q                 [$];
+  fill_rec_t                   fill_q                [$];
+  rd_rec_t                     rd_q                  [$];
+  dm_rd_t                      dm_q                  [$];
+  req_ev_t                     ev_q                  [$];
+  int                          commit_q              [$];
+  int                          squash_q              [$];
+  done_rec_t                   fill_done_q           [$];
   int                          ev_done_due;
   int                          ev_done_delay;
   int                          ev_done_seen;
@@ -259,6 +268,27 @@ module rdc_mshr_slice_tb;
       end
       if (wake_mshr_any) begin
         free_wakes <= free_wakes + 1;
+      end
+      // Count walker misses from the MSHR state, and walker frees that share a cycle
+      begin
+        int valid_walks;
+        int walk_frees;
+        valid_walks = 0;
+        walk_frees  = 0;
+        for (int i = 0; i < MSHRS; i++) begin
+          if (dut.u_table.ctl_r[i].phase != 3'd0 && dut.u_table.info_r[i].walk) begin
+            valid_walks++;
+            if (dut.u_table.o_free_now[i]) begin
+              walk_frees++;
+            end
+          end
+        end
+        if (valid_walks > walk_peak) begin
+          walk_peak <= valid_walks;
+        end
+        if (walk_frees > 1) begin
+          walk_frees_same_cycle <= walk_frees_same_cycle + 1;
+        end
       end
       if (walk_avail && !free_avail) begin
         errors++;
@@ -1352,6 +1382,111 @@ module rdc_mshr_slice_tb;
     expect_quiet("walker quota");
   endtask
 
+  // Many walker misses at once under the quota, with random GO kinds, GO-Retry and SnpInv
+  task automatic test_walk_random(input int count, input logic [2:0] quota);
+    logic      [BANK_LINE_W-1:0] w_line      [MSHRS];
+    bit                          w_held      [MSHRS];
+    int                          w_way       [MSHRS];
+    tag_fill_t                   fills_due   [    $];
+    int                          allocated;
+    int                          finished;
+    int                          evicts_due;
+    int                          retries_due;
+    int                          limit;
+    $display("test: %0d random walker misses under quota %0d", count, quota);
+    walk_quota  = quota;
+    limit       = (quota == 0) ? 1 : (quota > 4 ? 4 : int'(quota));
+    allocated   = 0;
+    finished    = 0;
+    evicts_due  = 0;
+    retries_due = 0;
+    retry_evts  = 0;
+    walk_peak   = 0;
+    tick(2);
+    fork
+      begin
+        while (allocated < count) begin
+          int idx;
+          bit upgrade;
+          int way;
+          upgrade = $urandom_range(0, 1);
+          way     = $urandom_range(0, NUM_WAYS - 1);
+          tick($urandom_range(0, 2));
+          alloc_walk(idx, mkline(800 + allocated), upgrade, way);
+          w_line[idx] = mkline(800 + allocated);
+          w_held[idx] = upgrade;
+          w_way[idx]  = way;
+          allocated++;
+        end
+      end
+      begin
+        int n;
+        n = 0;
+        while (finished < count && n < 100 * TIMEOUT) begin
+          int k;
+          int idx;
+          int pick;
+          go_kind_e kind;
+          snp_chk_t res;
+          if (rd_q.size() == 0) begin
+            tick();
+            n++;
+            continue;
+          end
+          k   = $urandom_range(0, rd_q.size() - 1);
+          idx = int'(rd_q[k].rd.tag[MSHR_W-1:0]);
+          check(rd_q[k].rd.op == REQ_RD_OWN_NODATA && rd_q[k].rd.line == {w_line[idx], BANK},
+                $sformatf("walker request of MSHR %0d", idx));
+          rd_q.delete(k);
+          tick($urandom_range(0, 3));
+          pick = $urandom_range(0, 99);
+          kind = ($urandom_range(0, 1) != 0) ? GO_E : GO_M;
+          if (pick < 15) begin
+            host_go(idx, GO_RETRY);
+            retries_due++;
+          end else if (pick < 35) begin
+            snoop(w_line[idx], SNP_INV, res);
+            check(
+                res.rsp == RSP_I && res.idx == MSHR_W'(idx) &&
+                  res.action == (w_held[idx] ? SCHK_INV_TAGS : SCHK_ANSWERED),
+                $sformatf("SnpInv on walker MSHR %0d", idx));
+            w_held[idx] = 1'b0;
+            host_go(idx, kind);
+            evicts_due++;
+          end else begin
+            host_go(idx, kind);
+            if (w_held[idx]) begin
+              fills_due.push_back('{idx: idx, line: w_line[idx], way: w_way[idx]});
+            end
+            finished++;
+          end
+        end
+        check(finished == count, "every walker miss answered");
+      end
+    join
+    for (int i = 0; i < MSHRS; i++) begin
+      wait_idle(i);
+    end
+    tick(4);
+
+    // Tag-only fills exactly for the upgrades whose S line was not snooped away
+    foreach (fills_due[f]) begin
+      expect_tag_fill(fills_due[f].idx, fills_due[f].line, fills_due[f].way);
+    end
+    check(ev_q.size() == evicts_due, $sformatf(
+          "%0d CleanEvicts for %0d poisoned attempts", ev_q.size(), evicts_due));
+    foreach (ev_q[e]) begin
+      check(ev_q[e].op == REQ_CLEAN_EVICT, "poisoned walker attempt sends CleanEvict");
+    end
+    ev_q.delete();
+    check(retry_evts == retries_due, "every GO-Retry counted");
+    check(walk_peak <= limit, $sformatf("%0d walker misses at once, quota %0d", walk_peak, limit));
+    check(walk_peak == limit, $sformatf("walker misses reached the quota of %0d", limit));
+    retry_evts = 0;
+    walk_quota = 3'd2;
+    expect_quiet("random walker misses");
+  endtask
+
   // Lines inside and outside one 2 MiB region of this bank
   function automatic logic [BANK_LINE_W-1:0] region_line(input int n, input bit in_region);
     return BANK_LINE_W'(64'h0_0123_4000_0000 + (in_region ? 0 : 64'h2000) + 64'(n) * 64'h41);
@@ -1487,44 +1622,46 @@ module rdc_mshr_slice_tb;
 
   initial begin
     snp_chk_t res;
-    errors          = 0;
-    dlv_ready_pct   = 100;
-    ev_take_en      = 1'b1;
-    proto_errs      = 0;
-    retry_evts      = 0;
-    dm_rd_errs      = 0;
-    free_wakes      = 0;
-    ev_done_due     = -1;
-    ev_done_delay   = 2;
-    cam_line        = '0;
-    rsv_set         = '0;
-    cmd_valid       = 1'b0;
-    cmd             = '0;
-    cmd_wdata       = '0;
-    fill_ready      = 1'b0;
-    fill_done_valid = 1'b0;
-    fill_done_idx   = '0;
-    rd_take         = 1'b0;
-    ev_take         = 1'b0;
-    ev_done         = 1'b0;
-    go_valid        = 1'b0;
-    go_idx          = '0;
-    go_kind         = GO_S;
-    data_valid      = 1'b0;
-    data_idx        = '0;
-    data            = '0;
-    dm_rd_ready     = 1'b0;
-    dm_rdata_valid  = 1'b0;
-    dm_rdata_idx    = '0;
-    dm_rdata        = '0;
-    dm_rdata_err    = 1'b0;
-    dlv_ready       = 1'b1;
-    snp_chk_valid   = 1'b0;
-    snp_chk_line    = '0;
-    snp_chk_op      = SNP_INV;
-    walk            = '0;
-    walk_quota      = 3'd2;
-    i_rst_n         = 1'b0;
+    errors                = 0;
+    dlv_ready_pct         = 100;
+    ev_take_en            = 1'b1;
+    proto_errs            = 0;
+    retry_evts            = 0;
+    dm_rd_errs            = 0;
+    free_wakes            = 0;
+    ev_done_due           = -1;
+    ev_done_delay         = 2;
+    cam_line              = '0;
+    rsv_set               = '0;
+    cmd_valid             = 1'b0;
+    cmd                   = '0;
+    cmd_wdata             = '0;
+    fill_ready            = 1'b0;
+    fill_done_valid       = 1'b0;
+    fill_done_idx         = '0;
+    rd_take               = 1'b0;
+    ev_take               = 1'b0;
+    ev_done               = 1'b0;
+    go_valid              = 1'b0;
+    go_idx                = '0;
+    go_kind               = GO_S;
+    data_valid            = 1'b0;
+    data_idx              = '0;
+    data                  = '0;
+    dm_rd_ready           = 1'b0;
+    dm_rdata_valid        = 1'b0;
+    dm_rdata_idx          = '0;
+    dm_rdata              = '0;
+    dm_rdata_err          = 1'b0;
+    dlv_ready             = 1'b1;
+    snp_chk_valid         = 1'b0;
+    snp_chk_line          = '0;
+    snp_chk_op            = SNP_INV;
+    walk                  = '0;
+    walk_quota            = 3'd2;
+    walk_peak             = 0;
+    walk_frees_same_cycle = 0;
+    i_rst_n               = 1'b0;
     repeat (4) @(negedge i_clk);
     i_rst_n = 1'b1;
     tick(2);
@@ -1549,6 +1686,10 @@ module rdc_mshr_slice_tb;
     test_walk_quota();
     test_snapshot();
     test_to_device();
+    test_walk_random(80, 3'd4);
+    test_walk_random(40, 3'd1);
+    test_walk_random(60, 3'd6);
+    check(walk_frees_same_cycle > 0, "walker misses freed in the same cycle");
 
     check(free_wakes > 0, "free wake events seen");
     snoop(mkline(1), SNP_CUR, res);
