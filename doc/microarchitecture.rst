@@ -235,8 +235,9 @@ Each slice and each writeback buffer keeps the walk of its bank within
 which frees with the MSHR, and the writeback buffer flags each entry that a
 walk created. The outputs below are registered and count exactly the MSHRs
 and entries that are valid in the cycle they are seen, including an
-allocation made in the cycle before. The tag bank must count its own
-allocations that are still in flight.
+allocation made in the cycle before. Because ``o_walk_avail`` only tells
+whether one more fits, the tag bank must not allocate a second walker miss
+or walk entry until the flag it samples already reflects the first.
 
 .. list-table::
    :header-rows: 1
