@@ -82,24 +82,18 @@ module rdc_tag_bank
     output bank_evt_t o_evt,
 
     // Ownership walk
-    /* verilator lint_off UNUSEDSIGNAL */
     input  walk_ctl_t i_walk,
     input  logic      i_walk_mshr_avail,
     input  logic      i_walk_wbb_avail,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic      o_walk_done,
     output logic      o_wake_hold
 );
 
-  // No walk step and no hold until the bank walker exists
-  assign o_walk_done = 1'b1;
-  assign o_wake_hold = 1'b0;
-
-
   typedef enum logic [1:0] {
     OP_PORT  = 2'd0,
     OP_FILL  = 2'd1,
-    OP_SNOOP = 2'd2
+    OP_SNOOP = 2'd2,
+    OP_WALK  = 2'd3
   } op_kind_e;
 
   // One pipeline operation; fields unused by its kind are zero
@@ -114,6 +108,7 @@ module rdc_tag_bank
     logic [WAY_W-1:0]       way;
     line_state_e            state;
     logic                   device;
+    logic                   tag_only;
     logic [SNOOP_W-1:0]     tracker;
     snp_op_e                snp;
   } op_t;
@@ -121,14 +116,39 @@ module rdc_tag_bank
   typedef tag_entry_t [NUM_WAYS-1:0] tag_row_t;
 
   // Reset walk
-  logic                         walk_r;
-  logic       [      SET_W-1:0] walk_set_r;
+  logic                         init_r;
+  logic       [      SET_W-1:0] init_set_r;
+
+  // Ownership walk
+  logic                         walk_want;
+  logic                         walk_force;
+  logic       [BANK_LINE_W-1:0] walk_line;
+  logic                         walk_set_mode;
+  walk_op_e                     walk_op;
+  logic       [   NUM_WAYS-1:0] c3_walk_cand_r;
+  logic                         c3_line_match_r;
+  logic                         walk_hold_done;
+  logic                         c2_hold;
+  logic                         c2_urgent;
+  logic       [   NUM_WAYS-1:0] walk_cand;
+  logic                         walk_found;
+  logic       [      WAY_W-1:0] walk_way;
+  logic                         walk_mshr_ok;
+  logic                         walk_wbb_ok;
+  logic                         dec_walk_advance;
+  logic                         c4_walk_r;
+  logic                         c4_walk_advance_r;
+  logic                         c4_line_match_r;
+  logic                         c5_line_match_r;
+  logic                         c5_walk_alloc_r;
+  logic                         c5_walk_vict_r;
 
   // Issue (C1)
   logic                         slot_busy;
   logic                         take_fill;
   logic                         take_snp;
   logic                         take_req;
+  logic                         take_walk;
   logic                         issue;
   op_t                          c1_op;
 
@@ -159,6 +179,9 @@ module rdc_tag_bank
   logic       [   NUM_WAYS-1:0] c3_rsv_r;
   wbb_cam_t                     c3_wbb_r;
   bias_e                        c3_bias_r;
+  logic                         c3_hold_r;
+  logic                         c3_urgent_r;
+  logic                         c3_mshr_walk_r;
   logic                         c3_seq_a_r;
   logic                         c3_leq_a_r;
   logic                         c3_seq_b_r;
@@ -279,17 +302,17 @@ module rdc_tag_bank
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      walk_r     <= 1'b1;
-      walk_set_r <= '0;
-    end else if (walk_r) begin
-      walk_set_r <= walk_set_r + 1'b1;
-      if (walk_set_r == SET_W'(NUM_SETS - 1)) begin
-        walk_r <= 1'b0;
+      init_r     <= 1'b1;
+      init_set_r <= '0;
+    end else if (init_r) begin
+      init_set_r <= init_set_r + 1'b1;
+      if (init_set_r == SET_W'(NUM_SETS - 1)) begin
+        init_r <= 1'b0;
       end
     end
   end
 
-  assign o_init_done  = !walk_r;
+  assign o_init_done = !init_r;
 
   // ---------------------------------------------------------------------------
   // C1: issue
@@ -297,32 +320,39 @@ module rdc_tag_bank
 
   // An op in C4 that writes its tag row, or whose RMW writes the data array in
   // C6, takes this cycle's issue slot. Both flags are registered.
-  assign slot_busy    = c4_slot_r;
+  assign slot_busy = c4_slot_r;
 
-  assign o_fill_ready = !walk_r && !slot_busy;
-  assign o_snp_ready  = !walk_r && !slot_busy && !i_fill_valid;
-  assign o_req_ready  = !walk_r && !slot_busy && !i_fill_valid && !i_snp_valid;
+  // A walk op takes an idle slot, or goes ahead of port requests once forced
+  assign o_fill_ready = !init_r && !slot_busy;
+  assign o_snp_ready = !init_r && !slot_busy && !i_fill_valid;
+  assign o_req_ready = !init_r && !slot_busy && !i_fill_valid && !i_snp_valid && !walk_force;
 
-  assign take_fill    = i_fill_valid && o_fill_ready;
-  assign take_snp     = i_snp_valid && o_snp_ready;
-  assign take_req     = i_req_valid && o_req_ready;
-  assign issue        = take_fill || take_snp || take_req;
+  assign take_fill = i_fill_valid && o_fill_ready;
+  assign take_snp = i_snp_valid && o_snp_ready;
+  assign take_req = i_req_valid && o_req_ready;
+  assign take_walk    = walk_want && !init_r && !slot_busy && !i_fill_valid && !i_snp_valid &&
+                        !i_req_valid;
+  assign issue = take_fill || take_snp || take_req || take_walk;
 
-  // Select fill, snoop or port request
+  // Select fill, snoop, walk or port request
   always_comb begin
     c1_op = '0;
     if (i_fill_valid) begin
-      c1_op.kind   = OP_FILL;
-      c1_op.line   = {i_fill.tag, i_fill.set};
-      c1_op.mshr   = i_fill.idx;
-      c1_op.way    = i_fill.way;
-      c1_op.state  = i_fill.state;
-      c1_op.device = i_fill.device;
+      c1_op.kind     = OP_FILL;
+      c1_op.line     = {i_fill.tag, i_fill.set};
+      c1_op.mshr     = i_fill.idx;
+      c1_op.way      = i_fill.way;
+      c1_op.state    = i_fill.state;
+      c1_op.device   = i_fill.device;
+      c1_op.tag_only = i_fill.tag_only;
     end else if (i_snp_valid) begin
       c1_op.kind    = OP_SNOOP;
       c1_op.line    = i_snp.line[LINE_ADDR_W-1:BANK_W];
       c1_op.tracker = i_snp.tracker;
       c1_op.snp     = i_snp.op;
+    end else if (take_walk) begin
+      c1_op.kind = OP_WALK;
+      c1_op.line = walk_line;
     end else begin
       c1_op.kind  = OP_PORT;
       c1_op.line  = i_req.line[LINE_ADDR_W-1:BANK_W];
@@ -340,10 +370,10 @@ module rdc_tag_bank
     tag_addr = c1_op.line[SET_W-1:0];
     tag_wrow = c4_row_r;
     tag_wrow[c4_tag_way_r] = c4_tag_entry_r;
-    if (walk_r) begin
+    if (init_r) begin
       tag_ce   = 1'b1;
       tag_we   = 1'b1;
-      tag_addr = walk_set_r;
+      tag_addr = init_set_r;
       tag_wrow = '0;
     end else if (c4_tag_we_r) begin
       tag_ce   = 1'b1;
@@ -401,10 +431,44 @@ module rdc_tag_bank
     end
   end
 
-  assign o_cam_line     = c2_op_r.line;
-  assign o_rsv_set      = c2_op_r.line[SET_W-1:0];
+  assign o_cam_line = c2_op_r.line;
+  assign o_rsv_set = c2_op_r.line[SET_W-1:0];
   assign o_wbb_cam_line = c2_op_r.line;
-  assign o_bias_line    = {c2_op_r.line, BANK};
+  assign o_bias_line = {c2_op_r.line, BANK};
+
+  // Holds: the device-to-host flip holds its region until the set is done,
+  // the host-to-device flip holds it while misses drain
+  assign c2_hold = ((i_bias == BIAS_TO_HOST) &&
+                    ((i_walk.phase != PHASE_WALK) || !walk_hold_done)) ||
+                   ((i_bias == BIAS_TO_DEVICE) &&
+                    ((i_walk.phase == PHASE_SNAP) || (i_walk.phase == PHASE_DRAIN)));
+  assign c2_urgent = (i_bias == BIAS_TO_HOST) && (i_walk.phase == PHASE_WALK) && !walk_hold_done;
+
+  rdc_tag_bank_walk #(
+      .BANK(BANK)
+  ) u_walk (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_walk           (i_walk),
+      .o_want           (walk_want),
+      .o_force          (walk_force),
+      .i_issue          (take_walk),
+      .o_line           (walk_line),
+      .o_set_walk       (walk_set_mode),
+      .o_op             (walk_op),
+      .i_outcome_valid  (c4_walk_r),
+      .i_outcome_advance(c4_walk_advance_r),
+      .i_row            (tag_rrow),
+      .i_line           (c2_op_r.line),
+      .o_cand           (c3_walk_cand_r),
+      .o_line_match     (c3_line_match_r),
+      .i_hold_set       (c2_op_r.line[SET_W-1:0]),
+      .o_hold_done      (walk_hold_done),
+      .i_urgent_valid   (c3_valid_r && (c3_op_r.kind == OP_PORT) && c3_urgent_r),
+      .i_urgent_set     (c3_op_r.line[SET_W-1:0]),
+      .o_walk_done      (o_walk_done),
+      .o_wake_hold      (o_wake_hold)
+  );
 
   // Fill data rides the write-data path
   always_comb begin
@@ -438,6 +502,9 @@ module rdc_tag_bank
     c3_rsv_r <= i_rsv_ways;
     c3_wbb_r <= i_wbb_cam;
     c3_bias_r <= i_bias;
+    c3_hold_r <= c2_hold;
+    c3_urgent_r <= c2_urgent;
+    c3_mshr_walk_r <= i_cam.walk;
     c3_seq_a_r <= c2_op_r.line[SET_W-1:0] == c3_op_r.line[SET_W-1:0];
     c3_leq_a_r <= c2_op_r.line == c3_op_r.line;
     c3_seq_b_r <= c2_op_r.line[SET_W-1:0] == c4_line_r[SET_W-1:0];
@@ -499,10 +566,12 @@ module rdc_tag_bank
   assign wbb_stale = c4_vict_valid_r && (c4_vict_r.idx == i_wbb_free_idx);
   assign wbb_free = i_wbb_free_avail && !wbb_stale;
 
-  // Reserved ways, own in-flight allocations included
+  // Reserved ways, own in-flight allocations included. A walker miss that is
+  // not an upgrade reserves no way.
   always_comb begin
     rsv = c3_rsv_r;
-    if (c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC) && c3_seq_a_r) begin
+    if (c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC) && (!c4_cmd_r.walk || c4_cmd_r.upgrade) &&
+        c3_seq_a_r) begin
       rsv[c4_cmd_r.way] = 1'b1;
     end
     if (c5_alloc_r && c3_seq_b_r) begin
@@ -517,6 +586,38 @@ module rdc_tag_bank
   end
 
   assign eligible = i_way_mask[c3_op_r.part] & ~rsv;
+
+  // Set walk: ways in range from C2, corrected for the in-flight tag writes.
+  // A written entry that is valid holds its writer's line.
+  function automatic logic walk_acts(input line_state_e state, input walk_op_e op);
+    return (state != LINE_I) && ((op != WALK_FLUSH) || (state == LINE_M));
+  endfunction
+
+  always_comb begin
+    walk_cand = c3_walk_cand_r;
+    if (b_tag) begin
+      walk_cand[c5_tag_way_r] = c5_line_match_r && walk_acts(c5_tag_entry_r.state, walk_op);
+    end
+    if (a_tag) begin
+      walk_cand[c4_tag_way_r] = c4_line_match_r && walk_acts(c4_tag_entry_r.state, walk_op);
+    end
+    walk_cand = walk_cand & ~rsv;
+  end
+
+  always_comb begin
+    walk_way = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (walk_cand[w]) begin
+        walk_way = WAY_W'(w);
+      end
+    end
+  end
+
+  assign walk_found = |walk_cand;
+
+  // Walker quota, counting the walker's own commands not yet seen by the units
+  assign walk_mshr_ok = i_walk_mshr_avail && !(c4_cmd_valid_r && c4_cmd_r.walk) && !c5_walk_alloc_r;
+  assign walk_wbb_ok = i_walk_wbb_avail && !(c4_vict_valid_r && c4_vict_r.walk) && !c5_walk_vict_r;
 
   rdc_tag_bank_victim u_victim (
       .i_clk      (i_clk),
@@ -548,6 +649,7 @@ module rdc_tag_bank
       .i_port_op      (c3_valid_r && (c3_op_r.kind == OP_PORT)),
       .i_fill_op      (c3_valid_r && (c3_op_r.kind == OP_FILL)),
       .i_snp_op       (c3_valid_r && (c3_op_r.kind == OP_SNOOP)),
+      .i_walk_op      (c3_valid_r && (c3_op_r.kind == OP_WALK)),
       .i_line         (c3_op_r.line),
       .i_port         (c3_op_r.port),
       .i_slot         (c3_op_r.slot),
@@ -557,6 +659,7 @@ module rdc_tag_bank
       .i_tracker      (c3_op_r.tracker),
       .i_fill_way     (c3_op_r.way),
       .i_fill_entry   (fill_entry),
+      .i_fill_tag_only(c3_op_r.tag_only),
       .i_row          (row),
       .i_hit          (hit_any),
       .i_hit_way      (hit_way),
@@ -570,6 +673,14 @@ module rdc_tag_bank
       .i_own_wbb      (own_wbb),
       .i_own_wbb_idx  (own_wbb_idx),
       .i_bias         (c3_bias_r),
+      .i_hold         (c3_hold_r),
+      .i_mshr_walk    (c3_mshr_walk_r),
+      .i_walk_set     (walk_set_mode),
+      .i_walk_kind    (walk_op),
+      .i_walk_found   (walk_found),
+      .i_walk_way     (walk_way),
+      .i_walk_mshr_ok (walk_mshr_ok),
+      .i_walk_wbb_ok  (walk_wbb_ok),
       .i_mshr_free    (mshr_free),
       .i_mshr_stale   (mshr_stale),
       .i_mshr_free_idx(i_mshr_free_idx),
@@ -600,6 +711,7 @@ module rdc_tag_bank
       .o_touch        (dec_touch),
       .o_touch_way    (dec_touch_way),
       .o_fill_done    (dec_fill_done),
+      .o_walk_advance (dec_walk_advance),
       .o_evt          (dec_evt)
   );
 
@@ -628,6 +740,7 @@ module rdc_tag_bank
       c4_snp_wbb_r    <= 1'b0;
       c4_fill_done_r  <= 1'b0;
       c4_evt_r        <= '0;
+      c4_walk_r       <= 1'b0;
     end else begin
       c4_slot_r       <= dec_tag_we || dec_rmw;
       c4_tag_we_r     <= dec_tag_we;
@@ -641,23 +754,26 @@ module rdc_tag_bank
       c4_snp_wbb_r    <= dec_snp_wbb;
       c4_fill_done_r  <= dec_fill_done;
       c4_evt_r        <= dec_evt;
+      c4_walk_r       <= c3_valid_r && (c3_op_r.kind == OP_WALK);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    c4_line_r      <= c3_op_r.line;
-    c4_mshr_r      <= c3_op_r.mshr;
-    c4_row_r       <= row;
-    c4_tag_way_r   <= dec_tag_way;
-    c4_tag_entry_r <= dec_tag_entry;
-    c4_data_way_r  <= dec_data_way;
-    c4_byp_c5_r    <= dec_byp_c5;
-    c4_byp_c6_r    <= dec_byp_c6;
-    c4_wdata_r     <= c3_wdata_r;
-    c4_res_r       <= dec_res;
-    c4_cmd_r       <= dec_cmd;
-    c4_vict_r      <= dec_vict;
-    c4_snp_res_r   <= dec_snp_res;
+    c4_line_r         <= c3_op_r.line;
+    c4_mshr_r         <= c3_op_r.mshr;
+    c4_row_r          <= row;
+    c4_tag_way_r      <= dec_tag_way;
+    c4_tag_entry_r    <= dec_tag_entry;
+    c4_data_way_r     <= dec_data_way;
+    c4_byp_c5_r       <= dec_byp_c5;
+    c4_byp_c6_r       <= dec_byp_c6;
+    c4_wdata_r        <= c3_wdata_r;
+    c4_res_r          <= dec_res;
+    c4_cmd_r          <= dec_cmd;
+    c4_vict_r         <= dec_vict;
+    c4_snp_res_r      <= dec_snp_res;
+    c4_walk_advance_r <= dec_walk_advance;
+    c4_line_match_r   <= c3_line_match_r;
   end
 
   // Merge the write bytes of an RMW into the line read
@@ -700,33 +816,39 @@ module rdc_tag_bank
       c5_vict_data_r  <= 1'b0;
       c5_res_valid_r  <= 1'b0;
       c5_snp_valid_r  <= 1'b0;
+      c5_walk_alloc_r <= 1'b0;
+      c5_walk_vict_r  <= 1'b0;
       c6_rmw_r        <= 1'b0;
     end else begin
-      c5_tag_we_r     <= c4_tag_we_r;
-      c5_rmw_r        <= c4_rmw_r;
-      c5_cmd_valid_r  <= c4_cmd_valid_r;
-      c5_alloc_r      <= c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC);
+      c5_tag_we_r <= c4_tag_we_r;
+      c5_rmw_r <= c4_rmw_r;
+      c5_cmd_valid_r <= c4_cmd_valid_r;
+      c5_alloc_r      <= c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC) &&
+                         (!c4_cmd_r.walk || c4_cmd_r.upgrade);
+      c5_walk_alloc_r <= c4_cmd_valid_r && c4_cmd_r.walk;
+      c5_walk_vict_r <= c4_vict_valid_r && c4_vict_r.walk;
       c5_vict_valid_r <= c4_vict_valid_r;
-      c5_vict_data_r  <= c4_vict_data_r;
-      c5_res_valid_r  <= c4_res_valid_r;
-      c5_snp_valid_r  <= c4_snp_valid_r;
-      c6_rmw_r        <= c5_rmw_r;
+      c5_vict_data_r <= c4_vict_data_r;
+      c5_res_valid_r <= c4_res_valid_r;
+      c5_snp_valid_r <= c4_snp_valid_r;
+      c6_rmw_r <= c5_rmw_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    c5_tag_way_r   <= c4_tag_way_r;
-    c5_tag_entry_r <= c4_tag_entry_r;
-    c5_data_way_r  <= c4_data_way_r;
-    c5_set_r       <= c4_line_r[SET_W-1:0];
-    c5_cmd_idx_r   <= c4_cmd_r.idx;
-    c5_cmd_way_r   <= c4_cmd_r.way;
-    c5_vict_idx_r  <= c4_vict_r.idx;
-    c5_res_r       <= c4_res_r;
-    c5_snp_res_r   <= c4_snp_res_r;
-    c6_set_r       <= c5_set_r;
-    c6_way_r       <= c5_data_way_r;
-    c6_data_r      <= c5_data_r;
+    c5_tag_way_r    <= c4_tag_way_r;
+    c5_tag_entry_r  <= c4_tag_entry_r;
+    c5_data_way_r   <= c4_data_way_r;
+    c5_set_r        <= c4_line_r[SET_W-1:0];
+    c5_cmd_idx_r    <= c4_cmd_r.idx;
+    c5_cmd_way_r    <= c4_cmd_r.way;
+    c5_vict_idx_r   <= c4_vict_r.idx;
+    c5_res_r        <= c4_res_r;
+    c5_snp_res_r    <= c4_snp_res_r;
+    c5_line_match_r <= c4_line_match_r;
+    c6_set_r        <= c5_set_r;
+    c6_way_r        <= c5_data_way_r;
+    c6_data_r       <= c5_data_r;
     if (c4_data_rd_r) begin
       c5_data_r <= c4_line;
     end else if (c4_snp_wbb_r) begin
@@ -734,28 +856,29 @@ module rdc_tag_bank
     end
   end
 
-  assign o_res_valid       = c5_res_valid_r;
-  assign o_res             = c5_res_r;
-  assign o_res_data        = c5_data_r;
-  assign o_snp_res_valid   = c5_snp_valid_r;
-  assign o_snp_res         = c5_snp_res_r;
-  assign o_snp_res_data    = c5_data_r;
+  assign o_res_valid = c5_res_valid_r;
+  assign o_res = c5_res_r;
+  assign o_res_data = c5_data_r;
+  assign o_snp_res_valid = c5_snp_valid_r;
+  assign o_snp_res = c5_snp_res_r;
+  assign o_snp_res_data = c5_data_r;
   assign o_vict_data_valid = c5_vict_data_r;
-  assign o_vict_data_idx   = c5_vict_idx_r;
-  assign o_vict_data       = c5_data_r;
+  assign o_vict_data_idx = c5_vict_idx_r;
+  assign o_vict_data = c5_data_r;
 
   // Every op in C3 reads the way it may need before its decision is known,
   // so that the park and allocation logic stays off the enable and way pins
   // of the macros. A read changes nothing, and only dec_data_rd takes the
   // data it returns. Writes stay exact.
-  assign array_way         = (c3_op_r.kind == OP_FILL) ? c3_op_r.way : hit_any ? hit_way : vic_way;
+  assign array_way = (c3_op_r.kind == OP_FILL) ? c3_op_r.way :
+                     (c3_op_r.kind == OP_WALK) ? walk_way : hit_any ? hit_way : vic_way;
 
   // Data array port: the C6 RMW write uses the slot left empty at issue
-  assign o_data_en         = c6_rmw_r || c3_valid_r;
-  assign o_data_we         = c6_rmw_r || dec_data_we;
-  assign o_data_set        = c6_rmw_r ? c6_set_r : c3_op_r.line[SET_W-1:0];
-  assign o_data_way        = c6_rmw_r ? c6_way_r : array_way;
-  assign o_data_wdata      = c6_rmw_r ? c6_data_r : c3_wdata_r.data;
+  assign o_data_en = c6_rmw_r || c3_valid_r;
+  assign o_data_we = c6_rmw_r || dec_data_we;
+  assign o_data_set = c6_rmw_r ? c6_set_r : c3_op_r.line[SET_W-1:0];
+  assign o_data_way = c6_rmw_r ? c6_way_r : array_way;
+  assign o_data_wdata = c6_rmw_r ? c6_data_r : c3_wdata_r.data;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -784,7 +907,7 @@ module rdc_tag_bank
       i_snp.line
   ) == BANK);
   a_no_issue_in_walk :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) walk_r |-> !issue);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_r |-> !issue);
 
   // One tag SRAM access and one data array access per cycle
   a_tag_port :
@@ -803,7 +926,7 @@ module rdc_tag_bank
       dec_cmd_valid && (dec_cmd.op == MCMD_ALLOC) |-> i_mshr_free_avail);
   a_alloc_rsv :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dec_cmd_valid && (dec_cmd.op == MCMD_ALLOC) && !dec_cmd.upgrade |->
+      dec_cmd_valid && (dec_cmd.op == MCMD_ALLOC) && !dec_cmd.upgrade && !dec_cmd.walk |->
       eligible[dec_cmd.way]);
   a_vict_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_vict_valid |-> i_wbb_free_avail);
@@ -819,6 +942,69 @@ module rdc_tag_bank
   a_fill_rsv :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c3_valid_r && (c3_op_r.kind == OP_FILL) |-> c3_rsv_r[c3_op_r.way]);
+
+  // Ways in range left in the set after the bypass, compared afresh
+  logic c3_walk_op;
+  logic [NUM_WAYS-1:0] chk_left;
+
+  assign c3_walk_op = c3_valid_r && (c3_op_r.kind == OP_WALK);
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      chk_left[w] = walk_acts(row[w].state, walk_op) && !rsv[w] &&
+          (((({row[w].tag, c3_op_r.line[SET_W-1:0], BANK} ^ i_walk.base) & i_walk.mask)) == '0);
+    end
+  end
+
+  // A set is done only when no line in range is left, and the walk picks the first
+  a_walk_done_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_walk_op && walk_set_mode && dec_walk_advance |-> chk_left == '0);
+  a_walk_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_walk_op && walk_set_mode |-> (walk_cand == chk_left));
+
+  // Walker resources stay within the quota, own commands in flight included
+  a_walk_mshr_quota :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_cmd_valid && dec_cmd.walk |-> i_walk_mshr_avail && !(c4_cmd_valid_r && c4_cmd_r.walk) &&
+      !c5_walk_alloc_r);
+  a_walk_wbb_quota :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_vict_valid && dec_vict.walk |-> i_walk_wbb_avail && !(c4_vict_valid_r && c4_vict_r.walk) &&
+      !c5_walk_vict_r);
+
+  // Walker resources come from walk ops only, and port requests never merge into them
+  a_walk_cmd_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_cmd_valid |-> dec_cmd.walk == c3_walk_op);
+  a_walk_vict_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_vict_valid |-> dec_vict.walk == c3_walk_op);
+  a_no_walk_merge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_cmd_valid && (dec_cmd.op == MCMD_MERGE) |-> !c3_mshr_walk_r);
+  a_walk_no_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c3_walk_op |-> !dec_res_valid);
+
+  // Holds only in flipping regions, and host-to-device misses only in TO_DEVICE
+  a_hold_flip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_res_valid && (dec_res.wait_kind == WAIT_HOLD) |->
+      (c3_bias_r == BIAS_TO_HOST) || (c3_bias_r == BIAS_TO_DEVICE));
+  a_hold_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (c2_valid_r && (c2_op_r.kind == OP_PORT) && (i_bias == BIAS_TO_DEVICE) &&
+       (i_walk.phase == PHASE_WALK)) |=> !c3_hold_r);
+  a_to_device_cmd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_cmd_valid && (dec_cmd.op == MCMD_ALLOC) && !dec_cmd.walk |->
+      dec_cmd.to_device == (c3_bias_r == BIAS_TO_DEVICE));
+
+  // A tag-only fill leaves the data array alone
+  a_tag_only_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_valid_r && (c3_op_r.kind == OP_FILL) && c3_op_r.tag_only |-> !dec_data_en);
 `endif
 
 endmodule

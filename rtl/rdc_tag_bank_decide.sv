@@ -7,6 +7,7 @@ module rdc_tag_bank_decide
     input logic                         i_port_op,
     input logic                         i_fill_op,
     input logic                         i_snp_op,
+    input logic                         i_walk_op,
     input logic       [BANK_LINE_W-1:0] i_line,
     input logic       [     PORT_W-1:0] i_port,
     input logic       [     SLOT_W-1:0] i_slot,
@@ -16,6 +17,7 @@ module rdc_tag_bank_decide
     input logic       [    SNOOP_W-1:0] i_tracker,
     input logic       [      WAY_W-1:0] i_fill_way,
     input tag_entry_t                   i_fill_entry,
+    input logic                         i_fill_tag_only,
 
     // Tag state after the in-flight bypass
     input tag_entry_t [NUM_WAYS-1:0] i_row,
@@ -33,6 +35,8 @@ module rdc_tag_bank_decide
     input logic                  i_own_wbb,
     input logic     [ WBB_W-1:0] i_own_wbb_idx,
     input bias_e                 i_bias,
+    input logic                  i_hold,
+    input logic                  i_mshr_walk,
     input logic                  i_mshr_free,
     input logic                  i_mshr_stale,
     input logic     [MSHR_W-1:0] i_mshr_free_idx,
@@ -41,6 +45,14 @@ module rdc_tag_bank_decide
     input logic     [ WBB_W-1:0] i_wbb_free_idx,
     input logic                  i_vic_found,
     input logic     [ WAY_W-1:0] i_vic_way,
+
+    // Ownership walk
+    input logic                 i_walk_set,
+    input walk_op_e             i_walk_kind,
+    input logic                 i_walk_found,
+    input logic     [WAY_W-1:0] i_walk_way,
+    input logic                 i_walk_mshr_ok,
+    input logic                 i_walk_wbb_ok,
 
     // Port result
     output logic      o_res_valid,
@@ -75,7 +87,10 @@ module rdc_tag_bank_decide
     output logic                  o_touch,
     output logic      [WAY_W-1:0] o_touch_way,
     output logic                  o_fill_done,
-    output bank_evt_t             o_evt
+    output bank_evt_t             o_evt,
+
+    // Walk op outcome: set done or line stepped, else walk it again
+    output logic o_walk_advance
 );
 
   tag_entry_t              hit_entry;
@@ -89,6 +104,10 @@ module rdc_tag_bank_decide
   logic       [MSHR_W-1:0] mshr_idx;
   wait_e                   mshr_wait;
   wait_e                   wbb_wait;
+  tag_entry_t              walk_entry;
+  logic                    walk_dirty;
+  logic                    walk_needs_entry;
+  vict_kind_e              walk_kind;
 
   assign hit_entry = i_row[i_hit_way];
   assign vic_entry = i_row[i_vic_way];
@@ -100,6 +119,15 @@ module rdc_tag_bank_decide
   assign vic_needs_entry = vic_dirty || (vic_entry.state == LINE_E && !vic_entry.device);
   assign vic_kind = !vic_dirty ? VICT_CLEAN_EVICT :
                     vic_entry.device ? VICT_DM_WRITE : VICT_DIRTY_EVICT;
+
+  // Walked line: dirty lines and clean host-bias E lines (unless flushed) need an entry
+  assign walk_entry = i_row[i_walk_way];
+  assign walk_dirty = walk_entry.state == LINE_M;
+  assign walk_needs_entry = walk_dirty ||
+                            ((walk_entry.state == LINE_E) && !walk_entry.device &&
+                             (i_walk_kind != WALK_FLUSH));
+  assign walk_kind = !walk_dirty ? VICT_CLEAN_EVICT :
+                     walk_entry.device ? VICT_DM_WRITE : VICT_DIRTY_EVICT;
 
   // MSHR of this line, own in-flight commands first
   assign mshr_hit = i_mshr_hit || i_own_mshr;
@@ -131,6 +159,7 @@ module rdc_tag_bank_decide
     o_cmd.line        = i_line;
     o_cmd.way         = i_vic_way;
     o_cmd.device      = i_bias == BIAS_DEVICE;
+    o_cmd.to_device   = i_bias == BIAS_TO_DEVICE;
     o_cmd.rd_op       = REQ_RD_SHARED;
     o_cmd.port        = i_port;
     o_cmd.slot        = i_slot;
@@ -153,6 +182,7 @@ module rdc_tag_bank_decide
     o_touch_way       = i_hit_way;
     o_fill_done       = 1'b0;
     o_evt             = '0;
+    o_walk_advance    = 1'b0;
 
     if (i_write) begin
       o_cmd.rd_op = full_line ? REQ_RD_OWN_NODATA : REQ_RD_OWN;
@@ -160,13 +190,13 @@ module rdc_tag_bank_decide
       o_cmd.rd_op = REQ_RD_OWN;
     end
 
-    // Fill: install the line in its reserved way
+    // Fill: install the line in its reserved way; a tag-only fill keeps the data
     if (i_fill_op) begin
       o_tag_we    = 1'b1;
       o_tag_way   = i_fill_way;
       o_tag_entry = i_fill_entry;
-      o_data_en   = 1'b1;
-      o_data_we   = 1'b1;
+      o_data_en   = !i_fill_tag_only;
+      o_data_we   = !i_fill_tag_only;
       o_data_way  = i_fill_way;
       o_touch     = 1'b1;
       o_touch_way = i_fill_way;
@@ -226,8 +256,56 @@ module rdc_tag_bank_decide
       end
     end
 
-    // Port request
-    if (i_port_op) begin
+    // Set walk: invalidate the first way in range, the way leaves like a victim
+    if (i_walk_op && i_walk_set && i_walk_found) begin
+      if (!walk_needs_entry || (i_wbb_free && i_walk_wbb_ok)) begin
+        o_tag_we          = 1'b1;
+        o_tag_way         = i_walk_way;
+        o_tag_entry       = walk_entry;
+        o_tag_entry.state = LINE_I;
+        o_vict_valid      = walk_needs_entry;
+        o_vict.line       = {walk_entry.tag, i_line[SET_W-1:0]};
+        o_vict.kind       = walk_kind;
+        o_vict.walk       = 1'b1;
+        o_vict_data       = walk_dirty;
+        o_data_en         = walk_dirty;
+        o_data_way        = i_walk_way;
+      end
+    end else if (i_walk_op && i_walk_set) begin
+      o_walk_advance = 1'b1;
+    end
+
+    // Line walk: make E and M lines device-bias, take ownership of the rest
+    if (i_walk_op && !i_walk_set) begin
+      o_cmd.rd_op     = REQ_RD_OWN_NODATA;
+      o_cmd.walk      = 1'b1;
+      o_cmd.device    = 1'b0;
+      o_cmd.to_device = 1'b0;
+      o_cmd.port      = '0;
+      o_cmd.slot      = '0;
+      o_cmd.write     = 1'b0;
+      o_cmd.strb      = '0;
+      if (i_hit && hit_entry.state != LINE_S) begin
+        o_walk_advance     = 1'b1;
+        o_tag_we           = !hit_entry.device;
+        o_tag_entry.device = 1'b1;
+      end else if (mshr_hit) begin
+        o_walk_advance = 1'b1;
+      end else if (i_wbb.hit || i_own_wbb || !i_mshr_free || !i_walk_mshr_ok) begin
+        o_walk_advance = 1'b0;
+      end else begin
+        o_walk_advance = 1'b1;
+        o_cmd_valid    = 1'b1;
+        o_cmd.upgrade  = i_hit;
+        o_cmd.way      = i_hit ? i_hit_way : '0;
+      end
+    end
+
+    // Port request; a held request waits for the flip, hits included
+    if (i_port_op && i_hold) begin
+      o_res_valid     = 1'b1;
+      o_res.wait_kind = WAIT_HOLD;
+    end else if (i_port_op) begin
       if (i_hit && !i_write) begin
         o_res_valid       = 1'b1;
         o_res.kind        = RES_READ;
@@ -269,7 +347,8 @@ module rdc_tag_bank_decide
         end else if (i_own_mshr) begin
           // Merge list state not yet visible in the lookup; look again
           o_res.wait_kind = WAIT_NOW;
-        end else if (i_merge_blocked) begin
+        end else if (i_merge_blocked || i_mshr_walk) begin
+          // A walker miss has no requester to merge behind
           o_res.wait_kind = WAIT_MSHR;
         end else begin
           o_res_valid        = 1'b0;

@@ -63,6 +63,11 @@ module rdc_tag_bank_tb;
   logic        [     DATA_W-1:0]               data_wdata;
   logic        [     DATA_W-1:0]               data_rdata;
   bank_evt_t                                   evt;
+  walk_ctl_t                                   walk;
+  logic                                        walk_mshr_avail;
+  logic                                        walk_wbb_avail;
+  logic                                        walk_done;
+  logic                                        wake_hold;
 
   rdc_tag_bank #(
       .BANK(2'd0)
@@ -120,7 +125,12 @@ module rdc_tag_bank_tb;
       .o_data_way       (data_way),
       .o_data_wdata     (data_wdata),
       .i_data_rdata     (data_rdata),
-      .o_evt            (evt)
+      .o_evt            (evt),
+      .i_walk           (walk),
+      .i_walk_mshr_avail(walk_mshr_avail),
+      .i_walk_wbb_avail (walk_wbb_avail),
+      .o_walk_done      (walk_done),
+      .o_wake_hold      (wake_hold)
   );
 
   rdc_data_bank u_data (
@@ -151,10 +161,22 @@ module rdc_tag_bank_tb;
     logic                   go;
     logic                   full;
     logic [NUM_PORTS-1:0]   spec_full;
+    logic                   walk;
   } fake_mshr_t;
 
-  fake_mshr_t              mshr         [MSHRS];
+  fake_mshr_t              mshr                [MSHRS];
   logic       [ MSHRS-1:0] mshr_hold;
+  logic       [ MSHRS-1:0] mshr_release;
+  int                      walk_q;
+  bit                      walk_stale;
+  int                      walk_mshr_cnt;
+  int                      walk_mshr_max;
+  logic                    walk_mshr_avail_now;
+  logic                    walk_mshr_avail_old;
+  int                      walk_wbb_cnt;
+  int                      walk_wbb_max;
+  logic                    walk_wbb_avail_now;
+  logic                    walk_wbb_avail_old;
   bit                      lag_free;
   logic                    free_c_avail;
   logic       [MSHR_W-1:0] free_c_idx;
@@ -173,8 +195,11 @@ module rdc_tag_bank_tb;
         cam.go        = mshr[i].go;
         cam.full      = mshr[i].full;
         cam.spec_full = mshr[i].spec_full;
+        cam.walk      = mshr[i].walk;
       end
-      if (mshr[i].busy && mshr[i].line[SET_W-1:0] == rsv_set) begin
+      // A walker miss that is not an upgrade reserves no way
+      if (mshr[i].busy && mshr[i].line[SET_W-1:0] == rsv_set &&
+          (!mshr[i].walk || mshr[i].upgrade)) begin
         rsv_ways[mshr[i].way] = 1'b1;
       end
     end
@@ -194,6 +219,8 @@ module rdc_tag_bank_tb;
   end
 
   assign mshr_free_avail = lag_free ? free_r_avail : free_c_avail;
+  assign walk_mshr_avail = walk_stale ? walk_mshr_avail_old : walk_mshr_avail_now;
+  assign walk_wbb_avail  = walk_stale ? walk_wbb_avail_old : walk_wbb_avail_now;
   assign mshr_free_idx   = lag_free ? free_r_idx : free_c_idx;
 
   always @(posedge clk) begin
@@ -212,6 +239,7 @@ module rdc_tag_bank_tb;
         mshr[cmd.idx].line    = cmd.line;
         mshr[cmd.idx].way     = cmd.way;
         mshr[cmd.idx].upgrade = cmd.upgrade;
+        mshr[cmd.idx].walk    = cmd.walk;
       end
       if (cmd_valid && cmd.op == MCMD_MERGE && !mshr[cmd.idx].busy) begin
         $error("MERGE into idle MSHR %0d", cmd.idx);
@@ -220,7 +248,25 @@ module rdc_tag_bank_tb;
       if (fill_done_valid) begin
         mshr[fill_done_idx].busy = 1'b0;
       end
+      for (int i = 0; i < MSHRS; i++) begin
+        if (mshr_release[i]) begin
+          mshr[i].busy = 1'b0;
+        end
+      end
     end
+    mshr_release  = '0;
+    // Walker quota: a free MSHR and fewer than walk_q walker misses
+    walk_mshr_cnt = 0;
+    for (int i = 0; i < MSHRS; i++) begin
+      walk_mshr_cnt += int'(mshr[i].busy && mshr[i].walk);
+    end
+    walk_mshr_max = (walk_mshr_cnt > walk_mshr_max) ? walk_mshr_cnt : walk_mshr_max;
+    walk_mshr_avail_old = walk_mshr_avail_now;
+    walk_mshr_avail_now = 1'b0;
+    for (int i = 0; i < MSHRS; i++) begin
+      walk_mshr_avail_now |= !mshr[i].busy && !mshr_hold[i];
+    end
+    walk_mshr_avail_now &= walk_mshr_cnt < walk_q;
     // Registered free index, one cycle behind the commands
     free_r_avail = 1'b0;
     free_r_idx   = '0;
@@ -243,6 +289,7 @@ module rdc_tag_bank_tb;
     logic                   presented;
     logic                   has_data;
     logic [DATA_W-1:0]      data;
+    logic                   walk;
   } fake_wbb_t;
 
   fake_wbb_t              wbb            [WBBS];
@@ -285,10 +332,17 @@ module rdc_tag_bank_tb;
           $error("victim into busy WBB entry %0d", vict.idx);
           errors++;
         end
+        for (int i = 0; i < WBBS; i++) begin
+          if (wbb[i].busy && wbb[i].line == vict.line) begin
+            $error("line %h leaves twice", vict.line);
+            errors++;
+          end
+        end
         wbb[vict.idx]      = '0;
         wbb[vict.idx].busy = 1'b1;
         wbb[vict.idx].line = vict.line;
         wbb[vict.idx].kind = vict.kind;
+        wbb[vict.idx].walk = vict.walk;
       end
       if (vict_data_valid) begin
         wbb[vict_data_idx].has_data = 1'b1;
@@ -303,10 +357,33 @@ module rdc_tag_bank_tb;
         end
       end
     end
+    // Walker quota: a free entry and fewer than walk_q walker entries
+    walk_wbb_cnt = 0;
+    for (int i = 0; i < WBBS; i++) begin
+      walk_wbb_cnt += int'(wbb[i].busy && wbb[i].walk);
+    end
+    walk_wbb_max = (walk_wbb_cnt > walk_wbb_max) ? walk_wbb_cnt : walk_wbb_max;
+    walk_wbb_avail_old = walk_wbb_avail_now;
+    walk_wbb_avail_now = 1'b0;
+    for (int i = 0; i < WBBS; i++) begin
+      walk_wbb_avail_now |= !wbb[i].busy && !wbb_hold[i];
+    end
+    walk_wbb_avail_now &= walk_wbb_cnt < walk_q;
   end
 
-  // Device bias for lines whose two top address bits are set
-  assign bias = (bias_line[LINE_ADDR_W-1-:2] == 2'b11) ? BIAS_DEVICE : BIAS_HOST;
+  // Device bias for lines whose two top address bits are set; one region can flip
+  localparam int REGION_LINE_LSB = 15;
+
+  bit                                    flip_on;
+  logic  [LINE_ADDR_W-1:REGION_LINE_LSB] flip_region;
+  bias_e                                 flip_bias;
+
+  always_comb begin
+    bias = (bias_line[LINE_ADDR_W-1-:2] == 2'b11) ? BIAS_DEVICE : BIAS_HOST;
+    if (flip_on && bias_line[LINE_ADDR_W-1:REGION_LINE_LSB] == flip_region) begin
+      bias = flip_bias;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Monitors
@@ -334,6 +411,20 @@ module rdc_tag_bank_tb;
   int unsigned              fill_done_cyc  [    MSHRS];
   int                       hits           [NUM_PORTS];
   int                       misses         [NUM_PORTS];
+  int                       wake_n;
+
+  typedef struct {
+    logic [BANK_LINE_W-1:0] line;
+    vict_kind_e             kind;
+    logic                   walk;
+    logic [WBB_W-1:0]       idx;
+    logic                   has_data;
+    logic [DATA_W-1:0]      data;
+    int unsigned            cyc;
+  } vlog_t;
+
+  mshr_cmd_t walk_cmds[$];
+  vlog_t     vlog     [$];
 
   always @(posedge clk) begin
     int key;
@@ -345,7 +436,30 @@ module rdc_tag_bank_tb;
         res_log[key]      = res;
         res_data_log[key] = res_data;
       end
-      if (cmd_valid) begin
+      if (cmd_valid && cmd.walk) begin
+        walk_cmds.push_back(cmd);
+        check(cmd.op == MCMD_ALLOC && !cmd.write && cmd.strb == '0 && !cmd.device,
+              "walker command is a plain allocation");
+      end
+      if (cmd_valid && cmd.op == MCMD_MERGE) begin
+        check(!mshr[cmd.idx].walk, "no merge into a walker miss");
+      end
+      if (vict_valid) begin
+        vlog.push_back('{line: vict.line, kind: vict.kind, walk: vict.walk, idx: vict.idx,
+                       has_data: 1'b0, data: '0, cyc: cycle});
+      end
+      if (vict_data_valid) begin
+        for (int i = vlog.size() - 1; i >= 0; i--) begin
+          if (vlog[i].idx == vict_data_idx) begin
+            vlog[i].has_data = 1'b1;
+            vlog[i].data     = vict_data;
+            break;
+          end
+        end
+      end
+      wake_n += int'(wake_hold);
+      check(walk_mshr_cnt <= walk_q && walk_wbb_cnt <= walk_q, "walker within its quota");
+      if (cmd_valid && !cmd.walk) begin
         key = int'({cmd.port, cmd.slot});
         cmd_n[key]++;
         cmd_cyc[key]       = cycle;
@@ -449,8 +563,10 @@ module rdc_tag_bank_tb;
 
   task automatic send_fill(input int idx, input logic [LINE_ADDR_W-1:0] line, input int way,
                            input line_state_e state, input bit device,
-                           input logic [DATA_W-1:0] data, output int unsigned c1);
+                           input logic [DATA_W-1:0] data, output int unsigned c1,
+                           input bit tag_only = 1'b0);
     fill_valid  = 1'b1;
+    fill.tag_only = tag_only;
     fill.idx    = MSHR_W'(idx);
     fill.set    = line_set(line);
     fill.tag    = line_tag(line);
@@ -916,6 +1032,673 @@ module rdc_tag_bank_tb;
     check(!wbb[vict_last.idx].busy, "evict cancelled");
   endtask
 
+
+  // ---------------------------------------------------------------------------
+  // Ownership walks
+  // ---------------------------------------------------------------------------
+
+  localparam logic [LINE_ADDR_W-1:0] REGION_MASK = {
+    {(LINE_ADDR_W - REGION_LINE_LSB) {1'b1}}, {REGION_LINE_LSB{1'b0}}
+  };
+  localparam logic [LINE_ADDR_W-1:0] TAG_MASK = {{TAG_W{1'b1}}, {(SET_W + BANK_W) {1'b0}}};
+  localparam int REGION_LINES = 8192;
+
+  // Stand-in for the miss tracker and writeback buffer while a walk runs: walker
+  // misses end after srv_lat cycles (an upgrade with a tag-only fill), and
+  // buffer entries drain after srv_lat cycles
+  bit                            srv_on;
+  int                            srv_lat;
+  bit                            srv_hold_mshr;
+  logic        [BANK_LINE_W-1:0] srv_hold_line;
+  bit                            srv_hold_wbb;
+  bit                            srv_filling;
+  int                            srv_state     [MSHRS];
+  int unsigned                   srv_due       [MSHRS];
+  int unsigned                   srv_wbb_due   [ WBBS];
+  bit                            srv_wbb_seen  [ WBBS];
+
+  always begin
+    @(posedge clk);
+    #1;
+    if (srv_on) begin
+      if (srv_filling && fill_take_seen) begin
+        fill_valid  = 1'b0;
+        srv_filling = 1'b0;
+      end
+      for (int i = 0; i < MSHRS; i++) begin
+        if (!mshr[i].busy || !mshr[i].walk) begin
+          srv_state[i] = 0;
+        end else if (srv_state[i] == 0) begin
+          srv_state[i] = 1;
+          srv_due[i]   = cycle + srv_lat;
+        end else if (srv_state[i] == 1 && srv_due[i] <= cycle &&
+                     !(srv_hold_mshr && mshr[i].line == srv_hold_line)) begin
+          if (!mshr[i].upgrade) begin
+            mshr_release[i] = 1'b1;
+            srv_state[i]    = 2;
+          end else if (!fill_valid) begin
+            fill_valid    = 1'b1;
+            fill.idx      = MSHR_W'(i);
+            fill.set      = mshr[i].line[SET_W-1:0];
+            fill.tag      = mshr[i].line[BANK_LINE_W-1:SET_W];
+            fill.way      = mshr[i].way;
+            fill.state    = LINE_E;
+            fill.device   = 1'b1;
+            fill.tag_only = 1'b1;
+            fill_data     = '0;
+            srv_filling   = 1'b1;
+            srv_state[i]  = 2;
+          end
+        end
+      end
+      for (int i = 0; i < WBBS; i++) begin
+        if (!wbb[i].busy) begin
+          srv_wbb_seen[i] = 1'b0;
+        end else if (!srv_wbb_seen[i]) begin
+          srv_wbb_seen[i] = 1'b1;
+          srv_wbb_due[i]  = cycle + srv_lat;
+        end else if (srv_wbb_due[i] <= cycle && !srv_hold_wbb &&
+                     (wbb[i].has_data || wbb[i].kind == VICT_CLEAN_EVICT)) begin
+          wbb[i].busy = 1'b0;
+        end
+      end
+    end
+  end
+
+  function automatic logic [LINE_ADDR_W-1:0] rline(input int region, input int k, input int set);
+    return mk_line(region * 32 + k, set);
+  endfunction
+
+  function automatic int vlog_find(input logic [LINE_ADDR_W-1:0] line, input int from);
+    for (int i = from; i < vlog.size(); i++) begin
+      if (vlog[i].line == bank_line(line)) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Miss, then fill in the given state and bias
+  task automatic install_as(input int port, input int slot, input logic [LINE_ADDR_W-1:0] line,
+                            input line_state_e state, input bit device,
+                            input logic [DATA_W-1:0] data, output int way, input int part = 0);
+    mshr_cmd_t   c;
+    int unsigned c1;
+    send(port, slot, line, 1'b0, part);
+    settle();
+    expect_cmd(port, slot, MCMD_ALLOC, c, "install miss");
+    way = int'(c.way);
+    send_fill(int'(c.idx), line, way, state, device, data, c1);
+    settle();
+  endtask
+
+  // Snapshot phase, then the walk phase with its start pulse
+  task automatic walk_begin(input walk_op_e op, input logic [LINE_ADDR_W-1:0] base,
+                            input logic [LINE_ADDR_W-1:0] mask);
+    walk.op    = op;
+    walk.base  = base;
+    walk.mask  = mask;
+    walk.phase = PHASE_SNAP;
+    walk.snap  = 1'b1;
+    step(4);
+    walk.snap  = 1'b0;
+    walk.phase = PHASE_WALK;
+    walk.start = 1'b1;
+    step();
+    walk.start = 1'b0;
+    check(!walk_done, "walk done falls at the start pulse");
+  endtask
+
+  task automatic walk_wait(input int limit, output int n);
+    n = 0;
+    while (!walk_done && n < limit) begin
+      step();
+      n++;
+    end
+    check(walk_done, $sformatf("walk done within %0d cycles", limit));
+  endtask
+
+  task automatic walk_end();
+    walk.phase = PHASE_DRAIN;
+    step(2);
+    walk.phase = PHASE_IDLE;
+    walk.op    = WALK_NONE;
+    step(2);
+  endtask
+
+  task automatic walk_reset();
+    rst_n = 1'b0;
+    step(3);
+    rst_n = 1'b1;
+    while (!init_done) begin
+      step();
+    end
+    way_mask = '1;
+    vlog.delete();
+    walk_cmds.delete();
+    walk_mshr_max = 0;
+    walk_wbb_max  = 0;
+  endtask
+
+  // Flush: dirty lines of the region leave, clean lines and other regions stay
+  task automatic t_walk_flush();
+    int way;
+    int n;
+    int i;
+    logic [LINE_ADDR_W-1:0] la, lb, lc, ld, le, lf;
+    $display("[%0d] walk: region flush", cycle);
+    walk_reset();
+    la = rline(100, 0, 40);
+    lb = rline(100, 1, 40);
+    lc = rline(100, 2, 40);
+    ld = rline(101, 0, 40);
+    le = rline(100, 3, 40);
+    lf = rline(100, 4, 41);
+    install_as(0, 0, la, LINE_M, 1'b0, pattern(300), way);
+    install_as(0, 1, lb, LINE_E, 1'b0, pattern(301), way);
+    install_as(0, 2, lc, LINE_S, 1'b0, pattern(302), way);
+    install_as(0, 3, ld, LINE_M, 1'b0, pattern(303), way);
+    install_as(0, 4, le, LINE_M, 1'b1, pattern(304), way);
+    install_as(0, 5, lf, LINE_M, 1'b0, pattern(305), way);
+    srv_on  = 1'b1;
+    srv_lat = 6;
+    walk_begin(WALK_FLUSH, rline(100, 0, 0), REGION_MASK);
+    walk_wait(4000, n);
+    walk_end();
+    step(10);
+    check(vlog.size() == 3, $sformatf("flush: three victims, saw %0d", vlog.size()));
+    i = vlog_find(la, 0);
+    check(
+        i >= 0 && vlog[i].kind == VICT_DIRTY_EVICT && vlog[i].walk && vlog[i].has_data &&
+          vlog[i].data == pattern(
+        300), "flush: dirty host line, DirtyEvict with data");
+    i = vlog_find(le, 0);
+    check(
+        i >= 0 && vlog[i].kind == VICT_DM_WRITE && vlog[i].walk && vlog[i].has_data &&
+          vlog[i].data == pattern(
+        304), "flush: dirty device line, device-memory write");
+    i = vlog_find(lf, 0);
+    check(i >= 0 && vlog[i].kind == VICT_DIRTY_EVICT && vlog[i].data == pattern(305),
+          "flush: dirty line of a second set");
+    send(1, 0, lb);
+    send(1, 1, lc);
+    send(1, 2, ld);
+    settle();
+    expect_read(1, 0, pattern(301), "flush keeps clean E");
+    expect_read(1, 1, pattern(302), "flush keeps S");
+    expect_read(1, 2, pattern(303), "flush keeps dirty line of another region");
+    send(1, 3, la);
+    settle();
+    check(cmd_n[SLOTS+3] == 1 && cmd_log[SLOTS+3].op == MCMD_ALLOC, "flushed line misses");
+    srv_on = 1'b0;
+  endtask
+
+  // Invalidate: every line of the range leaves by its own bias
+  task automatic t_walk_inval();
+    int way;
+    int n;
+    int i;
+    mshr_cmd_t c;
+    logic [LINE_ADDR_W-1:0] l[6];
+    $display("[%0d] walk: range invalidate", cycle);
+    walk_reset();
+    l[0] = mk_line(4000, 50);
+    l[1] = mk_line(4000, 51);
+    l[2] = mk_line(4000, 52);
+    l[3] = mk_line(4000, 53);
+    l[4] = mk_line(4000, 54);
+    l[5] = mk_line(4001, 50);
+    install_as(0, 0, l[0], LINE_M, 1'b0, pattern(310), way);
+    install_as(0, 1, l[1], LINE_E, 1'b0, pattern(311), way);
+    install_as(0, 2, l[2], LINE_S, 1'b0, pattern(312), way);
+    install_as(0, 3, l[3], LINE_E, 1'b1, pattern(313), way);
+    install_as(0, 4, l[4], LINE_M, 1'b1, pattern(314), way);
+    install_as(0, 5, l[5], LINE_M, 1'b0, pattern(315), way);
+    srv_on  = 1'b1;
+    srv_lat = 4;
+    // A one-line range in another bank touches nothing here
+    walk_begin(WALK_INVAL, {l[5][LINE_ADDR_W-1:BANK_W], 2'd1}, '1);
+    walk_wait(4000, n);
+    walk_end();
+    check(vlog.size() == 0, "invalidate of another bank: no victim");
+    walk_begin(WALK_INVAL, l[0], TAG_MASK);
+    walk_wait(4000, n);
+    walk_end();
+    step(10);
+    check(vlog.size() == 3, $sformatf("invalidate: three victims, saw %0d", vlog.size()));
+    i = vlog_find(l[0], 0);
+    check(i >= 0 && vlog[i].kind == VICT_DIRTY_EVICT && vlog[i].data == pattern(310),
+          "invalidate: dirty host line, DirtyEvict");
+    i = vlog_find(l[1], 0);
+    check(i >= 0 && vlog[i].kind == VICT_CLEAN_EVICT && !vlog[i].has_data && vlog[i].walk,
+          "invalidate: clean host E line, CleanEvict");
+    i = vlog_find(l[4], 0);
+    check(i >= 0 && vlog[i].kind == VICT_DM_WRITE && vlog[i].data == pattern(314),
+          "invalidate: dirty device line, device-memory write");
+    for (int k = 0; k < 5; k++) begin
+      send(1, k, l[k]);
+      settle();
+      expect_cmd(1, k, MCMD_ALLOC, c, $sformatf("invalidated line %0d misses", k));
+    end
+    send(2, 0, l[5]);
+    settle();
+    expect_read(2, 0, pattern(315), "line outside the range stays");
+    srv_on = 1'b0;
+  endtask
+
+  // Quota of one walker entry, seen one cycle late; held entries stop the walk
+  task automatic t_walk_quota();
+    int way;
+    int n;
+    $display("[%0d] walk: writeback quota and walking a set again", cycle);
+    walk_reset();
+    for (int k = 0; k < 3; k++) begin
+      install_as(0, k, mk_line(4100 + k, 90), LINE_M, 1'b0, pattern(320 + k), way);
+    end
+    install_as(0, 3, mk_line(4100, 91), LINE_M, 1'b0, pattern(323), way);
+    walk_q       = 1;
+    walk_stale   = 1'b1;
+    srv_on       = 1'b1;
+    srv_lat      = 3;
+    srv_hold_wbb = 1'b1;
+    walk_begin(WALK_FLUSH, mk_line(4100, 0), {{(TAG_W - 2) {1'b1}}, {(SET_W + BANK_W + 2) {1'b0}}});
+    step(600);
+    check(vlog.size() == 1, $sformatf("quota 1: one victim while held, saw %0d", vlog.size()));
+    check(!walk_done, "walk waits for the quota");
+    srv_hold_wbb = 1'b0;
+    walk_wait(4000, n);
+    walk_end();
+    step(10);
+    check(vlog.size() == 4, $sformatf("quota 1: all four victims in the end, saw %0d", vlog.size()
+          ));
+    check(walk_wbb_max == 1, $sformatf("quota 1: at most one walker entry, saw %0d", walk_wbb_max));
+    for (int k = 0; k < 3; k++) begin
+      check(vlog_find(mk_line(4100 + k, 90), 0) >= 0, $sformatf("quota: line %0d written back", k));
+    end
+    walk_q     = 4;
+    walk_stale = 1'b0;
+    srv_on     = 1'b0;
+  endtask
+
+  // Device-to-host flip: holds, urgent sets, done sets host-bias
+  task automatic t_walk_to_host();
+    int way;
+    int n;
+    int i200;
+    int i60;
+    int w0;
+    mshr_cmd_t c;
+    logic [LINE_ADDR_W-1:0] x60, x61, x200, h;
+    $display("[%0d] walk: device-to-host flip with holds", cycle);
+    walk_reset();
+    flip_on     = 1'b1;
+    flip_region = (LINE_ADDR_W - REGION_LINE_LSB)'(120);
+    flip_bias   = BIAS_DEVICE;
+    x60         = rline(120, 0, 60);
+    x61         = rline(120, 1, 61);
+    x200        = rline(120, 2, 200);
+    h           = mk_line(5000, 60);
+    install_as(0, 0, x60, LINE_M, 1'b1, pattern(330), way);
+    install_as(0, 1, x61, LINE_E, 1'b1, pattern(331), way);
+    install_as(0, 2, x200, LINE_M, 1'b1, pattern(332), way);
+    install_as(0, 3, h, LINE_E, 1'b0, pattern(333), way);
+    srv_on  = 1'b1;
+    srv_lat = 4;
+    // Snapshot: the region is held, hits included; other lines are served
+    flip_bias  = BIAS_TO_HOST;
+    walk.op    = WALK_TO_HOST;
+    walk.base  = rline(120, 0, 0);
+    walk.mask  = REGION_MASK;
+    walk.phase = PHASE_SNAP;
+    step(2);
+    send(1, 0, x60);
+    send(1, 1, h);
+    settle();
+    expect_park(1, 0, WAIT_HOLD, 0, "snapshot: hit in the region held");
+    expect_read(1, 1, pattern(333), "snapshot: other region served");
+    w0 = wake_n;
+    walk.phase = PHASE_WALK;
+    walk.start = 1'b1;
+    step();
+    walk.start = 1'b0;
+    // A request to a set not yet done is held and its set walked next
+    step(2);
+    check(wake_n > w0, "phase change wakes held requests");
+    w0 = wake_n;
+    send(1, 2, x200);
+    settle();
+    expect_park(1, 2, WAIT_HOLD, 0, "walk: set not done, held");
+    n = 0;
+    while (vlog_find(
+        x200, 0
+    ) < 0 && n < 200) begin
+      step();
+      n++;
+    end
+    step(2);
+    i200 = vlog_find(x200, 0);
+    check(i200 == 0, "urgent set walked first");
+    check(i200 >= 0 && vlog[i200].kind == VICT_DM_WRITE && vlog[i200].data == pattern(332),
+          "urgent set: dirty device line written to device memory");
+    step(4);
+    check(wake_n > w0, "set done wakes held requests");
+    step(srv_lat + 4);
+    send(1, 3, x200);
+    settle();
+    expect_cmd(1, 3, MCMD_ALLOC, c, "done set: request served");
+    check(c.rd_op == REQ_RD_SHARED && !c.device && !c.to_device, "done set: host-bias miss");
+    w0 = wake_n;
+    walk_wait(8000, n);
+    check(wake_n - w0 >= 200, $sformatf("a wake for every set done, saw %0d", wake_n - w0));
+    step(10);
+    i60 = vlog_find(x60, 0);
+    check(i60 > i200 && vlog[i60].kind == VICT_DM_WRITE && vlog[i60].data == pattern(330),
+          "dirty device line written to device memory");
+    check(vlog.size() == 2, $sformatf("clean device line dropped, %0d victims", vlog.size()));
+    // Drain: still held until the region is host-bias
+    walk.phase = PHASE_DRAIN;
+    step(2);
+    send(2, 0, x61);
+    send(2, 1, h);
+    settle();
+    expect_park(2, 0, WAIT_HOLD, 0, "drain: region held");
+    expect_read(2, 1, pattern(333), "drain: other region served");
+    walk.phase = PHASE_IDLE;
+    walk.op    = WALK_NONE;
+    flip_bias  = BIAS_HOST;
+    step(2);
+    send(2, 2, x61);
+    settle();
+    expect_cmd(2, 2, MCMD_ALLOC, c, "after the flip: walked line misses");
+    check(c.rd_op == REQ_RD_SHARED && !c.device, "after the flip: host miss");
+    flip_on = 1'b0;
+    srv_on  = 1'b0;
+  endtask
+
+  // Host-to-device flip: line walk of the region's 8,192 lines of this bank
+  task automatic t_walk_to_device();
+    int way_e, way_m, way_s, way;
+    int n;
+    int idx;
+    int last;
+    int seen_hold;
+    mshr_cmd_t c;
+    mshr_cmd_t cp;
+    logic [LINE_ADDR_W-1:0] le, lm, ls, lmshr, lwbb, lheld, lrd, lwr;
+    bit skip[REGION_LINES];
+    $display("[%0d] walk: host-to-device flip", cycle);
+    walk_reset();
+    flip_on     = 1'b1;
+    flip_region = (LINE_ADDR_W - REGION_LINE_LSB)'(130);
+    flip_bias   = BIAS_HOST;
+    le          = rline(130, 0, 70);
+    lm          = rline(130, 0, 71);
+    ls          = rline(130, 0, 72);
+    lmshr       = rline(130, 0, 73);
+    lwbb        = rline(130, 0, 74);
+    lheld       = rline(130, 0, 80);
+    lrd         = rline(130, 5, 10);
+    lwr         = rline(130, 6, 10);
+    install_as(0, 0, le, LINE_E, 1'b0, pattern(340), way_e);
+    install_as(0, 1, lm, LINE_M, 1'b0, pattern(341), way_m);
+    install_as(0, 2, ls, LINE_S, 1'b0, pattern(342), way_s);
+    send(0, 3, lmshr);
+    settle();
+    expect_cmd(0, 3, MCMD_ALLOC, cp, "outstanding miss before the flip");
+    wbb[3].busy     = 1'b1;
+    wbb[3].line     = bank_line(lwbb);
+    wbb[3].kind     = VICT_DIRTY_EVICT;
+    wbb[3].has_data = 1'b1;
+    wbb[3].walk     = 1'b0;
+    srv_hold_wbb    = 1'b1;
+    walk_q          = 2;
+    walk_stale      = 1'b1;
+    srv_on          = 1'b1;
+    srv_lat         = 8;
+    srv_hold_mshr   = 1'b1;
+    srv_hold_line   = bank_line(lheld);
+    // Snapshot: held, hits included
+    flip_bias       = BIAS_TO_DEVICE;
+    walk.op         = WALK_TO_DEVICE;
+    walk.base       = rline(130, 0, 0);
+    walk.mask       = REGION_MASK;
+    walk.phase      = PHASE_SNAP;
+    step(2);
+    send(1, 0, le);
+    settle();
+    expect_park(1, 0, WAIT_HOLD, 0, "snapshot: hit in the region held");
+    walk.phase = PHASE_WALK;
+    walk.start = 1'b1;
+    step();
+    walk.start = 1'b0;
+    // Misses in the walk phase take ownership and install device-bias
+    send(1, 1, lrd);
+    settle();
+    expect_cmd(1, 1, MCMD_ALLOC, c, "walk phase: read miss");
+    check(c.rd_op == REQ_RD_OWN && c.to_device && !c.device && !c.walk,
+          "read miss: RdOwn to device");
+    send(1, 2, lwr, 1'b1, 0, pattern(343), '1);
+    settle();
+    expect_cmd(1, 2, MCMD_ALLOC, c, "walk phase: full write miss");
+    check(c.rd_op == REQ_RD_OWN_NODATA && c.to_device && !c.device, "full write: RdOwnNoData");
+    send(1, 3, le);
+    settle();
+    expect_read(1, 3, pattern(340), "walk phase: hits served");
+    // The line in the writeback buffer stops the walk until the entry frees
+    n = 0;
+    while (walk_cmds.size() == 0 || walk_cmds[$].line != bank_line(
+        ls
+    )) begin
+      step();
+      n++;
+      if (n > 20000) break;
+    end
+    step(300);
+    check(walk_cmds[$].line == bank_line(ls), $sformatf(
+          "walk waits at the buffered line, last walker miss %h after %0d cycles",
+          walk_cmds[$].line,
+          n
+          ));
+    srv_hold_wbb = 1'b0;
+    // A request to a line with a walker miss waits on it and never merges
+    n = 0;
+    seen_hold = -1;
+    while (seen_hold < 0 && n < 2000) begin
+      foreach (walk_cmds[k]) begin
+        if (walk_cmds[k].line == bank_line(lheld)) seen_hold = int'(walk_cmds[k].idx);
+      end
+      step();
+      n++;
+    end
+    check(seen_hold >= 0, "walker miss for the held line");
+    send(2, 0, lheld);
+    settle();
+    expect_park(2, 0, WAIT_MSHR, seen_hold, "request behind a walker miss");
+    srv_hold_mshr = 1'b0;
+    walk_wait(400000, n);
+    step(40);
+    // Every line once, in order, but E, M and lines with misses
+    skip[70] = 1'b1;
+    skip[71] = 1'b1;
+    skip[73] = 1'b1;
+    skip[5*256+10] = 1'b1;
+    skip[6*256+10] = 1'b1;
+    check(walk_cmds.size() == REGION_LINES - 5, $sformatf(
+          "line walk: %0d walker misses, expected %0d", walk_cmds.size(), REGION_LINES - 5));
+    last = -1;
+    foreach (walk_cmds[k]) begin
+      idx = int'(walk_cmds[k].line[SET_W+5-1:0]);
+      check(walk_cmds[k].line[BANK_LINE_W-1:SET_W+5] == bank_line(rline(130, 0, 0)
+            ) [BANK_LINE_W-1:SET_W+5], "walker miss inside the region");
+      check(idx > last && !skip[idx], $sformatf("walker miss for line %0d in order", idx));
+      check(walk_cmds[k].rd_op == REQ_RD_OWN_NODATA, "walker miss sends RdOwnNoData");
+      if (idx == 72) begin
+        check(walk_cmds[k].upgrade && int'(walk_cmds[k].way) == way_s,
+              "S line upgraded in its way");
+      end else begin
+        check(!walk_cmds[k].upgrade, "absent line: no upgrade");
+      end
+      last = idx;
+    end
+    check(walk_mshr_max <= 2 && walk_mshr_max > 0, $sformatf(
+          "line walk: at most two walker misses, saw %0d", walk_mshr_max));
+    // Drain: held
+    walk.phase = PHASE_DRAIN;
+    step(2);
+    send(2, 1, lm);
+    settle();
+    expect_park(2, 1, WAIT_HOLD, 0, "drain: region held");
+    walk.phase = PHASE_IDLE;
+    walk.op    = WALK_NONE;
+    flip_bias  = BIAS_DEVICE;
+    step(2);
+    // The S line kept its data; E, M and the upgraded line are device-bias now
+    send(2, 2, ls);
+    settle();
+    expect_read(2, 2, pattern(342), "upgraded line keeps its data");
+    n = vlog.size();
+    way_mask[6] = 16'(1 << way_m);
+    send(3, 0, rline(131, 0, 71), 1'b0, 6);
+    settle();
+    check(vlog.size() == n + 1 && vlog[$].kind == VICT_DM_WRITE && vlog[$].data == pattern(341),
+          "walked M line leaves by a device-memory write");
+    way_mask[6] = 16'(1 << way_e);
+    send(3, 1, rline(131, 0, 70), 1'b0, 6);
+    settle();
+    check(vlog.size() == n + 1, "walked E line is device-bias and dropped");
+    way_mask[6] = 16'(1 << way_s);
+    send(3, 2, rline(131, 0, 72), 1'b0, 6);
+    settle();
+    check(vlog.size() == n + 1, "upgraded S line is device-bias E and dropped");
+    flip_on    = 1'b0;
+    srv_on     = 1'b0;
+    walk_q     = 4;
+    walk_stale = 1'b0;
+  endtask
+
+
+  // Wait until the walker holds the given set and wants a slot. The walker's
+  // own state is read only to time the stimulus.
+  task automatic wait_walker_at(input int set);
+    int n;
+    n = 0;
+    while (!(u_dut.u_walk.cur_valid_r && int'(u_dut.u_walk.cur_set_r) == set && u_dut.walk_want) &&
+           n < 5000) begin
+      step();
+      n++;
+    end
+    check(n < 5000, $sformatf("walker reaches set %0d", set));
+  endtask
+
+  // Walk ops right behind tag writes of the same set see them through the bypass
+  task automatic t_walk_bypass();
+    int way;
+    int n;
+    int i;
+    logic [LINE_ADDR_W-1:0] lx, ly, lz;
+    $display("[%0d] walk: bypass of older tag writes in the set", cycle);
+    for (int gap = 0; gap < 2; gap++) begin
+      walk_reset();
+      srv_on = 1'b1;
+      srv_lat = 4;
+      ly = rline(150, 0, 30);
+      lx = rline(150, 1, 30);
+      install_as(0, 0, ly, LINE_E, 1'b0, pattern(360), way);
+      install_as(0, 1, lx, LINE_M, 1'b0, pattern(361), way);
+      walk.op    = WALK_FLUSH;
+      walk.base  = rline(150, 0, 0);
+      walk.mask  = REGION_MASK;
+      walk.phase = PHASE_WALK;
+      walk.start = 1'b1;
+      step();
+      walk.start = 1'b0;
+      wait_walker_at(30);
+      // Write hit E to M one or two cycles ahead of the walk op
+      send(1, 0, ly, 1'b1, 0, pattern(362), '1);
+      if (gap == 1) begin
+        send(1, 1, mk_line(7100, 99));
+      end
+      walk_wait(4000, n);
+      step(10);
+      i = vlog_find(ly, 0);
+      check(i >= 0 && vlog[i].kind == VICT_DIRTY_EVICT && vlog[i].data == pattern(362), $sformatf(
+            "gap %0d: line written just ahead of the walk is flushed", gap));
+      check(vlog_find(ly, i + 1) < 0 && vlog_find(lx, vlog_find(lx, 0) + 1) < 0, $sformatf(
+            "gap %0d: each line leaves once", gap));
+      check(vlog.size() == 2, $sformatf("gap %0d: two victims, saw %0d", gap, vlog.size()));
+      walk.phase = PHASE_IDLE;
+      walk.op    = WALK_NONE;
+    end
+    // A victim handed off just ahead of the walk op does not leave twice
+    walk_reset();
+    lz = rline(151, 0, 31);
+    install_as(0, 0, lz, LINE_M, 1'b0, pattern(363), way);
+    way_mask[5] = 16'(1 << way);
+    srv_on  = 1'b1;
+    srv_lat = 4;
+    walk.op    = WALK_INVAL;
+    walk.base  = rline(151, 0, 0);
+    walk.mask  = REGION_MASK;
+    walk.phase = PHASE_WALK;
+    walk.start = 1'b1;
+    step();
+    walk.start = 1'b0;
+    wait_walker_at(31);
+    send(1, 2, mk_line(7000, 31), 1'b0, 5);
+    walk_wait(4000, n);
+    step(10);
+    check(vlog.size() == 1 && !vlog[0].walk && vlog[0].data == pattern(363), $sformatf(
+          "victim of a miss leaves once, %0d victims", vlog.size()));
+    walk.phase = PHASE_IDLE;
+    walk.op    = WALK_NONE;
+    srv_on     = 1'b0;
+  endtask
+
+  // Saturated port traffic: the walker still takes one slot in 16
+  task automatic t_walk_rate();
+    int way;
+    int n;
+    int lows;
+    int taken;
+    $display("[%0d] walk: slot rate under saturated port traffic", cycle);
+    walk_reset();
+    install_as(0, 0, mk_line(6000, 3), LINE_E, 1'b0, pattern(350), way);
+    walk.op    = WALK_FLUSH;
+    walk.base  = rline(140, 0, 0);
+    walk.mask  = REGION_MASK;
+    walk.phase = PHASE_WALK;
+    walk.start = 1'b1;
+    step();
+    walk.start = 1'b0;
+    n          = 0;
+    lows       = 0;
+    taken      = 0;
+    while (!walk_done && n < 20000) begin
+      if (req_ready) begin
+        req_valid = 1'b1;
+        req.port  = PORT_W'(n % NUM_PORTS);
+        req.slot  = SLOT_W'(60 + (n / NUM_PORTS) % 4);
+        req.line  = mk_line(6000, 3);
+        req.write = 1'b0;
+        req.part  = '0;
+        taken++;
+      end else begin
+        lows++;
+      end
+      step();
+      req_valid = 1'b0;
+      n++;
+    end
+    settle();
+    check(walk_done, "walk ends under saturated traffic");
+    check(n <= NUM_SETS * 24, $sformatf("walk of 256 empty sets took %0d cycles", n));
+    check(lows <= n / 16 + 2 && lows >= NUM_SETS, $sformatf("walker took %0d of %0d slots", lows, n
+          ));
+    check(hits[0] + hits[1] + hits[2] + hits[3] >= taken, "port requests all hit");
+    walk.phase = PHASE_IDLE;
+    walk.op    = WALK_NONE;
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random traffic against a data model
   // ---------------------------------------------------------------------------
@@ -1073,6 +1856,7 @@ module rdc_tag_bank_tb;
         fill.state = (mwrite[key] || mshr[key].upgrade) ?
             LINE_M : ($urandom_range(1) == 1) ? LINE_E : LINE_S;
         fill.device = 1'b0;
+        fill.tag_only = 1'b0;
         fill_data = mfill[key];
       end
 
@@ -1150,9 +1934,50 @@ module rdc_tag_bank_tb;
     end
   end
 
-  task automatic t_random(input int cycles);
+  // Flushes and invalidates of ranges of the random lines, one after another
+  bit          rnd_walk_on;
+  int          rnd_walks;
+  int unsigned rnd_walk_gap;
+  int unsigned rnd_walk_begin;
+
+  always begin
+    int pick;
+    @(posedge clk);
+    #1;
+    if (rnd_walk_on) begin
+      if (walk.phase == PHASE_WALK && !walk.start && walk_done) begin
+        check(cycle - rnd_walk_begin < 8000, "random: walk ends");
+        walk.phase = PHASE_IDLE;
+        walk.op    = WALK_NONE;
+        rnd_walks++;
+        rnd_walk_gap = cycle + $urandom_range(2, 40);
+      end else if (walk.phase == PHASE_IDLE && cycle >= rnd_walk_gap && !rnd_drain) begin
+        pick = $urandom_range(3);
+        walk.op = ($urandom_range(1) == 0) ? WALK_FLUSH : WALK_INVAL;
+        walk.base = mk_line(5000, 20 + $urandom_range(2));
+        unique case (pick)
+          0: walk.mask = {{(TAG_W - 3) {1'b1}}, {(SET_W + BANK_W + 3) {1'b0}}};
+          1: walk.mask = {{(TAG_W - 1) {1'b1}}, {(SET_W + BANK_W + 1) {1'b0}}};
+          2: walk.mask = {{(TAG_W - 3) {1'b1}}, 3'b000, {SET_W{1'b1}}, {BANK_W{1'b1}}};
+          default: begin
+            walk.base = rnd_line();
+            walk.mask = '1;
+          end
+        endcase
+        walk_q         = $urandom_range(1, 4);
+        walk.phase     = PHASE_WALK;
+        walk.start     = 1'b1;
+        rnd_walk_begin = cycle;
+      end else begin
+        walk.start = 1'b0;
+      end
+    end
+  end
+
+  task automatic t_random(input int cycles, input bit with_walks = 1'b0);
     int busy;
-    $display("[%0d] random traffic for %0d cycles", cycle, cycles);
+    $display("[%0d] random traffic for %0d cycles%s", cycle, cycles,
+             with_walks ? " with range walks" : "");
     rst_n = 1'b0;
     step(3);
     rst_n = 1'b1;
@@ -1172,6 +1997,10 @@ module rdc_tag_bank_tb;
     for (int k = 0; k < KEYS; k++) begin
       kst[k] = K_IDLE;
     end
+    rnd_walks    = 0;
+    rnd_walk_gap = cycle;
+    walk_stale   = with_walks;
+    rnd_walk_on  = with_walks;
     rnd_on = 1'b1;
     step(cycles);
     rnd_on    = 1'b0;
@@ -1181,38 +2010,61 @@ module rdc_tag_bank_tb;
       for (int k = 0; k < KEYS; k++) begin
         busy += int'(kst[k] != K_IDLE);
       end
-      if (busy == 0 && !snp_valid && !fill_valid) begin
+      if (busy == 0 && !snp_valid && !fill_valid && walk.phase == PHASE_IDLE) begin
         break;
       end
       step();
     end
     check(busy == 0, $sformatf("random: %0d requests never finished", busy));
+    check(walk.phase == PHASE_IDLE, "random: last walk ended");
     step(8);
-    rnd_drain = 1'b0;
-    $display("[%0d] random: %0d requests finished, %0d data checks", cycle, rnd_done, rnd_checked);
+    rnd_drain   = 1'b0;
+    rnd_walk_on = 1'b0;
+    walk_stale  = 1'b0;
+    walk_q      = 4;
+    $display("[%0d] random: %0d requests finished, %0d data checks, %0d walks", cycle, rnd_done,
+             rnd_checked, rnd_walks);
+    if (with_walks) begin
+      check(rnd_walks >= cycles / 8000, "random: too few walks");
+    end
     check(rnd_done > cycles / 4 && rnd_checked > cycles / 20, "random: too little traffic");
   endtask
 
   initial begin
-    errors      = 0;
-    cycle       = 0;
-    rst_n       = 1'b0;
-    lag_free    = 1'b0;
-    mshr_hold   = '0;
-    wbb_hold    = '0;
-    way_mask    = '1;
-    req_valid   = 1'b0;
-    req         = '0;
-    wdata       = '0;
-    fill_valid  = 1'b0;
-    fill        = '0;
-    fill_data   = '0;
-    snp_valid   = 1'b0;
-    snp         = '0;
-    vict_n      = 0;
-    vict_data_n = 0;
-    rnd_on      = 1'b0;
-    rnd_drain   = 1'b0;
+    errors        = 0;
+    cycle         = 0;
+    rst_n         = 1'b0;
+    lag_free      = 1'b0;
+    mshr_hold     = '0;
+    wbb_hold      = '0;
+    way_mask      = '1;
+    req_valid     = 1'b0;
+    req           = '0;
+    wdata         = '0;
+    fill_valid    = 1'b0;
+    fill          = '0;
+    fill_data     = '0;
+    snp_valid     = 1'b0;
+    snp           = '0;
+    vict_n        = 0;
+    vict_data_n   = 0;
+    rnd_on        = 1'b0;
+    rnd_drain     = 1'b0;
+    rnd_walk_on   = 1'b0;
+    walk          = '0;
+    walk_q        = 4;
+    walk_stale    = 1'b0;
+    wake_n        = 0;
+    mshr_release  = '0;
+    flip_on       = 1'b0;
+    flip_region   = '0;
+    flip_bias     = BIAS_HOST;
+    srv_on        = 1'b0;
+    srv_hold_mshr = 1'b0;
+    srv_hold_wbb  = 1'b0;
+    srv_filling   = 1'b0;
+    walk_mshr_max = 0;
+    walk_wbb_max  = 0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       hits[p]   = 0;
       misses[p] = 0;
@@ -1232,7 +2084,15 @@ module rdc_tag_bank_tb;
     t_wbb_full();
     t_snoops();
     t_snoop_wbb();
+    t_walk_flush();
+    t_walk_inval();
+    t_walk_quota();
+    t_walk_to_host();
+    t_walk_to_device();
+    t_walk_rate();
+    t_walk_bypass();
     t_random(4000);
+    t_random(30000, 1'b1);
     step(5);
     if (errors == 0) begin
       $display("PASS");
