@@ -25,8 +25,9 @@ Units
        port/bank matching and the result crossbar
    * - Tag pipeline
      - ``rdc_tag_bank`` x4
-     - One operation per cycle: port requests, fills, snoops. Hit, miss,
-       merge and park decisions, victim choice under the way mask
+     - One operation per cycle: port requests, fills, snoops, walk ops. Hit,
+       miss, merge, hold and park decisions, victim choice under the way
+       mask, the bank walker of flips and range operations
    * - Data array
      - ``rdc_data_bank`` x4
      - 32 data macros per bank, way ``w`` in macro pair ``2w``, ``2w+1``
@@ -98,10 +99,11 @@ Cycle names follow a read hit. Every bank runs the same stages.
      - AR handshake at the port
    * - C1
      - 4x4 match in ``rdc_dispatch``; the bank's input arbiter picks a fill,
-       a snoop or the matched port request and drives the tag SRAM address
+       a snoop, the matched port request or a walk op and drives the tag
+       SRAM address
    * - C2
-     - Tag row out of the SRAM, 16-way compare, MSHR CAM, writeback-buffer
-       CAM, bias lookup
+     - Tag row out of the SRAM, 16-way compare, 16-way range compare of the
+       walk, MSHR CAM, writeback-buffer CAM, bias lookup, hold check
    * - C3
      - Decision (hit, miss with allocation and victim, merge, park), victim
        choice, data SRAM address, commands to the miss tracker and the
@@ -169,6 +171,9 @@ in the ports' slots, so it can never fill.
    * - ``WAIT_WBB_ANY``
      - Dirty victim and no free writeback entry
      - Some entry of the bank freed
+   * - ``WAIT_HOLD``
+     - Region held by a flip (see `Holds`_)
+     - A set of the bank done, or a phase change
 
 The bank decides a park in C3 from state it looked up in C2 and returns it in
 C5. To avoid a lost wake-up, the port also checks the wake events of the
@@ -196,6 +201,12 @@ Dirty host-bias lines go to the writeback buffer for DirtyEvict, clean E
 host-bias lines for CleanEvict, dirty device-bias lines for a device-memory
 write, and clean S or clean device-bias lines are dropped.
 
+In a region that is TO_DEVICE, a miss sends RdOwn (RdOwnNoData for a
+full-line write) with ``to_device`` set, so that the slice installs the line
+device-bias. A request whose line has a walker miss parks with ``WAIT_MSHR``
+on it, because a walker miss has no requester to merge behind. A tag-only
+fill (the end of a walker upgrade) writes the tag entry and leaves the data.
+
 Host GO and data are registered in ``rdc_host_req`` and again in the slice
 before they change an MSHR. Host data is written into the MSHR's host-data
 row of the fill buffer with one write and never waits. The first waiting requester receives it straight
@@ -210,6 +221,143 @@ epoch it was decided under, and ``rdc_spec`` compares it with the MSHR's
 current epoch when it records the spec ID. If the attempt has moved on the
 ID is squashed at once, and if GO arrived in the meantime it is committed at
 once.
+
+Bank walker
+-----------
+
+Each tag bank has its own walker, ``rdc_tag_bank_walk``, which carries out
+the walk phase of flips and range operations. It runs from the
+``i_walk.start`` pulse until its bank is finished, then raises
+``o_walk_done`` until the next start. The walker issues walk ops into the
+bank's pipeline. A walk op reads its set like any other op and is decided in
+C3, with the same bypasses of older tag writes, allocations and victim
+hand-offs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Operation
+     - Walk
+     - Ways or lines acted on
+   * - ``WALK_TO_HOST``
+     - Sets 0 to 255, urgent sets first
+     - Every valid way in range
+   * - ``WALK_INVAL``
+     - Sets 0 to 255
+     - Every valid way in range
+   * - ``WALK_FLUSH``
+     - Sets 0 to 255
+     - Every M way in range
+   * - ``WALK_TO_DEVICE``
+     - The region's 8,192 lines of the bank, in address order
+     - See the line walk table
+
+Only one walk op is in flight. The next one is issued once the outcome of
+the last has been registered in C4, so a walk op takes at least four cycles.
+This costs little, because a walk is limited by its quota of misses and
+writeback entries, not by the pipeline.
+
+Slots
+~~~~~
+
+A walk op takes a slot that no fill, snoop or port request wants. Once the
+walker has waited 15 cycles it drops ``o_req_ready`` and takes the 16th
+cycle, so it gets at least one slot in 16. Fills and snoops keep their
+priority, and a slot taken by a tag write is lost to everyone.
+
+Set walk
+~~~~~~~~
+
+The range compare of all 16 ways runs in C2 against the tag row read from
+the SRAM and is registered. In C3 the ways written by the ops in C4 and C5 are
+corrected. A valid entry written by an op always holds that op's own line,
+and the range match of that line travels with the op. Reserved ways are
+removed, and the lowest remaining way is taken. It leaves like a victim, by
+its own bias:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Walk action
+   * - M, host-bias
+     - Invalidate, DirtyEvict with data read in C4
+   * - M, device-bias
+     - Invalidate, device-memory write with data read in C4
+   * - E, host-bias
+     - Invalidate and CleanEvict (invalidate and device-to-host walks)
+   * - Other
+     - Invalidate, nothing sent
+
+The writeback entry must be free and within the walk quota. If it is not,
+the op changes nothing. A set stays current, and is walked again, until a
+walk op finds no way in range left. Its done bit is then set. A set that is
+already done is skipped.
+
+Line walk
+~~~~~~~~~
+
+Each op looks up one line, ``base`` with line bits [14:2] stepping and the
+bank bits equal to the bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lookup
+     - Action
+     - Next
+   * - Tag hit, E or M
+     - Set the entry's device bit (tag write) if clear
+     - Next line
+   * - MSHR hit (own commands in C4 and C5 included)
+     - None
+     - Next line
+   * - Writeback-buffer hit or victim in flight
+     - None
+     - Same line again
+   * - Tag hit S
+     - Walker miss: upgrade, RdOwnNoData, the S way
+     - Next line
+   * - Miss
+     - Walker miss: RdOwnNoData, no victim, no way reserved
+     - Next line
+
+A walker miss needs a free MSHR within the walk quota. If there is none, the
+same line is walked again.
+
+Quota
+~~~~~
+
+A walk op allocates a walker miss only when ``i_walk_mshr_avail`` is set, and
+a walker writeback entry only when ``i_walk_wbb_avail`` is set. These may be
+a cycle stale, so the op also requires that no walker command of its own
+bank is in C4 or C5, where the units have not yet counted it.
+
+Holds
+~~~~~
+
+In C2 the bank checks the bias of the request's region, the phase and the
+done bit of the set. A port request is held, hits included, in these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region state
+     - Held when
+   * - TO_HOST
+     - The phase is not PHASE_WALK, or the set's done bit is clear
+   * - TO_DEVICE
+     - The phase is PHASE_SNAP or PHASE_DRAIN
+
+A held request parks with ``WAIT_HOLD``. A TO_HOST request in a done set is
+served as HOST. A TO_HOST request held in the walk phase puts its set on an
+urgent list of four sets, which the walker takes ahead of the set order. The
+bank pulses ``o_wake_hold`` in the cycle after a set of a device-to-host walk
+becomes done and in the cycle after ``i_walk.phase`` changes. Both come no
+earlier than the change that the request missed, so the port's wake history
+covers the race. The done bits are cleared in the snapshot phase and at the
+start pulse.
 
 Snoops
 ------
