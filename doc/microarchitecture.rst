@@ -103,11 +103,11 @@ Cycle names follow a read hit. Every bank runs the same stages.
        SRAM address
    * - C2
      - Tag row out of the SRAM, 16-way compare, 16-way range compare of the
-       walk, MSHR CAM, writeback-buffer CAM, bias lookup, hold check
+       walk, MSHR CAM, writeback-buffer CAM, bias lookup, hold check, data
+       SRAM way and write, registered at the data macros
    * - C3
      - Decision (hit, miss with allocation and victim, merge, park), victim
-       choice, data SRAM address, commands to the miss tracker and the
-       writeback buffer
+       choice, commands to the miss tracker and the writeback buffer
    * - C4
      - Data SRAM access, way select
    * - C5
@@ -121,6 +121,21 @@ C2 and C3 to the same set see older in-flight tag writes, allocations and
 victim hand-offs through a bypass instead of re-reading the SRAM. A tag hit
 wins over an MSHR hit. Because a fill's tag write is bypassed to younger
 operations of the same set, no merge reaches an MSHR after its fill.
+
+The data macros take their address, enable, write enable and write data from
+registers loaded in C2, so that the macro pins see no decision logic. C2
+chooses the way from the tag row with the tag write of the operation in C4
+applied, because the operation in C3 is still deciding. A read takes the hit
+way (or the way of a fill of the same line in C3), else the victim way, or
+the way a set walk will act on. The operation in C3 can move the victim or
+the walk way of the same set. C3 therefore compares the way it needs with the
+way read. For a dirty victim that differs, the port request parks with
+``WAIT_NOW`` and the walk op walks its set again. Clean victims need no data.
+A write is issued from C2 only when C3 is bound to make it. This is either a
+fill or a full-line write hit on E or M with no operation of the same set in
+C3 and no pending merge write to the way. Every other write hit reads,
+merges in C4 and writes in C6, in the slot that its tag write or merge left
+empty at issue.
 
 Port front end
 --------------

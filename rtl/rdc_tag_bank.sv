@@ -115,6 +115,11 @@ module rdc_tag_bank
 
   typedef tag_entry_t [NUM_WAYS-1:0] tag_row_t;
 
+  // Lines a set walk acts on
+  function automatic logic walk_acts(input line_state_e state, input walk_op_e op);
+    return (state != LINE_I) && ((op != WALK_FLUSH) || (state == LINE_M));
+  endfunction
+
   // Reset walk
   logic                         init_r;
   logic       [      SET_W-1:0] init_set_r;
@@ -166,6 +171,25 @@ module rdc_tag_bank
   logic       [   NUM_WAYS-1:0] c2_hit;
   logic       [      WAY_W-1:0] c2_hit_way;
   wdata_t                       c2_wdata;
+  logic                         c2_seq_a;
+  logic                         c2_leq_a;
+  logic                         c2_seq_b;
+  logic                         c2_leq_b;
+  tag_row_t                     c2_row;
+  logic       [   NUM_WAYS-1:0] c2_hit_b;
+  logic                         c2_fill_ahead;
+  logic                         c2_hit_any;
+  logic       [      WAY_W-1:0] c2_hit_way_b;
+  logic       [   NUM_WAYS-1:0] c2_rsv;
+  logic       [   NUM_WAYS-1:0] c2_row_valid;
+  logic       [   NUM_WAYS-1:0] c2_eligible;
+  logic       [      WAY_W-1:0] c2_vic_way;
+  logic       [   NUM_WAYS-1:0] c2_walk_next;
+  logic       [   NUM_WAYS-1:0] c2_walk_cand;
+  logic       [      WAY_W-1:0] c2_walk_way;
+  logic       [      WAY_W-1:0] c2_way;
+  logic                         c2_direct_write;
+  logic                         c2_we;
 
   // Decide (C3)
   logic                         c3_valid_r;
@@ -182,6 +206,10 @@ module rdc_tag_bank
   logic                         c3_hold_r;
   logic                         c3_urgent_r;
   logic                         c3_mshr_walk_r;
+  logic       [      WAY_W-1:0] c3_read_way_r;
+  logic                         c3_direct_write_r;
+  logic                         vic_read_ok;
+  logic                         walk_read_ok;
   logic                         c3_seq_a_r;
   logic                         c3_leq_a_r;
   logic                         c3_seq_b_r;
@@ -226,7 +254,6 @@ module rdc_tag_bank
   logic                         dec_data_we;
   logic                         dec_data_rd;
   logic       [      WAY_W-1:0] dec_data_way;
-  logic       [      WAY_W-1:0] array_way;
   logic                         dec_rmw;
   logic                         dec_byp_c5;
   logic                         dec_byp_c6;
@@ -292,8 +319,11 @@ module rdc_tag_bank
   logic                         c5_snp_valid_r;
   snp_res_t                     c5_snp_res_r;
   logic                         c6_rmw_r;
-  logic       [      SET_W-1:0] c6_set_r;
-  logic       [      WAY_W-1:0] c6_way_r;
+  logic                         data_en_r;
+  logic                         data_we_r;
+  logic       [      SET_W-1:0] data_set_r;
+  logic       [      WAY_W-1:0] data_way_r;
+  logic       [     DATA_W-1:0] data_wdata_r;
   logic       [     DATA_W-1:0] c6_data_r;
 
   // ---------------------------------------------------------------------------
@@ -460,6 +490,7 @@ module rdc_tag_bank
       .i_outcome_advance(c4_walk_advance_r),
       .i_row            (tag_rrow),
       .i_line           (c2_op_r.line),
+      .o_next_cand      (c2_walk_next),
       .o_cand           (c3_walk_cand_r),
       .o_line_match     (c3_line_match_r),
       .i_hold_set       (c2_op_r.line[SET_W-1:0]),
@@ -480,6 +511,112 @@ module rdc_tag_bank
       c2_wdata.strb = '0;
     end
   end
+
+
+  // ---------------------------------------------------------------------------
+  // C2: data-array access of the op, registered at the macros
+  // ---------------------------------------------------------------------------
+
+  // The way is chosen from the row with the tag write of the op in C4. The op
+  // in C3 is still deciding, so where it can change the choice C3 checks the
+  // way read and replays the op. A write is only issued when C3 is bound to
+  // make it: a full-line write hit with no op of the same set in C3.
+  assign c2_seq_a = c2_op_r.line[SET_W-1:0] == c3_op_r.line[SET_W-1:0];
+  assign c2_leq_a = c2_op_r.line == c3_op_r.line;
+  assign c2_seq_b = c2_op_r.line[SET_W-1:0] == c4_line_r[SET_W-1:0];
+  assign c2_leq_b = c2_op_r.line == c4_line_r;
+
+  always_comb begin
+    c2_row   = tag_rrow;
+    c2_hit_b = c2_hit;
+    if (c4_tag_we_r && c2_seq_b) begin
+      c2_row[c4_tag_way_r]   = c4_tag_entry_r;
+      c2_hit_b[c4_tag_way_r] = c2_leq_b && (c4_tag_entry_r.state != LINE_I);
+    end
+  end
+
+  // A fill of this line in C3 makes it hit in the fill way
+  assign c2_fill_ahead = c3_valid_r && (c3_op_r.kind == OP_FILL) && c2_leq_a;
+  assign c2_hit_any = (|c2_hit_b) || c2_fill_ahead;
+
+  always_comb begin
+    c2_hit_way_b = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (c2_hit_b[w]) begin
+        c2_hit_way_b = WAY_W'(w);
+      end
+    end
+    if (c2_fill_ahead) begin
+      c2_hit_way_b = c3_op_r.way;
+    end
+  end
+
+  // Victim and walk ways without the op in C3
+  always_comb begin
+    c2_rsv = i_rsv_ways;
+    if (c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC) && (!c4_cmd_r.walk || c4_cmd_r.upgrade) &&
+        c2_seq_b) begin
+      c2_rsv[c4_cmd_r.way] = 1'b1;
+    end
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      c2_row_valid[w] = c2_row[w].state != LINE_I;
+    end
+  end
+
+  assign c2_eligible = i_way_mask[c2_op_r.part] & ~c2_rsv;
+
+  always_comb begin
+    c2_walk_cand = c2_walk_next;
+    if (c4_tag_we_r && c2_seq_b) begin
+      c2_walk_cand[c4_tag_way_r] = c4_line_match_r && walk_acts(c4_tag_entry_r.state, walk_op);
+    end
+    c2_walk_cand = c2_walk_cand & ~c2_rsv;
+    c2_walk_way  = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (c2_walk_cand[w]) begin
+        c2_walk_way = WAY_W'(w);
+      end
+    end
+  end
+
+  always_comb begin
+    unique case (c2_op_r.kind)
+      OP_FILL: c2_way = c2_op_r.way;
+      OP_WALK: c2_way = c2_walk_way;
+      default: c2_way = c2_hit_any ? c2_hit_way_b : c2_vic_way;
+    endcase
+  end
+
+  assign c2_direct_write = (c2_op_r.kind == OP_PORT) && c2_op_r.write && (&c2_wdata.strb) &&
+                           !c2_hold && (|c2_hit_b) && !(c3_valid_r && c2_seq_a) &&
+                           (c2_row[c2_hit_way_b].state inside {LINE_E, LINE_M}) &&
+                           !(c4_rmw_r && c2_seq_b && (c4_data_way_r == c2_hit_way_b));
+  assign c2_we = ((c2_op_r.kind == OP_FILL) && !c2_op_r.tag_only) || c2_direct_write;
+
+  // Data array port: the C6 RMW write uses the slot left empty at issue
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      data_en_r <= 1'b0;
+      data_we_r <= 1'b0;
+    end else begin
+      data_en_r <= c5_rmw_r || c2_valid_r;
+      data_we_r <= c5_rmw_r || (c2_valid_r && c2_we);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    data_set_r        <= c5_rmw_r ? c5_set_r : c2_op_r.line[SET_W-1:0];
+    data_way_r        <= c5_rmw_r ? c5_data_way_r : c2_way;
+    data_wdata_r      <= c5_rmw_r ? c5_data_r : c2_wdata.data;
+    c3_read_way_r     <= c2_way;
+    c3_direct_write_r <= c2_direct_write;
+  end
+
+  assign o_data_en    = data_en_r;
+  assign o_data_we    = data_we_r;
+  assign o_data_set   = data_set_r;
+  assign o_data_way   = data_way_r;
+  assign o_data_wdata = data_wdata_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -505,10 +642,10 @@ module rdc_tag_bank
     c3_hold_r <= c2_hold;
     c3_urgent_r <= c2_urgent;
     c3_mshr_walk_r <= i_cam.walk;
-    c3_seq_a_r <= c2_op_r.line[SET_W-1:0] == c3_op_r.line[SET_W-1:0];
-    c3_leq_a_r <= c2_op_r.line == c3_op_r.line;
-    c3_seq_b_r <= c2_op_r.line[SET_W-1:0] == c4_line_r[SET_W-1:0];
-    c3_leq_b_r <= c2_op_r.line == c4_line_r;
+    c3_seq_a_r <= c2_seq_a;
+    c3_leq_a_r <= c2_leq_a;
+    c3_seq_b_r <= c2_seq_b;
+    c3_leq_b_r <= c2_leq_b;
     c3_wdata_r <= c2_wdata;
   end
 
@@ -589,9 +726,6 @@ module rdc_tag_bank
 
   // Set walk: ways in range from C2, corrected for the in-flight tag writes.
   // A written entry that is valid holds its writer's line.
-  function automatic logic walk_acts(input line_state_e state, input walk_op_e op);
-    return (state != LINE_I) && ((op != WALK_FLUSH) || (state == LINE_M));
-  endfunction
 
   always_comb begin
     walk_cand = c3_walk_cand_r;
@@ -620,16 +754,19 @@ module rdc_tag_bank
   assign walk_wbb_ok = i_walk_wbb_avail && !(c4_vict_valid_r && c4_vict_r.walk) && !c5_walk_vict_r;
 
   rdc_tag_bank_victim u_victim (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_set      (c3_op_r.line[SET_W-1:0]),
-      .i_next_set (c2_op_r.line[SET_W-1:0]),
-      .i_eligible (eligible),
-      .i_valid    (row_valid),
-      .o_found    (vic_found),
-      .o_way      (vic_way),
-      .i_touch    (dec_touch),
-      .i_touch_way(dec_touch_way)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_set          (c3_op_r.line[SET_W-1:0]),
+      .i_next_set     (c2_op_r.line[SET_W-1:0]),
+      .i_eligible     (eligible),
+      .i_valid        (row_valid),
+      .o_found        (vic_found),
+      .o_way          (vic_way),
+      .i_next_eligible(c2_eligible),
+      .i_next_valid   (c2_row_valid),
+      .o_next_way     (c2_vic_way),
+      .i_touch        (dec_touch),
+      .i_touch_way    (dec_touch_way)
   );
 
   // Pending RMW writes of the ops in C4 and C5
@@ -664,6 +801,8 @@ module rdc_tag_bank
       .i_hit          (hit_any),
       .i_hit_way      (hit_way),
       .i_rmw_pending  (rmw_pending),
+      .i_direct_write (c3_direct_write_r),
+      .i_vic_read_ok  (vic_read_ok),
       .i_mshr_hit     (c3_mshr_hit_r),
       .i_mshr_idx     (c3_mshr_idx_r),
       .i_merge_blocked(c3_merge_blocked_r),
@@ -681,6 +820,7 @@ module rdc_tag_bank
       .i_walk_way     (walk_way),
       .i_walk_mshr_ok (walk_mshr_ok),
       .i_walk_wbb_ok  (walk_wbb_ok),
+      .i_walk_read_ok (walk_read_ok),
       .i_mshr_free    (mshr_free),
       .i_mshr_stale   (mshr_stale),
       .i_mshr_free_idx(i_mshr_free_idx),
@@ -846,8 +986,6 @@ module rdc_tag_bank
     c5_res_r        <= c4_res_r;
     c5_snp_res_r    <= c4_snp_res_r;
     c5_line_match_r <= c4_line_match_r;
-    c6_set_r        <= c5_set_r;
-    c6_way_r        <= c5_data_way_r;
     c6_data_r       <= c5_data_r;
     if (c4_data_rd_r) begin
       c5_data_r <= c4_line;
@@ -866,19 +1004,9 @@ module rdc_tag_bank
   assign o_vict_data_idx = c5_vict_idx_r;
   assign o_vict_data = c5_data_r;
 
-  // Every op in C3 reads the way it may need before its decision is known,
-  // so that the park and allocation logic stays off the enable and way pins
-  // of the macros. A read changes nothing, and only dec_data_rd takes the
-  // data it returns. Writes stay exact.
-  assign array_way = (c3_op_r.kind == OP_FILL) ? c3_op_r.way :
-                     (c3_op_r.kind == OP_WALK) ? walk_way : hit_any ? hit_way : vic_way;
-
-  // Data array port: the C6 RMW write uses the slot left empty at issue
-  assign o_data_en = c6_rmw_r || c3_valid_r;
-  assign o_data_we = c6_rmw_r || dec_data_we;
-  assign o_data_set = c6_rmw_r ? c6_set_r : c3_op_r.line[SET_W-1:0];
-  assign o_data_way = c6_rmw_r ? c6_way_r : array_way;
-  assign o_data_wdata = c6_rmw_r ? c6_data_r : c3_wdata_r.data;
+  // The way read in C3 must be the one the decision uses
+  assign vic_read_ok = vic_way == c3_read_way_r;
+  assign walk_read_ok = walk_way == c3_read_way_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -915,10 +1043,16 @@ module rdc_tag_bank
   a_data_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c6_rmw_r |-> !c3_valid_r);
 
-  // The early array access covers the decided one
+  // The registered array access is exactly the decided one
   a_data_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dec_data_en |-> c3_valid_r && (array_way == dec_data_way));
+      dec_data_en |-> c3_valid_r && data_en_r && (data_way_r == dec_data_way) &&
+      (data_we_r == dec_data_we));
+  a_data_write_decided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      data_we_r && !c6_rmw_r |-> dec_data_en && dec_data_we);
+  a_data_rmw_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c6_rmw_r |-> data_en_r && data_we_r);
 
   // Allocation uses free, unreserved resources
   a_alloc_free :

@@ -24,6 +24,8 @@ module rdc_tag_bank_decide
     input logic                      i_hit,
     input logic       [   WAY_W-1:0] i_hit_way,
     input logic                      i_rmw_pending,
+    input logic                      i_direct_write,
+    input logic                      i_vic_read_ok,
 
     // Miss tracker and writeback buffer state
     input logic                  i_mshr_hit,
@@ -53,6 +55,7 @@ module rdc_tag_bank_decide
     input logic     [WAY_W-1:0] i_walk_way,
     input logic                 i_walk_mshr_ok,
     input logic                 i_walk_wbb_ok,
+    input logic                 i_walk_read_ok,
 
     // Port result
     output logic      o_res_valid,
@@ -258,7 +261,7 @@ module rdc_tag_bank_decide
 
     // Set walk: invalidate the first way in range, the way leaves like a victim
     if (i_walk_op && i_walk_set && i_walk_found) begin
-      if (!walk_needs_entry || (i_wbb_free && i_walk_wbb_ok)) begin
+      if ((!walk_needs_entry || (i_wbb_free && i_walk_wbb_ok)) && (!walk_dirty || i_walk_read_ok)) begin
         o_tag_we          = 1'b1;
         o_tag_way         = i_walk_way;
         o_tag_entry       = walk_entry;
@@ -317,7 +320,7 @@ module rdc_tag_bank_decide
         o_res_valid       = 1'b1;
         o_res.kind        = RES_WRITE;
         o_data_en         = 1'b1;
-        o_rmw             = !full_line || i_rmw_pending;
+        o_rmw             = !full_line || i_rmw_pending || !i_direct_write;
         o_data_we         = !o_rmw;
         o_touch           = 1'b1;
         o_evt.hit[i_port] = 1'b1;
@@ -370,6 +373,10 @@ module rdc_tag_bank_decide
       end else if (vic_needs_entry && !i_wbb_free) begin
         o_res_valid     = 1'b1;
         o_res.wait_kind = wbb_wait;
+      end else if (vic_dirty && !i_vic_read_ok) begin
+        // The op ahead moved the victim off the way read for its data
+        o_res_valid     = 1'b1;
+        o_res.wait_kind = WAIT_NOW;
       end else begin
         // Miss: allocate, and the victim leaves now
         o_cmd_valid        = 1'b1;

@@ -15,6 +15,11 @@ module rdc_tag_bank_victim
     output logic                o_found,
     output logic [   WAY_W-1:0] o_way,
 
+    // Early choice for the set behind, without the update of the op ahead
+    input  logic [NUM_WAYS-1:0] i_next_eligible,
+    input  logic [NUM_WAYS-1:0] i_next_valid,
+    output logic [   WAY_W-1:0] o_next_way,
+
     // Recency update of the same set
     input logic             i_touch,
     input logic [WAY_W-1:0] i_touch_way
@@ -32,10 +37,6 @@ module rdc_tag_bank_victim
   logic [  TREE_W-1:0]             read_tree_r;
   logic [  TREE_W-1:0]             tree;
   logic [  TREE_W-1:0]             tree_nxt;
-  logic [NUM_WAYS-1:0]             invalid;
-  logic [   WAY_W-1:0]             invalid_way;
-  logic [   NODES-1:0]             any;
-  logic [   WAY_W-1:0]             lru_way;
 
   // Read the recency of the next set a cycle early. The held update is
   // written at the end of this cycle, so it is taken from the hold.
@@ -53,43 +54,39 @@ module rdc_tag_bank_victim
   assign touch_hit = touch_r && (touch_set_r == i_set);
   assign tree = touch_hit ? touch_tree_r : read_tree_r;
 
-  // Lowest eligible invalid way
-  assign invalid = i_eligible & ~i_valid;
-
-  always_comb begin
-    invalid_way = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (invalid[w]) begin
-        invalid_way = WAY_W'(w);
-      end
-    end
-  end
-
-  // Eligible ways under every tree node, leaves at NUM_WAYS-1 and up
-  always_comb begin
+  // Lowest eligible invalid way, else follow the tree, skipping subtrees with
+  // no eligible way (leaves at NUM_WAYS-1 and up)
+  function automatic logic [WAY_W-1:0] pick(input logic [TREE_W-1:0] recency,
+                                            input logic [NUM_WAYS-1:0] eligible,
+                                            input logic [NUM_WAYS-1:0] valid);
+    logic [NUM_WAYS-1:0] invalid;
+    logic [NODES-1:0] any;
+    int node;
+    logic go_right;
+    invalid = eligible & ~valid;
     any = '0;
     for (int w = 0; w < NUM_WAYS; w++) begin
-      any[TREE_W+w] = i_eligible[w];
+      any[TREE_W+w] = eligible[w];
     end
     for (int n = TREE_W - 1; n >= 0; n--) begin
       any[n] = any[2*n+1] | any[2*n+2];
     end
-  end
-
-  // Follow the tree, skipping subtrees with no eligible way
-  always_comb begin
-    int   node;
-    logic go_right;
     node = 0;
     for (int level = 0; level < WAY_W; level++) begin
-      go_right = any[2*node+2] && (!any[2*node+1] || tree[node]);
+      go_right = any[2*node+2] && (!any[2*node+1] || recency[node]);
       node = go_right ? 2 * node + 2 : 2 * node + 1;
     end
-    lru_way = WAY_W'(node - TREE_W);
-  end
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (invalid[w]) begin
+        node = TREE_W + w;
+      end
+    end
+    return WAY_W'(node - TREE_W);
+  endfunction
 
   assign o_found = |i_eligible;
-  assign o_way   = (|invalid) ? invalid_way : lru_way;
+  assign o_way = pick(tree, i_eligible, i_valid);
+  assign o_next_way = pick(next_tree, i_next_eligible, i_next_valid);
 
   // Point every node on the path away from the touched way
   always_comb begin

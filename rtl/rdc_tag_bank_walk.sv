@@ -28,6 +28,7 @@ module rdc_tag_bank_walk
     // Range compare of the row read in C2, registered for C3
     input  tag_entry_t [   NUM_WAYS-1:0] i_row,
     input  logic       [BANK_LINE_W-1:0] i_line,
+    output logic       [   NUM_WAYS-1:0] o_next_cand,
     output logic       [   NUM_WAYS-1:0] o_cand,
     output logic                         o_line_match,
 
@@ -231,6 +232,8 @@ module rdc_tag_bank_walk
                 in_range({i_row[w].tag, i_line[SET_W-1:0]}, i_walk.base, i_walk.mask);
     end
   end
+
+  assign o_next_cand = cand;
 
   always_ff @(posedge i_clk) begin
     o_cand       <= cand;
