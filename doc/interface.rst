@@ -243,7 +243,9 @@ speculative.
 A miss takes at most 4 merged requests, from all ports together. A further
 request to the line waits until the line is installed and is then looked up
 again, so it hits. A port has at most 4 speculative deliveries outstanding
-against one miss. When the port has no free speculation ID, a speculative
+against the current attempt of one miss. A delivery of an attempt that was
+discarded (by poison or GO-Retry) does not count, even while its squash is
+still to be emitted. When the port has no free speculation ID, a speculative
 delivery waits until an ID frees or GO arrives, and after GO it is delivered
 non-speculatively.
 
