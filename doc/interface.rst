@@ -454,6 +454,9 @@ The host must:
   CleanEvict.
 * Write any dirty copy of a line in the device-memory window to device
   memory before it answers RdOwnNoData for that line.
+* Accept RdOwn and RdOwnNoData, while a host-to-device flip of the line's
+  region runs, for a line that it granted in E or M and has not received
+  back. The device drops a clean device-bias line without a message.
 
 Rules for the device
 ~~~~~~~~~~~~~~~~~~~~
@@ -536,8 +539,8 @@ by its own bias, whatever its region's state is by then:
 * A device-bias line is written to device memory when dirty and dropped when
   clean. The device sends nothing to the host for it.
 
-A line filled from device memory, or from the host while its region is
-TO_DEVICE, is device-bias. A host-to-device flip also makes every E and M
+A line filled from device memory, or from the host by a miss that was looked
+up while its region was TO_DEVICE, is device-bias. A host-to-device flip also makes every E and M
 line of its region device-bias (see `Flips`_). Every other line is
 host-bias. Snoops to a line of a DEVICE region are handled as described in
 `Snoops`_. Snoops to the other states, TO_HOST and TO_DEVICE included, are
