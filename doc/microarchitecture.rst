@@ -130,7 +130,10 @@ way (or the way of a fill of the same line in C3), else the victim way, or
 the way a set walk will act on. The operation in C3 can move the victim or
 the walk way of the same set. C3 therefore compares the way it needs with the
 way read. For a dirty victim that differs, the port request parks with
-``WAIT_NOW`` and the walk op walks its set again. Clean victims need no data.
+``WAIT_NOW``. Clean victims need no data. The way mask of the request's
+partition is also taken at issue. A miss that finds the live way masks
+changed since then parks with ``WAIT_NOW``, so every victim is still chosen
+under the masks live in its C3.
 A write is issued from C2 only when C3 is bound to make it. This is either a
 fill or a full-line write hit on E or M with no operation of the same set in
 C3 and no pending merge write to the way. Every other write hit reads,
@@ -284,12 +287,14 @@ priority, and a slot taken by a tag write is lost to everyone.
 Set walk
 ~~~~~~~~
 
-The range compare of all 16 ways runs in C2 against the tag row read from
-the SRAM and is registered. In C3 the ways written by the ops in C4 and C5 are
-corrected. A valid entry written by an op always holds that op's own line,
-and the range match of that line travels with the op. Reserved ways are
-removed, and the lowest remaining way is taken. It leaves like a victim, by
-its own bias:
+The range compare of all 16 ways and the choice of the way run in C2,
+against the tag row read from the SRAM with the tag write of the op in C4
+applied. A valid entry written by an op always holds that op's own line, and
+the range match of that line travels with the op. Reserved ways are
+removed, and the lowest remaining way is taken. If the op in C3 has written a
+tag or allocated in the same set by the time the walk op reaches C3, the
+walk op does nothing and the set is walked again. Otherwise the way leaves
+like a victim, by its own bias:
 
 .. list-table::
    :header-rows: 1

@@ -103,7 +103,6 @@ module rdc_tag_bank
     logic [PORT_W-1:0]      port;
     logic [SLOT_W-1:0]      slot;
     logic                   write;
-    logic [PART_W-1:0]      part;
     logic [MSHR_W-1:0]      mshr;
     logic [WAY_W-1:0]       way;
     line_state_e            state;
@@ -121,210 +120,216 @@ module rdc_tag_bank
   endfunction
 
   // Reset walk
-  logic                         init_r;
-  logic       [      SET_W-1:0] init_set_r;
+  logic                                       init_r;
+  logic       [      SET_W-1:0]               init_set_r;
 
   // Ownership walk
-  logic                         walk_want;
-  logic                         walk_force;
-  logic       [BANK_LINE_W-1:0] walk_line;
-  logic                         walk_set_mode;
-  walk_op_e                     walk_op;
-  logic       [   NUM_WAYS-1:0] c3_walk_cand_r;
-  logic                         c3_line_match_r;
-  logic                         walk_hold_done;
-  logic                         c2_hold;
-  logic                         c2_urgent;
-  logic       [   NUM_WAYS-1:0] walk_cand;
-  logic                         walk_found;
-  logic       [      WAY_W-1:0] walk_way;
-  logic                         walk_mshr_ok;
-  logic                         walk_wbb_ok;
-  logic                         dec_walk_advance;
-  logic                         c4_walk_r;
-  logic                         c4_walk_advance_r;
-  logic                         c4_line_match_r;
-  logic                         c5_line_match_r;
-  logic                         c5_walk_alloc_r;
-  logic                         c5_walk_vict_r;
+  logic                                       walk_want;
+  logic                                       walk_force;
+  logic       [BANK_LINE_W-1:0]               walk_line;
+  logic                                       walk_set_mode;
+  walk_op_e                                   walk_op;
+  logic                                       c3_line_match_r;
+  logic                                       walk_hold_done;
+  logic                                       c2_hold;
+  logic                                       c2_urgent;
+  logic                                       walk_blocked;
+  logic       [      WAY_W-1:0]               c3_walk_way_r;
+  logic                                       c3_walk_found_r;
+  logic                                       walk_mshr_ok;
+  logic                                       walk_wbb_ok;
+  logic                                       dec_walk_advance;
+  logic                                       c4_walk_r;
+  logic                                       c4_walk_advance_r;
+  logic                                       c4_line_match_r;
+  logic                                       c5_walk_alloc_r;
+  logic                                       c5_walk_vict_r;
 
   // Issue (C1)
-  logic                         slot_busy;
-  logic                         take_fill;
-  logic                         take_snp;
-  logic                         take_req;
-  logic                         take_walk;
-  logic                         issue;
-  op_t                          c1_op;
+  logic                                       slot_busy;
+  logic                                       take_fill;
+  logic                                       take_snp;
+  logic                                       take_req;
+  logic                                       take_walk;
+  logic                                       issue;
+  op_t                                        c1_op;
 
   // Tag SRAM
-  logic                         tag_ce;
-  logic                         tag_we;
-  logic       [      SET_W-1:0] tag_addr;
-  tag_row_t                     tag_wrow;
-  tag_row_t                     tag_rrow;
+  logic                                       tag_ce;
+  logic                                       tag_we;
+  logic       [      SET_W-1:0]               tag_addr;
+  tag_row_t                                   tag_wrow;
+  tag_row_t                                   tag_rrow;
 
   // Tag read and compare (C2)
-  logic                         c2_valid_r;
-  op_t                          c2_op_r;
-  logic       [     DATA_W-1:0] c2_fill_data_r;
-  logic       [   NUM_WAYS-1:0] c2_hit;
-  logic       [      WAY_W-1:0] c2_hit_way;
-  wdata_t                       c2_wdata;
-  logic                         c2_seq_a;
-  logic                         c2_leq_a;
-  logic                         c2_seq_b;
-  logic                         c2_leq_b;
-  tag_row_t                     c2_row;
-  logic       [   NUM_WAYS-1:0] c2_hit_b;
-  logic                         c2_fill_ahead;
-  logic                         c2_hit_any;
-  logic       [      WAY_W-1:0] c2_hit_way_b;
-  logic       [   NUM_WAYS-1:0] c2_rsv;
-  logic       [   NUM_WAYS-1:0] c2_row_valid;
-  logic       [   NUM_WAYS-1:0] c2_eligible;
-  logic       [      WAY_W-1:0] c2_vic_way;
-  logic       [   NUM_WAYS-1:0] c2_walk_next;
-  logic       [   NUM_WAYS-1:0] c2_walk_cand;
-  logic       [      WAY_W-1:0] c2_walk_way;
-  logic       [      WAY_W-1:0] c2_way;
-  logic                         c2_direct_write;
-  logic                         c2_we;
+  logic                                       c2_valid_r;
+  op_t                                        c2_op_r;
+  logic       [     DATA_W-1:0]               c2_fill_data_r;
+  logic       [   NUM_WAYS-1:0]               c2_hit;
+  logic       [      WAY_W-1:0]               c2_hit_way;
+  wdata_t                                     c2_wdata;
+  logic                                       c2_seq_a_r;
+  logic                                       c2_leq_a_r;
+  logic                                       c2_seq_b_r;
+  logic                                       c2_leq_b_r;
+  logic                                       c2_seq_a;
+  logic                                       c2_leq_a;
+  logic                                       c2_seq_b;
+  logic                                       c2_leq_b;
+  tag_row_t                                   c2_row;
+  logic       [   NUM_WAYS-1:0]               c2_hit_b;
+  logic                                       c2_fill_ahead;
+  logic                                       c2_hit_any;
+  logic       [      WAY_W-1:0]               c2_hit_way_b;
+  logic       [   NUM_WAYS-1:0]               c2_rsv;
+  logic       [   NUM_WAYS-1:0]               c2_row_valid;
+  logic       [   NUM_WAYS-1:0]               c2_mask_r;
+  logic       [   NUM_WAYS-1:0]               c2_eligible;
+  logic       [      WAY_W-1:0]               c2_vic_way;
+  logic       [   NUM_WAYS-1:0]               c2_walk_next;
+  logic       [   NUM_WAYS-1:0]               c2_walk_cand;
+  logic       [      WAY_W-1:0]               c2_walk_way;
+  logic       [      WAY_W-1:0]               c2_way;
+  logic                                       c2_direct_write;
+  logic                                       c2_we;
 
   // Decide (C3)
-  logic                         c3_valid_r;
-  op_t                          c3_op_r;
-  tag_row_t                     c3_row_r;
-  logic       [   NUM_WAYS-1:0] c3_hit_r;
-  logic       [      WAY_W-1:0] c3_hit_way_r;
-  logic                         c3_mshr_hit_r;
-  logic       [     MSHR_W-1:0] c3_mshr_idx_r;
-  logic                         c3_merge_blocked_r;
-  logic       [   NUM_WAYS-1:0] c3_rsv_r;
-  wbb_cam_t                     c3_wbb_r;
-  bias_e                        c3_bias_r;
-  logic                         c3_hold_r;
-  logic                         c3_urgent_r;
-  logic                         c3_mshr_walk_r;
-  logic       [      WAY_W-1:0] c3_read_way_r;
-  logic                         c3_direct_write_r;
-  logic                         vic_read_ok;
-  logic                         walk_read_ok;
-  logic                         c3_seq_a_r;
-  logic                         c3_leq_a_r;
-  logic                         c3_seq_b_r;
-  logic                         c3_leq_b_r;
-  wdata_t                       c3_wdata_r;
-  logic                         a_tag;
-  logic                         b_tag;
-  tag_row_t                     row;
-  logic       [   NUM_WAYS-1:0] hit_b;
-  logic       [   NUM_WAYS-1:0] hit;
-  logic                         hit_any;
-  logic       [      WAY_W-1:0] hit_way;
-  logic                         own_a_mshr;
-  logic                         own_b_mshr;
-  logic                         own_mshr;
-  logic       [     MSHR_W-1:0] own_mshr_idx;
-  logic                         own_a_wbb;
-  logic                         own_b_wbb;
-  logic                         own_wbb;
-  logic       [      WBB_W-1:0] own_wbb_idx;
-  logic                         mshr_stale;
-  logic                         mshr_free;
-  logic                         wbb_stale;
-  logic                         wbb_free;
-  logic       [   NUM_WAYS-1:0] rsv;
-  logic       [   NUM_WAYS-1:0] row_valid;
-  logic       [   NUM_WAYS-1:0] eligible;
-  logic                         vic_found;
-  logic       [      WAY_W-1:0] vic_way;
-  logic                         a_rmw;
-  logic                         b_rmw;
-  logic                         rmw_pending;
-  tag_entry_t                   fill_entry;
+  logic                                       c3_valid_r;
+  op_t                                        c3_op_r;
+  tag_row_t                                   c3_row_r;
+  logic       [   NUM_WAYS-1:0]               c3_hit_r;
+  logic       [      WAY_W-1:0]               c3_hit_way_r;
+  logic                                       c3_mshr_hit_r;
+  logic       [     MSHR_W-1:0]               c3_mshr_idx_r;
+  logic                                       c3_merge_blocked_r;
+  logic       [   NUM_WAYS-1:0]               c3_rsv_r;
+  wbb_cam_t                                   c3_wbb_r;
+  bias_e                                      c3_bias_r;
+  logic                                       c3_hold_r;
+  logic                                       c3_urgent_r;
+  logic                                       c3_mshr_walk_r;
+  logic       [   NUM_WAYS-1:0]               c3_mask_r;
+  logic       [  NUM_PARTS-1:0][NUM_WAYS-1:0] mask_last_r;
+  logic                                       mask_chg_r;
+  logic                                       mask_moved;
+  logic       [      WAY_W-1:0]               c3_read_way_r;
+  logic                                       c3_direct_write_r;
+  logic                                       vic_read_ok;
+  logic                                       c3_seq_a_r;
+  logic                                       c3_leq_a_r;
+  logic                                       c3_seq_b_r;
+  logic                                       c3_leq_b_r;
+  wdata_t                                     c3_wdata_r;
+  logic                                       a_tag;
+  logic                                       b_tag;
+  tag_row_t                                   row;
+  logic       [   NUM_WAYS-1:0]               hit_b;
+  logic       [   NUM_WAYS-1:0]               hit;
+  logic                                       hit_any;
+  logic       [      WAY_W-1:0]               hit_way;
+  logic                                       own_a_mshr;
+  logic                                       own_b_mshr;
+  logic                                       own_mshr;
+  logic       [     MSHR_W-1:0]               own_mshr_idx;
+  logic                                       own_a_wbb;
+  logic                                       own_b_wbb;
+  logic                                       own_wbb;
+  logic       [      WBB_W-1:0]               own_wbb_idx;
+  logic                                       mshr_stale;
+  logic                                       mshr_free;
+  logic                                       wbb_stale;
+  logic                                       wbb_free;
+  logic       [   NUM_WAYS-1:0]               rsv;
+  logic       [   NUM_WAYS-1:0]               row_valid;
+  logic       [   NUM_WAYS-1:0]               eligible;
+  logic                                       vic_found;
+  logic       [      WAY_W-1:0]               vic_way;
+  logic                                       a_rmw;
+  logic                                       b_rmw;
+  logic                                       rmw_pending;
+  tag_entry_t                                 fill_entry;
 
   // Decision
-  logic                         dec_res_valid;
-  bank_res_t                    dec_res;
-  logic                         dec_tag_we;
-  logic       [      WAY_W-1:0] dec_tag_way;
-  tag_entry_t                   dec_tag_entry;
-  logic                         dec_data_en;
-  logic                         dec_data_we;
-  logic                         dec_data_rd;
-  logic       [      WAY_W-1:0] dec_data_way;
-  logic                         dec_rmw;
-  logic                         dec_byp_c5;
-  logic                         dec_byp_c6;
-  logic                         dec_cmd_valid;
-  mshr_cmd_t                    dec_cmd;
-  logic                         dec_vict_valid;
-  vict_t                        dec_vict;
-  logic                         dec_vict_data;
-  logic                         dec_snp_valid;
-  snp_res_t                     dec_snp_res;
-  logic                         dec_snp_wbb;
-  logic                         dec_touch;
-  logic       [      WAY_W-1:0] dec_touch_way;
-  logic                         dec_fill_done;
-  bank_evt_t                    dec_evt;
+  logic                                       dec_res_valid;
+  bank_res_t                                  dec_res;
+  logic                                       dec_tag_we;
+  logic       [      WAY_W-1:0]               dec_tag_way;
+  tag_entry_t                                 dec_tag_entry;
+  logic                                       dec_data_en;
+  logic                                       dec_data_we;
+  logic                                       dec_data_rd;
+  logic       [      WAY_W-1:0]               dec_data_way;
+  logic                                       dec_rmw;
+  logic                                       dec_byp_c5;
+  logic                                       dec_byp_c6;
+  logic                                       dec_cmd_valid;
+  mshr_cmd_t                                  dec_cmd;
+  logic                                       dec_vict_valid;
+  vict_t                                      dec_vict;
+  logic                                       dec_vict_data;
+  logic                                       dec_snp_valid;
+  snp_res_t                                   dec_snp_res;
+  logic                                       dec_snp_wbb;
+  logic                                       dec_touch;
+  logic       [      WAY_W-1:0]               dec_touch_way;
+  logic                                       dec_fill_done;
+  bank_evt_t                                  dec_evt;
 
   // Data read and merge (C4)
-  logic       [BANK_LINE_W-1:0] c4_line_r;
-  logic       [     MSHR_W-1:0] c4_mshr_r;
-  logic                         c4_slot_r;
-  logic                         c4_tag_we_r;
-  logic       [      WAY_W-1:0] c4_tag_way_r;
-  tag_entry_t                   c4_tag_entry_r;
-  tag_row_t                     c4_row_r;
-  logic                         c4_rmw_r;
-  logic                         c4_data_rd_r;
-  logic       [      WAY_W-1:0] c4_data_way_r;
-  logic                         c4_byp_c5_r;
-  logic                         c4_byp_c6_r;
-  wdata_t                       c4_wdata_r;
-  logic                         c4_res_valid_r;
-  bank_res_t                    c4_res_r;
-  logic                         c4_cmd_valid_r;
-  mshr_cmd_t                    c4_cmd_r;
-  logic                         c4_vict_valid_r;
-  vict_t                        c4_vict_r;
-  logic                         c4_vict_data_r;
-  logic                         c4_snp_valid_r;
-  snp_res_t                     c4_snp_res_r;
-  logic                         c4_snp_wbb_r;
-  logic                         c4_fill_done_r;
-  bank_evt_t                    c4_evt_r;
-  logic       [     DATA_W-1:0] c4_rdata;
-  logic       [     DATA_W-1:0] c4_line;
+  logic       [      SET_W-1:0]               c4_set_r;
+  logic       [     MSHR_W-1:0]               c4_mshr_r;
+  logic                                       c4_slot_r;
+  logic                                       c4_tag_we_r;
+  logic       [      WAY_W-1:0]               c4_tag_way_r;
+  tag_entry_t                                 c4_tag_entry_r;
+  tag_row_t                                   c4_row_r;
+  logic                                       c4_rmw_r;
+  logic                                       c4_data_rd_r;
+  logic       [      WAY_W-1:0]               c4_data_way_r;
+  logic                                       c4_byp_c5_r;
+  logic                                       c4_byp_c6_r;
+  wdata_t                                     c4_wdata_r;
+  logic                                       c4_res_valid_r;
+  bank_res_t                                  c4_res_r;
+  logic                                       c4_cmd_valid_r;
+  mshr_cmd_t                                  c4_cmd_r;
+  logic                                       c4_vict_valid_r;
+  vict_t                                      c4_vict_r;
+  logic                                       c4_vict_data_r;
+  logic                                       c4_snp_valid_r;
+  snp_res_t                                   c4_snp_res_r;
+  logic                                       c4_snp_wbb_r;
+  logic                                       c4_fill_done_r;
+  bank_evt_t                                  c4_evt_r;
+  logic       [     DATA_W-1:0]               c4_rdata;
+  logic       [     DATA_W-1:0]               c4_line;
 
   // Result (C5) and RMW write (C6)
-  logic                         c5_tag_we_r;
-  logic       [      WAY_W-1:0] c5_tag_way_r;
-  tag_entry_t                   c5_tag_entry_r;
-  logic                         c5_rmw_r;
-  logic       [      WAY_W-1:0] c5_data_way_r;
-  logic       [      SET_W-1:0] c5_set_r;
-  logic                         c5_cmd_valid_r;
-  logic                         c5_alloc_r;
-  logic       [     MSHR_W-1:0] c5_cmd_idx_r;
-  logic       [      WAY_W-1:0] c5_cmd_way_r;
-  logic                         c5_vict_valid_r;
-  logic       [      WBB_W-1:0] c5_vict_idx_r;
-  logic                         c5_vict_data_r;
-  logic       [     DATA_W-1:0] c5_data_r;
-  logic                         c5_res_valid_r;
-  bank_res_t                    c5_res_r;
-  logic                         c5_snp_valid_r;
-  snp_res_t                     c5_snp_res_r;
-  logic                         c6_rmw_r;
-  logic                         data_en_r;
-  logic                         data_we_r;
-  logic       [      SET_W-1:0] data_set_r;
-  logic       [      WAY_W-1:0] data_way_r;
-  logic       [     DATA_W-1:0] data_wdata_r;
-  logic       [     DATA_W-1:0] c6_data_r;
+  logic                                       c5_tag_we_r;
+  logic       [      WAY_W-1:0]               c5_tag_way_r;
+  tag_entry_t                                 c5_tag_entry_r;
+  logic                                       c5_rmw_r;
+  logic       [      WAY_W-1:0]               c5_data_way_r;
+  logic       [      SET_W-1:0]               c5_set_r;
+  logic                                       c5_cmd_valid_r;
+  logic                                       c5_alloc_r;
+  logic       [     MSHR_W-1:0]               c5_cmd_idx_r;
+  logic       [      WAY_W-1:0]               c5_cmd_way_r;
+  logic                                       c5_vict_valid_r;
+  logic       [      WBB_W-1:0]               c5_vict_idx_r;
+  logic                                       c5_vict_data_r;
+  logic       [     DATA_W-1:0]               c5_data_r;
+  logic                                       c5_res_valid_r;
+  bank_res_t                                  c5_res_r;
+  logic                                       c5_snp_valid_r;
+  snp_res_t                                   c5_snp_res_r;
+  logic                                       c6_rmw_r;
+  logic                                       data_en_r;
+  logic                                       data_we_r;
+  logic       [      SET_W-1:0]               data_set_r;
+  logic       [      WAY_W-1:0]               data_way_r;
+  logic       [     DATA_W-1:0]               data_wdata_r;
+  logic       [     DATA_W-1:0]               c6_data_r;
 
   // ---------------------------------------------------------------------------
   // Reset walk
@@ -389,7 +394,6 @@ module rdc_tag_bank
       c1_op.port  = i_req.port;
       c1_op.slot  = i_req.slot;
       c1_op.write = i_req.write;
-      c1_op.part  = i_req.part;
     end
   end
 
@@ -408,7 +412,7 @@ module rdc_tag_bank
     end else if (c4_tag_we_r) begin
       tag_ce   = 1'b1;
       tag_we   = 1'b1;
-      tag_addr = c4_line_r[SET_W-1:0];
+      tag_addr = c4_set_r;
     end
   end
 
@@ -435,6 +439,12 @@ module rdc_tag_bank
   always_ff @(posedge i_clk) begin
     if (issue) begin
       c2_op_r <= c1_op;
+      c2_mask_r <= i_way_mask[i_req.part];
+      // Compare with the ops that will be in C3 and C4 when this one is in C2
+      c2_seq_a_r <= c1_op.line[SET_W-1:0] == c2_op_r.line[SET_W-1:0];
+      c2_leq_a_r <= c1_op.line == c2_op_r.line;
+      c2_seq_b_r <= c1_op.line[SET_W-1:0] == c3_op_r.line[SET_W-1:0];
+      c2_leq_b_r <= c1_op.line == c3_op_r.line;
     end
     if (take_fill) begin
       c2_fill_data_r <= i_fill_data;
@@ -490,8 +500,7 @@ module rdc_tag_bank
       .i_outcome_advance(c4_walk_advance_r),
       .i_row            (tag_rrow),
       .i_line           (c2_op_r.line),
-      .o_next_cand      (c2_walk_next),
-      .o_cand           (c3_walk_cand_r),
+      .o_cand           (c2_walk_next),
       .o_line_match     (c3_line_match_r),
       .i_hold_set       (c2_op_r.line[SET_W-1:0]),
       .o_hold_done      (walk_hold_done),
@@ -521,10 +530,10 @@ module rdc_tag_bank
   // in C3 is still deciding, so where it can change the choice C3 checks the
   // way read and replays the op. A write is only issued when C3 is bound to
   // make it: a full-line write hit with no op of the same set in C3.
-  assign c2_seq_a = c2_op_r.line[SET_W-1:0] == c3_op_r.line[SET_W-1:0];
-  assign c2_leq_a = c2_op_r.line == c3_op_r.line;
-  assign c2_seq_b = c2_op_r.line[SET_W-1:0] == c4_line_r[SET_W-1:0];
-  assign c2_leq_b = c2_op_r.line == c4_line_r;
+  assign c2_seq_a = c2_seq_a_r;
+  assign c2_leq_a = c2_leq_a_r;
+  assign c2_seq_b = c2_seq_b_r;
+  assign c2_leq_b = c2_leq_b_r;
 
   always_comb begin
     c2_row   = tag_rrow;
@@ -563,7 +572,7 @@ module rdc_tag_bank
     end
   end
 
-  assign c2_eligible = i_way_mask[c2_op_r.part] & ~c2_rsv;
+  assign c2_eligible = c2_mask_r & ~c2_rsv;
 
   always_comb begin
     c2_walk_cand = c2_walk_next;
@@ -609,6 +618,8 @@ module rdc_tag_bank
     data_way_r        <= c5_rmw_r ? c5_data_way_r : c2_way;
     data_wdata_r      <= c5_rmw_r ? c5_data_r : c2_wdata.data;
     c3_read_way_r     <= c2_way;
+    c3_walk_way_r     <= c2_walk_way;
+    c3_walk_found_r   <= |c2_walk_cand;
     c3_direct_write_r <= c2_direct_write;
   end
 
@@ -629,6 +640,7 @@ module rdc_tag_bank
   // Stage registers, with same-set and same-line flags against the two ops ahead
   always_ff @(posedge i_clk) begin
     c3_op_r <= c2_op_r;
+    c3_mask_r <= c2_mask_r;
     c3_row_r <= tag_rrow;
     c3_hit_r <= c2_hit;
     c3_hit_way_r <= c2_hit_way;
@@ -722,32 +734,25 @@ module rdc_tag_bank
     end
   end
 
-  assign eligible = i_way_mask[c3_op_r.part] & ~rsv;
+  // The mask was taken at issue. A commit that has changed it since replays
+  // the miss, so every victim is chosen under the live mask.
+  assign mask_moved = (i_way_mask != mask_last_r) || mask_chg_r;
+  assign eligible   = c3_mask_r & ~rsv;
 
-  // Set walk: ways in range from C2, corrected for the in-flight tag writes.
-  // A written entry that is valid holds its writer's line.
-
-  always_comb begin
-    walk_cand = c3_walk_cand_r;
-    if (b_tag) begin
-      walk_cand[c5_tag_way_r] = c5_line_match_r && walk_acts(c5_tag_entry_r.state, walk_op);
-    end
-    if (a_tag) begin
-      walk_cand[c4_tag_way_r] = c4_line_match_r && walk_acts(c4_tag_entry_r.state, walk_op);
-    end
-    walk_cand = walk_cand & ~rsv;
-  end
-
-  always_comb begin
-    walk_way = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (walk_cand[w]) begin
-        walk_way = WAY_W'(w);
-      end
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mask_last_r <= '0;
+      mask_chg_r  <= 1'b1;
+    end else begin
+      mask_last_r <= i_way_mask;
+      mask_chg_r  <= i_way_mask != mask_last_r;
     end
   end
 
-  assign walk_found = |walk_cand;
+  // Set walk: the way was picked in C2 with the op in C5 applied. The op in
+  // C4 may have changed the set since, so the set is walked again.
+  assign walk_blocked = c3_seq_a_r &&
+                        (c4_tag_we_r || (c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC)));
 
   // Walker quota, counting the walker's own commands not yet seen by the units
   assign walk_mshr_ok = i_walk_mshr_avail && !(c4_cmd_valid_r && c4_cmd_r.walk) && !c5_walk_alloc_r;
@@ -803,6 +808,7 @@ module rdc_tag_bank
       .i_rmw_pending  (rmw_pending),
       .i_direct_write (c3_direct_write_r),
       .i_vic_read_ok  (vic_read_ok),
+      .i_mask_moved   (mask_moved),
       .i_mshr_hit     (c3_mshr_hit_r),
       .i_mshr_idx     (c3_mshr_idx_r),
       .i_merge_blocked(c3_merge_blocked_r),
@@ -816,11 +822,11 @@ module rdc_tag_bank
       .i_mshr_walk    (c3_mshr_walk_r),
       .i_walk_set     (walk_set_mode),
       .i_walk_kind    (walk_op),
-      .i_walk_found   (walk_found),
-      .i_walk_way     (walk_way),
+      .i_walk_found   (c3_walk_found_r),
+      .i_walk_way     (c3_walk_way_r),
+      .i_walk_blocked (walk_blocked),
       .i_walk_mshr_ok (walk_mshr_ok),
       .i_walk_wbb_ok  (walk_wbb_ok),
-      .i_walk_read_ok (walk_read_ok),
       .i_mshr_free    (mshr_free),
       .i_mshr_stale   (mshr_stale),
       .i_mshr_free_idx(i_mshr_free_idx),
@@ -859,8 +865,8 @@ module rdc_tag_bank
 
   // Reads of a line whose RMW write is still pending take the merged line
   assign dec_data_rd  = dec_data_en && !dec_data_we;
-  assign dec_byp_c5   = dec_data_rd && a_rmw && (c4_data_way_r == dec_data_way);
-  assign dec_byp_c6   = dec_data_rd && b_rmw && (c5_data_way_r == dec_data_way);
+  assign dec_byp_c5   = a_rmw && (c4_data_way_r == c3_read_way_r);
+  assign dec_byp_c6   = b_rmw && (c5_data_way_r == c3_read_way_r);
 
   // ---------------------------------------------------------------------------
   // C4: tag write, data read, merge
@@ -899,7 +905,7 @@ module rdc_tag_bank
   end
 
   always_ff @(posedge i_clk) begin
-    c4_line_r         <= c3_op_r.line;
+    c4_set_r          <= c3_op_r.line[SET_W-1:0];
     c4_mshr_r         <= c3_op_r.mshr;
     c4_row_r          <= row;
     c4_tag_way_r      <= dec_tag_way;
@@ -976,17 +982,16 @@ module rdc_tag_bank
   end
 
   always_ff @(posedge i_clk) begin
-    c5_tag_way_r    <= c4_tag_way_r;
-    c5_tag_entry_r  <= c4_tag_entry_r;
-    c5_data_way_r   <= c4_data_way_r;
-    c5_set_r        <= c4_line_r[SET_W-1:0];
-    c5_cmd_idx_r    <= c4_cmd_r.idx;
-    c5_cmd_way_r    <= c4_cmd_r.way;
-    c5_vict_idx_r   <= c4_vict_r.idx;
-    c5_res_r        <= c4_res_r;
-    c5_snp_res_r    <= c4_snp_res_r;
-    c5_line_match_r <= c4_line_match_r;
-    c6_data_r       <= c5_data_r;
+    c5_tag_way_r   <= c4_tag_way_r;
+    c5_tag_entry_r <= c4_tag_entry_r;
+    c5_data_way_r  <= c4_data_way_r;
+    c5_set_r       <= c4_set_r;
+    c5_cmd_idx_r   <= c4_cmd_r.idx;
+    c5_cmd_way_r   <= c4_cmd_r.way;
+    c5_vict_idx_r  <= c4_vict_r.idx;
+    c5_res_r       <= c4_res_r;
+    c5_snp_res_r   <= c4_snp_res_r;
+    c6_data_r      <= c5_data_r;
     if (c4_data_rd_r) begin
       c5_data_r <= c4_line;
     end else if (c4_snp_wbb_r) begin
@@ -1006,7 +1011,6 @@ module rdc_tag_bank
 
   // The way read in C3 must be the one the decision uses
   assign vic_read_ok = vic_way == c3_read_way_r;
-  assign walk_read_ok = walk_way == c3_read_way_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -1094,9 +1098,12 @@ module rdc_tag_bank
   a_walk_done_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c3_walk_op && walk_set_mode && dec_walk_advance |-> chk_left == '0);
+  a_walk_way_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_walk_op && walk_set_mode |-> c3_read_way_r == c3_walk_way_r);
   a_walk_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      c3_walk_op && walk_set_mode |-> (walk_cand == chk_left));
+      c3_walk_op && walk_set_mode && c3_walk_found_r && !walk_blocked |-> chk_left[c3_walk_way_r]);
 
   // Walker resources stay within the quota, own commands in flight included
   a_walk_mshr_quota :

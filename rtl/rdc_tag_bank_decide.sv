@@ -26,6 +26,7 @@ module rdc_tag_bank_decide
     input logic                      i_rmw_pending,
     input logic                      i_direct_write,
     input logic                      i_vic_read_ok,
+    input logic                      i_mask_moved,
 
     // Miss tracker and writeback buffer state
     input logic                  i_mshr_hit,
@@ -55,7 +56,7 @@ module rdc_tag_bank_decide
     input logic     [WAY_W-1:0] i_walk_way,
     input logic                 i_walk_mshr_ok,
     input logic                 i_walk_wbb_ok,
-    input logic                 i_walk_read_ok,
+    input logic                 i_walk_blocked,
 
     // Port result
     output logic      o_res_valid,
@@ -140,6 +141,9 @@ module rdc_tag_bank_decide
   assign mshr_wait = i_mshr_stale ? WAIT_NOW : WAIT_MSHR_ANY;
   assign wbb_wait = i_wbb_stale ? WAIT_NOW : WAIT_WBB_ANY;
 
+  // The touched way needs no decision: a fill's way, else the hit or the victim
+  assign o_touch_way = i_fill_op ? i_fill_way : i_hit ? i_hit_way : i_vic_way;
+
   always_comb begin
     o_res_valid       = 1'b0;
     o_res             = '0;
@@ -182,7 +186,6 @@ module rdc_tag_bank_decide
     o_wbb_snp_valid   = 1'b0;
     o_wbb_snp_idx     = i_wbb.idx;
     o_touch           = 1'b0;
-    o_touch_way       = i_hit_way;
     o_fill_done       = 1'b0;
     o_evt             = '0;
     o_walk_advance    = 1'b0;
@@ -202,7 +205,6 @@ module rdc_tag_bank_decide
       o_data_we   = !i_fill_tag_only;
       o_data_way  = i_fill_way;
       o_touch     = 1'b1;
-      o_touch_way = i_fill_way;
       o_fill_done = 1'b1;
     end
 
@@ -260,8 +262,8 @@ module rdc_tag_bank_decide
     end
 
     // Set walk: invalidate the first way in range, the way leaves like a victim
-    if (i_walk_op && i_walk_set && i_walk_found) begin
-      if ((!walk_needs_entry || (i_wbb_free && i_walk_wbb_ok)) && (!walk_dirty || i_walk_read_ok)) begin
+    if (i_walk_op && i_walk_set && !i_walk_blocked && i_walk_found) begin
+      if (!walk_needs_entry || (i_wbb_free && i_walk_wbb_ok)) begin
         o_tag_we          = 1'b1;
         o_tag_way         = i_walk_way;
         o_tag_entry       = walk_entry;
@@ -274,7 +276,7 @@ module rdc_tag_bank_decide
         o_data_en         = walk_dirty;
         o_data_way        = i_walk_way;
       end
-    end else if (i_walk_op && i_walk_set) begin
+    end else if (i_walk_op && i_walk_set && !i_walk_blocked) begin
       o_walk_advance = 1'b1;
     end
 
@@ -367,6 +369,9 @@ module rdc_tag_bank_decide
       end else if (!i_mshr_free) begin
         o_res_valid     = 1'b1;
         o_res.wait_kind = mshr_wait;
+      end else if (i_mask_moved) begin
+        o_res_valid     = 1'b1;
+        o_res.wait_kind = WAIT_NOW;
       end else if (!i_vic_found) begin
         o_res_valid     = 1'b1;
         o_res.wait_kind = WAIT_MSHR_ANY;
@@ -382,7 +387,6 @@ module rdc_tag_bank_decide
         o_cmd_valid        = 1'b1;
         o_evt.miss[i_port] = 1'b1;
         o_touch            = 1'b1;
-        o_touch_way        = i_vic_way;
         o_tag_we           = vic_valid;
         o_tag_way          = i_vic_way;
         o_tag_entry        = vic_entry;

@@ -25,10 +25,9 @@ module rdc_tag_bank_walk
     input logic i_outcome_valid,
     input logic i_outcome_advance,
 
-    // Range compare of the row read in C2, registered for C3
+    // Range compare of the row read in C2, and of the op's line registered for C3
     input  tag_entry_t [   NUM_WAYS-1:0] i_row,
     input  logic       [BANK_LINE_W-1:0] i_line,
-    output logic       [   NUM_WAYS-1:0] o_next_cand,
     output logic       [   NUM_WAYS-1:0] o_cand,
     output logic                         o_line_match,
 
@@ -69,6 +68,8 @@ module rdc_tag_bank_walk
   logic                                    pick_seq;
   logic                                    urgent_known;
   logic                                    urgent_push;
+  logic                                    held_r;
+  logic        [     SET_W-1:0]            held_set_r;
   logic        [    URGENT-1:0]            urgent_free;
   logic                                    set_done_evt;
   logic                                    finish;
@@ -100,14 +101,27 @@ module rdc_tag_bank_walk
 
   // Sets already listed or being walked are not listed again
   always_comb begin
-    urgent_known = cur_valid_r && (cur_set_r == i_urgent_set);
+    urgent_known = cur_valid_r && (cur_set_r == held_set_r);
     for (int u = 0; u < URGENT; u++) begin
-      urgent_known |= urgent_valid_r[u] && (urgent_set_r[u] == i_urgent_set);
+      urgent_known |= urgent_valid_r[u] && (urgent_set_r[u] == held_set_r);
     end
   end
 
-  assign urgent_push = i_urgent_valid && active_r && (op_r == WALK_TO_HOST) && !urgent_known &&
-                       !done_r[i_urgent_set];
+  assign urgent_push = held_r && active_r && (op_r == WALK_TO_HOST) && !urgent_known &&
+                       !done_r[held_set_r];
+
+  // Take the held set a cycle later, off the decide stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= 1'b0;
+    end else begin
+      held_r <= i_urgent_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    held_set_r <= i_urgent_set;
+  end
 
   // First free place after a pop
   always_comb begin
@@ -178,7 +192,7 @@ module rdc_tag_bank_walk
         for (int u = 0; u < URGENT; u++) begin
           if (urgent_free[u]) begin
             urgent_valid_r[u] <= 1'b1;
-            urgent_set_r[u]   <= i_urgent_set;
+            urgent_set_r[u]   <= held_set_r;
           end
         end
       end
@@ -233,10 +247,9 @@ module rdc_tag_bank_walk
     end
   end
 
-  assign o_next_cand = cand;
+  assign o_cand = cand;
 
   always_ff @(posedge i_clk) begin
-    o_cand       <= cand;
     o_line_match <= in_range(i_line, i_walk.base, i_walk.mask);
   end
 

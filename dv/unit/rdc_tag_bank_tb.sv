@@ -1629,29 +1629,99 @@ module rdc_tag_bank_tb;
       walk.phase = PHASE_IDLE;
       walk.op    = WALK_NONE;
     end
-    // A victim handed off just ahead of the walk op does not leave twice
+    // A victim handed off one or two cycles ahead of the walk op leaves once,
+    // and a line snooped away two cycles ahead is not walked
+    for (int gap = 0; gap < 3; gap++) begin
+      walk_reset();
+      lz = rline(151, 0, 31);
+      install_as(0, 0, lz, LINE_M, 1'b0, pattern(363 + gap), way);
+      way_mask[5] = 16'(1 << way);
+      srv_on = 1'b1;
+      srv_lat = 4;
+      walk.op = WALK_INVAL;
+      walk.base = rline(151, 0, 0);
+      walk.mask = REGION_MASK;
+      walk.phase = PHASE_WALK;
+      walk.start = 1'b1;
+      step();
+      walk.start = 1'b0;
+      wait_walker_at(31);
+      if (gap == 2) begin
+        send_snp(7, lz, SNP_INV);
+        // Let the port ready see the snoop gone before the next request
+        #1;
+      end else begin
+        send(1, 2, mk_line(7000, 31), 1'b0, 5);
+      end
+      if (gap >= 1) begin
+        send(1, 3, mk_line(7100, 99));
+      end
+      walk_wait(4000, n);
+      step(10);
+      if (gap == 2) begin
+        check(snp_log[7].rsp == RSP_FWD_M && snp_data_log[7] == pattern(365),
+              "snooped line answered with its data");
+        check(vlog.size() == 0, $sformatf("snooped line not walked, %0d victims", vlog.size()));
+      end else begin
+        check(vlog.size() == 1 && !vlog[0].walk && vlog[0].data == pattern(363 + gap), $sformatf(
+              "gap %0d: victim of a miss leaves once, %0d victims", gap, vlog.size()));
+      end
+      walk.phase = PHASE_IDLE;
+      walk.op    = WALK_NONE;
+    end
+    srv_on = 1'b0;
+  endtask
+
+
+  // A request parked with WAIT_NOW is sent again until it is served
+  task automatic send_until_served(input int port, input int slot,
+                                   input logic [LINE_ADDR_W-1:0] line, input int part,
+                                   output int tries);
+    int key;
+    key   = port * SLOTS + slot;
+    tries = 0;
+    do begin
+      send(port, slot, line, 1'b0, part);
+      settle();
+      tries++;
+    end while (res_n[key] == 1 && res_log[key].kind == RES_PARK &&
+               res_log[key].wait_kind == WAIT_NOW && tries < 4);
+  endtask
+
+  // Victim choice right behind a recency update and behind a way-mask change
+  task automatic t_victim_behind();
+    int way_a, way_b, tries, n;
+    mshr_cmd_t c;
+    logic [LINE_ADDR_W-1:0] la, lb;
+    $display("[%0d] victim choice right behind a touch and a mask change", cycle);
     walk_reset();
-    lz = rline(151, 0, 31);
-    install_as(0, 0, lz, LINE_M, 1'b0, pattern(363), way);
-    way_mask[5] = 16'(1 << way);
-    srv_on  = 1'b1;
-    srv_lat = 4;
-    walk.op    = WALK_INVAL;
-    walk.base  = rline(151, 0, 0);
-    walk.mask  = REGION_MASK;
-    walk.phase = PHASE_WALK;
-    walk.start = 1'b1;
-    step();
-    walk.start = 1'b0;
-    wait_walker_at(31);
-    send(1, 2, mk_line(7000, 31), 1'b0, 5);
-    walk_wait(4000, n);
-    step(10);
-    check(vlog.size() == 1 && !vlog[0].walk && vlog[0].data == pattern(363), $sformatf(
-          "victim of a miss leaves once, %0d victims", vlog.size()));
-    walk.phase = PHASE_IDLE;
-    walk.op    = WALK_NONE;
-    srv_on     = 1'b0;
+    way_mask[3] = 16'h0003;
+    la = mk_line(8000, 44);
+    lb = mk_line(8001, 44);
+    install_as(0, 0, la, LINE_M, 1'b0, pattern(370), way_a, 3);
+    install_as(0, 1, lb, LINE_M, 1'b0, pattern(371), way_b, 3);
+    // B was filled last, so a read of A just ahead makes B the victim
+    n = vlog.size();
+    send(1, 0, la);
+    send_until_served(1, 1, mk_line(8002, 44), 3, tries);
+    expect_read(1, 0, pattern(370), "touch just ahead of the miss");
+    expect_cmd(1, 1, MCMD_ALLOC, c, "miss right behind a touch");
+    check(int'(c.way) == way_b, "victim is the way not touched");
+    check(vlog.size() == n + 1 && vlog[$].line == bank_line(lb) && vlog[$].data == pattern(371),
+          $sformatf("dirty victim B with its data after %0d tries", tries));
+    // A mask changed while the miss is in flight applies to its victim
+    way_mask[4] = 16'h0003;
+    send(2, 0, mk_line(8003, 45), 1'b0, 4);
+    way_mask[4] = 16'h0030;
+    settle();
+    if (res_n[2*SLOTS] == 1) begin
+      expect_park(2, 0, WAIT_NOW, 0, "miss behind a mask change looks again");
+      send(2, 0, mk_line(8003, 45), 1'b0, 4);
+      settle();
+    end
+    expect_cmd(2, 0, MCMD_ALLOC, c, "miss under the new mask");
+    check(c.way inside {4'd4, 4'd5}, $sformatf("victim way %0d inside the new mask", c.way));
+    way_mask = '1;
   endtask
 
   // Saturated port traffic: the walker still takes one slot in 16
@@ -2091,6 +2161,7 @@ module rdc_tag_bank_tb;
     t_walk_to_device();
     t_walk_rate();
     t_walk_bypass();
+    t_victim_behind();
     t_random(4000);
     t_random(30000, 1'b1);
     step(5);
