@@ -379,6 +379,13 @@ earlier than the change that the request missed, so the port's wake history
 covers the race. The done bits are cleared in the snapshot phase and at the
 start pulse.
 
+The bank reads the phase and the region state in the same cycle, so the
+ownership unit must change a region's state and the phase together. A
+request that saw a TO_HOST region in the drain phase is woken only by the
+phase change, and a TO_DEVICE request must never see the idle phase while
+the region is still TO_DEVICE after the drain, because its miss would then
+go to the host.
+
 Snoops
 ------
 
