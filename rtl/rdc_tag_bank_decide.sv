@@ -196,7 +196,7 @@ module rdc_tag_bank_decide
       o_cmd.rd_op = REQ_RD_OWN;
     end
 
-    // Fill: install the line in its reserved way; a tag-only fill keeps the data
+    // Fill: install the line in its reserved way (a tag-only fill keeps the data)
     if (i_fill_op) begin
       o_tag_we    = 1'b1;
       o_tag_way   = i_fill_way;
@@ -306,7 +306,7 @@ module rdc_tag_bank_decide
       end
     end
 
-    // Port request; a held request waits for the flip, hits included
+    // Port request, held while its region flips, hits included
     if (i_port_op && i_hold) begin
       o_res_valid     = 1'b1;
       o_res.wait_kind = WAIT_HOLD;

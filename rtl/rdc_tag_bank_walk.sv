@@ -8,7 +8,7 @@ module rdc_tag_bank_walk
     input logic i_clk,
     input logic i_rst_n,
 
-    // Operation from the ownership unit; the snapshot flag is for the miss tracker
+    // Operation from the ownership unit (the snapshot flag is for the miss tracker)
     /* verilator lint_off UNUSEDSIGNAL */
     input walk_ctl_t i_walk,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -76,7 +76,7 @@ module rdc_tag_bank_walk
   logic        [     SET_W-1:0]            set_nxt;
   logic        [  NUM_WAYS-1:0]            cand;
 
-  // Line compare against base and mask; a mask bit of 1 is compared
+  // Compare a line with base where the mask bit is 1
   function automatic logic in_range(input logic [BANK_LINE_W-1:0] line,
                                     input logic [LINE_ADDR_W-1:0] base,
                                     input logic [LINE_ADDR_W-1:0] mask);

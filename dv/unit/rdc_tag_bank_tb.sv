@@ -371,7 +371,7 @@ module rdc_tag_bank_tb;
     walk_wbb_avail_now &= walk_wbb_cnt < walk_q;
   end
 
-  // Device bias for lines whose two top address bits are set; one region can flip
+  // Device bias for lines whose two top address bits are set, and one region that can flip
   localparam int REGION_LINE_LSB = 15;
 
   bit                                    flip_on;
@@ -1286,7 +1286,7 @@ module rdc_tag_bank_tb;
     srv_on = 1'b0;
   endtask
 
-  // Quota of one walker entry, seen one cycle late; held entries stop the walk
+  // Quota of one walker entry, seen one cycle late, and held entries stop the walk
   task automatic t_walk_quota();
     int way;
     int n;
@@ -1344,7 +1344,7 @@ module rdc_tag_bank_tb;
     install_as(0, 3, h, LINE_E, 1'b0, pattern(333), way);
     srv_on  = 1'b1;
     srv_lat = 4;
-    // Snapshot: the region is held, hits included; other lines are served
+    // Snapshot holds the region, hits included, and serves other lines
     flip_bias  = BIAS_TO_HOST;
     walk.op    = WALK_TO_HOST;
     walk.base  = rline(120, 0, 0);
@@ -1552,7 +1552,7 @@ module rdc_tag_bank_tb;
     walk.op    = WALK_NONE;
     flip_bias  = BIAS_DEVICE;
     step(2);
-    // The S line kept its data; E, M and the upgraded line are device-bias now
+    // Check the upgraded line kept its data and that E, M and it are device-bias
     send(2, 2, ls);
     settle();
     expect_read(2, 2, pattern(342), "upgraded line keeps its data");
