@@ -1724,6 +1724,78 @@ module rdc_tag_bank_tb;
     way_mask = '1;
   endtask
 
+
+  // More held sets than the urgent list holds, then a reset in mid-walk
+  task automatic t_walk_urgent_full();
+    int way;
+    int n;
+    int order[$];
+    int i;
+    logic [LINE_ADDR_W-1:0] l[6];
+    $display("[%0d] walk: urgent list overflow and reset in mid-walk", cycle);
+    walk_reset();
+    flip_on     = 1'b1;
+    flip_region = (LINE_ADDR_W - REGION_LINE_LSB)'(160);
+    flip_bias   = BIAS_DEVICE;
+    for (int k = 0; k < 6; k++) begin
+      l[k] = rline(160, k, 250 - k);
+      install_as(0, k, l[k], LINE_M, 1'b1, pattern(380 + k), way);
+    end
+    srv_on     = 1'b1;
+    srv_lat    = 2;
+    flip_bias  = BIAS_TO_HOST;
+    walk.op    = WALK_TO_HOST;
+    walk.base  = rline(160, 0, 0);
+    walk.mask  = REGION_MASK;
+    walk.phase = PHASE_WALK;
+    walk.start = 1'b1;
+    step();
+    walk.start = 1'b0;
+    for (int k = 0; k < 6; k++) begin
+      send(1, k, l[k]);
+    end
+    settle();
+    for (int k = 0; k < 6; k++) begin
+      expect_park(1, k, WAIT_HOLD, 0, $sformatf("held set %0d", 250 - k));
+    end
+    // The first four held sets are walked ahead of the set order
+    n = 0;
+    while (vlog.size() < 4 && n < 400) begin
+      step();
+      n++;
+    end
+    step(2);
+    check(vlog.size() >= 4, "four urgent sets walked");
+    for (int k = 0; k < 4; k++) begin
+      i = vlog_find(l[k], 0);
+      check(i >= 0 && i < 4 && vlog[i].kind == VICT_DM_WRITE && vlog[i].data == pattern(380 + k),
+            $sformatf("urgent set %0d walked first", 250 - k));
+    end
+    check(!walk_done, "walk still running");
+    // Reset in mid-walk: the walker stops and the next walk starts afresh
+    rst_n = 1'b0;
+    step(3);
+    rst_n = 1'b1;
+    check(!walk_done && !wake_hold, "walk done and wake low in reset");
+    while (!init_done) begin
+      check(!walk_done, "no walk done during the reset walk");
+      step();
+    end
+    n = vlog.size();
+    step(50);
+    check(vlog.size() == n && !walk_done, "no walk after reset until a start");
+    walk.start = 1'b1;
+    step();
+    walk.start = 1'b0;
+    walk_wait(4000, i);
+    check(vlog.size() == n, "the cache is empty after reset");
+    walk.phase = PHASE_IDLE;
+    walk.op    = WALK_NONE;
+    flip_bias  = BIAS_HOST;
+    flip_on    = 1'b0;
+    srv_on     = 1'b0;
+  endtask
+
   // Saturated port traffic: the walker still takes one slot in 16
   task automatic t_walk_rate();
     int way;
@@ -2162,6 +2234,7 @@ module rdc_tag_bank_tb;
     t_walk_rate();
     t_walk_bypass();
     t_victim_behind();
+    t_walk_urgent_full();
     t_random(4000);
     t_random(30000, 1'b1);
     step(5);
