@@ -15,6 +15,8 @@ module rdc_rr_arb #(
 
   logic [N-1:0] mask_r;
   logic [N-1:0] masked_req;
+  logic [N-1:0] below_masked;
+  logic [N-1:0] below_any;
   logic [N-1:0] first_masked;
   logic [N-1:0] first_any;
 
@@ -30,8 +32,10 @@ module rdc_rr_arb #(
 
   // Lowest requester above the last grant, else lowest overall
   assign masked_req   = i_req & mask_r;
-  assign first_masked = masked_req & ~any_below(masked_req);
-  assign first_any    = i_req & ~any_below(i_req);
+  assign below_masked = any_below(masked_req);
+  assign below_any    = any_below(i_req);
+  assign first_masked = masked_req & ~below_masked;
+  assign first_any    = i_req & ~below_any;
   assign o_grant      = (|masked_req) ? first_masked : first_any;
 
   always_comb begin
@@ -43,12 +47,14 @@ module rdc_rr_arb #(
     end
   end
 
-  // Priority moves past the granted requester
+  // Priority moves past the granted requester. The bits above the grant are
+  // the bits above the lowest request of the chosen vector, which are already
+  // at hand, so the mask does not wait for the grant.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mask_r <= '1;
-    end else if (i_advance && (|o_grant)) begin
-      mask_r <= any_below(o_grant);
+    end else if (i_advance && (|i_req)) begin
+      mask_r <= (|masked_req) ? below_masked : below_any;
     end
   end
 
