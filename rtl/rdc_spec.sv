@@ -32,25 +32,52 @@ module rdc_spec
     output logic [NUM_PORTS-1:0] o_squash_evt
 );
 
+  logic   [NUM_BANKS-1:0]             commit_prev_valid;
+  logic   [NUM_BANKS-1:0][MSHR_W-1:0] commit_prev_idx;
+  logic   [NUM_BANKS-1:0]             squash_prev_valid;
+  logic   [NUM_BANKS-1:0][MSHR_W-1:0] squash_prev_idx;
+  epoch_t [NUM_BANKS-1:0][ MSHRS-1:0] epoch_prev;
+
+  // Keep the outcomes and epochs of the last cycle for the late records
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      commit_prev_valid <= '0;
+      squash_prev_valid <= '0;
+    end else begin
+      commit_prev_valid <= i_commit_valid;
+      squash_prev_valid <= i_squash_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    commit_prev_idx <= i_commit_idx;
+    squash_prev_idx <= i_squash_idx;
+    epoch_prev      <= i_epoch;
+  end
+
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     rdc_spec_port u_port (
-        .i_clk         (i_clk),
-        .i_rst_n       (i_rst_n),
-        .o_id_avail    (o_id_avail[p]),
-        .o_id          (o_id[p]),
-        .i_alloc_valid (i_alloc_valid[p]),
-        .i_alloc_mshr  (i_alloc_mshr[p]),
-        .i_alloc_epoch (i_alloc_epoch[p]),
-        .i_rbeat_valid (i_rbeat_valid[p]),
-        .i_rbeat_id    (i_rbeat_id[p]),
-        .i_commit_valid(i_commit_valid),
-        .i_commit_idx  (i_commit_idx),
-        .i_squash_valid(i_squash_valid),
-        .i_squash_idx  (i_squash_idx),
-        .i_epoch       (i_epoch),
-        .o_spec_valid  (o_spec_valid[p]),
-        .o_spec_squash (o_spec_squash[p]),
-        .o_spec_id     (o_spec_id[p])
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .o_id_avail         (o_id_avail[p]),
+        .o_id               (o_id[p]),
+        .i_alloc_valid      (i_alloc_valid[p]),
+        .i_alloc_mshr       (i_alloc_mshr[p]),
+        .i_alloc_epoch      (i_alloc_epoch[p]),
+        .i_rbeat_valid      (i_rbeat_valid[p]),
+        .i_rbeat_id         (i_rbeat_id[p]),
+        .i_commit_valid     (i_commit_valid),
+        .i_commit_idx       (i_commit_idx),
+        .i_squash_valid     (i_squash_valid),
+        .i_squash_idx       (i_squash_idx),
+        .i_commit_prev_valid(commit_prev_valid),
+        .i_commit_prev_idx  (commit_prev_idx),
+        .i_squash_prev_valid(squash_prev_valid),
+        .i_squash_prev_idx  (squash_prev_idx),
+        .i_epoch_prev       (epoch_prev),
+        .o_spec_valid       (o_spec_valid[p]),
+        .o_spec_squash      (o_spec_squash[p]),
+        .o_spec_id          (o_spec_id[p])
     );
   end
 

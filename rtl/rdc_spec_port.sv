@@ -18,11 +18,17 @@ module rdc_spec_port
     input logic [SPEC_ID_W-1:0] i_rbeat_id,
 
     // Attempt outcomes of every bank
-    input logic   [NUM_BANKS-1:0]             i_commit_valid,
-    input logic   [NUM_BANKS-1:0][MSHR_W-1:0] i_commit_idx,
-    input logic   [NUM_BANKS-1:0]             i_squash_valid,
-    input logic   [NUM_BANKS-1:0][MSHR_W-1:0] i_squash_idx,
-    input epoch_t [NUM_BANKS-1:0][ MSHRS-1:0] i_epoch,
+    input logic [NUM_BANKS-1:0]             i_commit_valid,
+    input logic [NUM_BANKS-1:0][MSHR_W-1:0] i_commit_idx,
+    input logic [NUM_BANKS-1:0]             i_squash_valid,
+    input logic [NUM_BANKS-1:0][MSHR_W-1:0] i_squash_idx,
+
+    // The same outcomes and epochs one cycle earlier
+    input logic   [NUM_BANKS-1:0]             i_commit_prev_valid,
+    input logic   [NUM_BANKS-1:0][MSHR_W-1:0] i_commit_prev_idx,
+    input logic   [NUM_BANKS-1:0]             i_squash_prev_valid,
+    input logic   [NUM_BANKS-1:0][MSHR_W-1:0] i_squash_prev_idx,
+    input epoch_t [NUM_BANKS-1:0][ MSHRS-1:0] i_epoch_prev,
 
     // Sideband event
     output logic                 o_spec_valid,
@@ -58,6 +64,12 @@ module rdc_spec_port
   logic      [ SPEC_IDS-1:0]              pick_vec;
   logic      [ SPEC_IDS-1:0]              squash_ready;
   logic      [ SPEC_IDS-1:0]              commit_ready;
+  logic      [ SPEC_IDS-1:0]              squash_ready_nxt;
+  logic      [ SPEC_IDS-1:0]              commit_ready_nxt;
+  logic      [ SPEC_IDS-1:0]              emit_vec;
+  id_state_e [ SPEC_IDS-1:0]              state_cur;
+  id_state_e [ SPEC_IDS-1:0]              state_upd;
+  logic      [ SPEC_IDS-1:0]              rbeat_upd;
   logic      [ SPEC_IDS-1:0]              squash_grant;
   logic      [ SPEC_IDS-1:0]              commit_grant;
   logic      [SPEC_ID_W-1:0]              squash_grant_idx;
@@ -67,6 +79,10 @@ module rdc_spec_port
   logic                                   emit;
   logic      [SPEC_ID_W-1:0]              emit_id;
 
+  logic                                   rec_valid_r;
+  logic      [SPEC_ID_W-1:0]              rec_id_r;
+  logic      [  GMSHR_W-1:0]              rec_mshr_r;
+  epoch_t                                 rec_epoch_r;
   epoch_t                                 alloc_now;
   logic                                   alloc_squash;
   logic                                   alloc_commit;
@@ -80,17 +96,36 @@ module rdc_spec_port
     end
   end
 
-  // Resolve the new record against the epoch and this cycle's sweeps
-  assign alloc_now = i_epoch[i_alloc_mshr[GMSHR_W-1-:BANK_W]][i_alloc_mshr[MSHR_W-1:0]];
+  // Record a delivery one cycle late, against the epochs and sweeps of the
+  // cycle in which it was taken, to keep the delivery arbiter out of the epoch
+  // lookup. The result is the same as recording it at once.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_valid_r <= 1'b0;
+    end else begin
+      rec_valid_r <= i_alloc_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      rec_id_r    <= id_r;
+      rec_mshr_r  <= i_alloc_mshr;
+      rec_epoch_r <= i_alloc_epoch;
+    end
+  end
+
+  // Resolve the new record against the epoch and the sweeps of its cycle
+  assign alloc_now = i_epoch_prev[rec_mshr_r[GMSHR_W-1-:BANK_W]][rec_mshr_r[MSHR_W-1:0]];
 
   always_comb begin
-    alloc_squash = (alloc_now.attempt != i_alloc_epoch.attempt);
-    alloc_commit = alloc_now.go && !i_alloc_epoch.go;
+    alloc_squash = (alloc_now.attempt != rec_epoch_r.attempt);
+    alloc_commit = alloc_now.go && !rec_epoch_r.go;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (i_squash_valid[b] && (squash_mshr[b] == i_alloc_mshr)) begin
+      if (i_squash_prev_valid[b] && ({BANK_W'(b), i_squash_prev_idx[b]} == rec_mshr_r)) begin
         alloc_squash = 1'b1;
       end
-      if (i_commit_valid[b] && (commit_mshr[b] == i_alloc_mshr)) begin
+      if (i_commit_prev_valid[b] && ({BANK_W'(b), i_commit_prev_idx[b]} == rec_mshr_r)) begin
         alloc_commit = 1'b1;
       end
     end
@@ -104,12 +139,6 @@ module rdc_spec_port
   end
 
   // Pick the next event: squashes ahead of commits
-  always_comb begin
-    for (int i = 0; i < SPEC_IDS; i++) begin
-      squash_ready[i] = (state_r[i] == ID_SQUASH) && rbeat_r[i];
-      commit_ready[i] = (state_r[i] == ID_COMMIT) && rbeat_r[i];
-    end
-  end
 
   rdc_rr_arb #(
       .N(SPEC_IDS)
@@ -137,44 +166,56 @@ module rdc_spec_port
   assign emit_commit = !emit_squash && (|commit_ready);
   assign emit        = emit_squash || emit_commit;
   assign emit_id     = emit_squash ? squash_grant_idx : commit_grant_idx;
+  assign emit_vec    = emit_squash ? squash_grant : (emit_commit ? commit_grant : '0);
 
-  // Entry updates
+  // Entry updates, with the late record in place
   always_comb begin
-    state_nxt = state_r;
-    rbeat_nxt = rbeat_r;
+    state_cur = state_r;
+    if (rec_valid_r) begin
+      state_cur[rec_id_r] = alloc_state;
+    end
+    state_upd = state_cur;
+    rbeat_upd = rbeat_r;
     for (int i = 0; i < SPEC_IDS; i++) begin
-      if (state_r[i] == ID_RECORDED) begin
+      if (state_cur[i] == ID_RECORDED) begin
         for (int b = NUM_BANKS - 1; b >= 0; b--) begin
           if (i_commit_valid[b] && (commit_mshr[b] == mshr_r[i])) begin
-            state_nxt[i] = ID_COMMIT;
+            state_upd[i] = ID_COMMIT;
           end
         end
         for (int b = NUM_BANKS - 1; b >= 0; b--) begin
           if (i_squash_valid[b] && (squash_mshr[b] == mshr_r[i])) begin
-            state_nxt[i] = ID_SQUASH;
+            state_upd[i] = ID_SQUASH;
           end
         end
       end
       if (i_rbeat_valid && (i_rbeat_id == SPEC_ID_W'(i))) begin
-        rbeat_nxt[i] = 1'b1;
+        rbeat_upd[i] = 1'b1;
       end
     end
-    if (i_alloc_valid) begin
-      state_nxt[id_r] = alloc_state;
-    end
-    if (emit) begin
-      state_nxt[emit_id] = ID_FREE;
-      rbeat_nxt[emit_id] = 1'b0;
+  end
+
+  // Free the emitted entry, and keep the ready vectors in registers
+  always_comb begin
+    for (int i = 0; i < SPEC_IDS; i++) begin
+      state_nxt[i]        = emit_vec[i] ? ID_FREE : state_upd[i];
+      rbeat_nxt[i]        = rbeat_upd[i] && !emit_vec[i];
+      squash_ready_nxt[i] = rbeat_nxt[i] && (state_upd[i] == ID_SQUASH);
+      commit_ready_nxt[i] = rbeat_nxt[i] && (state_upd[i] == ID_COMMIT);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r <= {SPEC_IDS{ID_FREE}};
-      rbeat_r <= '0;
+      state_r      <= {SPEC_IDS{ID_FREE}};
+      rbeat_r      <= '0;
+      squash_ready <= '0;
+      commit_ready <= '0;
     end else begin
-      state_r <= state_nxt;
-      rbeat_r <= rbeat_nxt;
+      state_r      <= state_nxt;
+      rbeat_r      <= rbeat_nxt;
+      squash_ready <= squash_ready_nxt;
+      commit_ready <= commit_ready_nxt;
     end
   end
 
@@ -188,6 +229,9 @@ module rdc_spec_port
   always_comb begin
     for (int i = 0; i < SPEC_IDS; i++) begin
       free_vec[i] = (state_r[i] == ID_FREE);
+    end
+    if (rec_valid_r) begin
+      free_vec[rec_id_r] = 1'b0;
     end
     if (i_alloc_valid) begin
       free_vec[id_r] = 1'b0;
@@ -236,7 +280,7 @@ module rdc_spec_port
   // Allocation only of an offered, free ID
   a_alloc_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_alloc_valid |-> id_avail_r && (state_r[id_r] == ID_FREE));
+    i_alloc_valid |-> id_avail_r && (state_r[id_r] == ID_FREE) && !(rec_valid_r && (rec_id_r == id_r)));
 
   // Offered ID stays until taken
   a_id_stable :
@@ -252,7 +296,7 @@ module rdc_spec_port
   // One R beat per recorded ID
   a_rbeat_recorded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rbeat_valid |-> ((state_r[i_rbeat_id] != ID_FREE) || (i_alloc_valid && (id_r == i_rbeat_id)))
+    i_rbeat_valid |-> ((state_r[i_rbeat_id] != ID_FREE) || (rec_valid_r && (rec_id_r == i_rbeat_id)))
                       && !rbeat_r[i_rbeat_id]);
 
   // Emitted IDs were resolved after their R beat, and free afterwards
@@ -270,6 +314,14 @@ module rdc_spec_port
   a_emit_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     emit |-> (emit_squash ? squash_grant[emit_id] : commit_grant[emit_id]));
+
+  // Ready vectors follow the entries
+  for (genvar i = 0; i < SPEC_IDS; i++) begin : g_ready_chk
+    a_ready_match :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (squash_ready[i] == (rbeat_r[i] && (state_r[i] == ID_SQUASH)))
+      && (commit_ready[i] == (rbeat_r[i] && (state_r[i] == ID_COMMIT))));
+  end
 
   // Squashes ahead of commits
   a_squash_first :
