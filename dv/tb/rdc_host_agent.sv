@@ -326,6 +326,36 @@ module rdc_host_agent
     return 1'b1;
   endfunction
 
+  // Make the GO of the line's open attempt due after a delay. Returns 0 when the
+  // line has no attempt awaiting GO.
+  function automatic bit release_go(tb_laddr_t line, int delay);
+    if (!line_tag.exists(line) || attempts[line_tag[line]].go_sent) return 1'b0;
+    attempts[line_tag[line]].go_due = cycle + longint'(delay);
+    return 1'b1;
+  endfunction
+
+  // Answer the line's open attempt with GO-Retry after a delay, once its data
+  // has gone if it was to carry any
+  function automatic bit retry_go(tb_laddr_t line, int delay);
+    if (!line_tag.exists(line) || attempts[line_tag[line]].go_sent) return 1'b0;
+    attempts[line_tag[line]].retry  = 1'b1;
+    attempts[line_tag[line]].go_due = cycle + longint'(delay);
+    return 1'b1;
+  endfunction
+
+  // Queue a snoop due at a given cycle. With hold set, the GO of the line's open
+  // attempt waits until the snoop is accepted. A second snoop of a line that
+  // already has one queued or in flight is allowed.
+  function automatic void snoop_due(logic [1:0] opcode, tb_laddr_t line, longint due_cycle,
+                                    bit hold);
+    int hold_tag;
+    hold_tag = -1;
+    if (hold && line_tag.exists(line) && !attempts[line_tag[line]].go_sent) begin
+      hold_tag = line_tag[line];
+    end
+    queue_snoop(opcode, line, CORE_NONE, '0, '0, due_cycle, -1, hold_tag);
+  endfunction
+
   // True once the line's open attempt has had its data sent
   function automatic bit data_went(tb_laddr_t line);
     return line_tag.exists(line) && attempts[line_tag[line]].data_sent;
@@ -461,7 +491,8 @@ module rdc_host_agent
     attempts[tag].data_cycle = cycle;
     data_cycle_of[line] = cycle;
     data_count++;
-    if (verbose) $display("%0d host: data tag %0d line 0x%0h data %08h", cycle, tag, line, o_rsp_data[31:0]);
+    if (verbose)
+      $display("%0d host: data tag %0d line 0x%0h data %08h", cycle, tag, line, o_rsp_data[31:0]);
 
     // Plan a snoop inside the data-to-GO gap
     if (!attempts[tag].go_sent && !attempts[tag].snooped && !core_busy.exists(

@@ -93,6 +93,7 @@ package rdc_ref_pkg;
   localparam int REF_HIST_MAX = 64;
   localparam int REF_ATTEMPT_HIST = 8;
   localparam int REF_DM_WRITE_RETRIES = 4;
+  localparam int REF_SPEC_PER_MISS = 4;
 
   // Message encodings
   localparam int REF_RD_SHARED = 0;
@@ -362,6 +363,14 @@ package rdc_ref_pkg;
     extern function bit [31:0] reg_reset(input int unsigned addr);
     extern function bit is_shadow_reg(input int unsigned addr);
 
+    // Speculation limits, snoop chains and dirty lines at the end of a test
+    int         spec_open[bit [REF_LINE_W+1:0]];
+    extern function void spec_limit_take(input int port, input line_t line);
+    extern function void spec_limit_give(input int port, input line_t line);
+    extern function void snoop_after_earlier(input snoop_rec s);
+    extern function void check_dirty_home();
+    extern function int held_state(input line_t line);
+
   endclass
 
   // Write of one line by a port or by the host side
@@ -510,6 +519,7 @@ package rdc_ref_pkg;
     dm_w_early.delete();
     dm_wr_out.delete();
     ev_presented = 0;
+    spec_open.delete();
     for (int p = 0; p < REF_PORTS; p++) begin
       rd_q[p].delete();
       aw_q[p].delete();
@@ -908,6 +918,7 @@ package rdc_ref_pkg;
       s.data = data;
       s.rs = b.rs;
       s.tr = now();
+      spec_limit_take(port, line);
     end else begin
       if (ruser !== 7'd0) fail($sformatf("RUSER 0x%0h on a final beat, port %0d", ruser, port));
       check_value($sformatf("read on port %0d", port), line, data, b.rs, now(), b.rs, now(),
@@ -1056,6 +1067,7 @@ package rdc_ref_pkg;
       return;
     end
     s.valid = 0;
+    spec_limit_give(port, s.line);
     trace($sformatf("%s port %0d ID %0d %s", squash ? "squash" : "commit", port, spec_id,
                     line_str(s.line)));
     if (s.tr == now())
@@ -1366,6 +1378,7 @@ package rdc_ref_pkg;
     // SnpInv before GO poisons the attempt
     if (s.pending && opcode == REF_SNP_INV) ls.cur.poisoned = 1;
     if (s.device_bias) protocol_cause = 1;
+    snoop_after_earlier(s);
     snoop_q.push_back(s);
   endfunction
 
@@ -1864,6 +1877,69 @@ package rdc_ref_pkg;
       fail($sformatf("SQUASH counted %0d, expected %0d", squash, squash_count));
     if (retry != retry_count)
       fail($sformatf("RETRY counted %0d, expected %0d", retry, retry_count));
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Speculation limits, snoop chains and dirty lines at the end of a test
+
+  // Count a speculative beat against its port and line. Every speculative beat
+  // of a line belongs to its one outstanding miss, so a line with more than 4
+  // open beats of one port breaks the per-miss limit.
+  function void rdc_ref::spec_limit_take(input int port, input line_t line);
+    bit [REF_LINE_W+1:0] key = {2'(port), line};
+    if (!spec_open.exists(key)) spec_open[key] = 0;
+    spec_open[key]++;
+    if (spec_open[key] > REF_SPEC_PER_MISS)
+      fail($sformatf("port %0d has %0d speculative beats of %s open, more than %0d per miss",
+                     port, spec_open[key], line_str(line), REF_SPEC_PER_MISS));
+  endfunction
+
+  function void rdc_ref::spec_limit_give(input int port, input line_t line);
+    bit [REF_LINE_W+1:0] key = {2'(port), line};
+    if (!spec_open.exists(key)) return;
+    spec_open[key]--;
+    if (spec_open[key] <= 0) spec_open.delete(key);
+  endfunction
+
+  // A snoop accepted while an earlier snoop of its line is unanswered finds the
+  // state that the earlier one leaves, because snoops apply in arrival order
+  function void rdc_ref::snoop_after_earlier(input snoop_rec s);
+    foreach (snoop_q[i]) begin
+      snoop_rec e = snoop_q[i];
+      if (e.line != s.line || e.device_bias || e.pending) continue;
+      case (e.opcode)
+        REF_SNP_INV: begin
+          s.state = REF_ST_I;
+          s.dirty = 0;
+          s.owe_clean = 0;
+        end
+        REF_SNP_DATA: begin
+          if (s.state != REF_ST_I) s.state = REF_ST_S;
+          s.dirty = 0;
+          s.owe_clean = 0;
+        end
+        default: begin
+          if (s.state == REF_ST_M) s.state = REF_ST_E;
+          s.dirty = 0;
+        end
+      endcase
+    end
+  endfunction
+
+  // After the testbench has snooped every held line away, no host-bias line may
+  // still be dirty: each one reached the host by DirtyEvict or RspFwdM
+  function void rdc_ref::check_dirty_home();
+    foreach (lines[l]) begin
+      if (!is_host_bias(l)) continue;
+      if (lines[l].dirty || lines[l].wr_inflight > 0)
+        fail($sformatf("dirty %s never reached the host", line_str(l)));
+    end
+  endfunction
+
+  // State the model believes the device holds a line in
+  function int rdc_ref::held_state(input line_t line);
+    if (!lines.exists(line)) return REF_ST_I;
+    return lines[line].state;
   endfunction
 
   // ---------------------------------------------------------------------------

@@ -1928,6 +1928,8 @@
     end
   endtask
 
+  `include "rdc_tests_race.svh"
+
   // Select a test by name
   task automatic run_test(string name);
     case (name)
@@ -1954,6 +1956,24 @@
       "measure_hit_throughput": test_measure_hit_throughput();
       "measure_miss_bw_clean": measure_miss_bandwidth(1'b0);
       "measure_miss_bw_dirty": measure_miss_bandwidth(1'b1);
+      "snpinv_same_cycle_go": race_snpinv_at_go(1'b1);
+      "snpinv_before_go": race_snpinv_at_go(1'b0);
+      "snoop_wbb_stalled": test_snoop_wbb_stalled();
+      "merged_first_committed": test_merged_first_committed();
+      "spec_hit_poisoned": test_spec_hit_poisoned();
+      "merge_offsets": test_merge_offsets();
+      "snpinv_victim_handoff": test_snpinv_victim_handoff();
+      "retry_after_spec": test_retry_after_spec();
+      "spec_ids_exhausted": test_spec_ids_exhausted();
+      "snoop_table": test_snoop_table();
+      "model_c2": test_model_c2();
+      "model_c3": test_model_c3();
+      "model_c4": test_model_c4();
+      "model_c5": test_model_c5();
+      "model_c6": test_model_c6();
+      "model_c7": test_model_c7();
+      "race_random": test_race_random();
+      "measure_squash_replay_hot": test_measure_squash_replay_hot();
       default: tb_error($sformatf("no test named %s", name));
     endcase
   endtask
