@@ -356,6 +356,19 @@ module rdc_host_agent
     queue_snoop(opcode, line, CORE_NONE, '0, '0, due_cycle, -1, hold_tag);
   endfunction
 
+  // A host core write of a whole line, snooping the device with SnpInv at a
+  // given cycle. With hold set, the GO of the line's open attempt waits until
+  // the snoop is accepted.
+  function automatic void core_write_due(tb_laddr_t line, tb_line_t data, longint due_cycle,
+                                         bit hold);
+    int hold_tag;
+    hold_tag = -1;
+    if (hold && line_tag.exists(line) && !attempts[line_tag[line]].go_sent) begin
+      hold_tag = line_tag[line];
+    end
+    queue_snoop(SNP_INV, line, CORE_WRITE, data, '1, due_cycle, -1, hold_tag);
+  endfunction
+
   // True once the line's open attempt has had its data sent
   function automatic bit data_went(tb_laddr_t line);
     return line_tag.exists(line) && attempts[line_tag[line]].data_sent;

@@ -1974,6 +1974,7 @@
       "model_c7": test_model_c7();
       "race_random": test_race_random();
       "measure_squash_replay_hot": test_measure_squash_replay_hot();
+      "measure_merged_first_beat": test_measure_merged_first_beat();
       default: tb_error($sformatf("no test named %s", name));
     endcase
   endtask

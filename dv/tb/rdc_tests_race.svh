@@ -754,7 +754,10 @@
       u_host.go_cycle_of.delete(line_of(line));
       u_host.snoop_accept_of.delete(line_of(line));
       handles[1] = read_req(1, 1, line);
-      if (poison) u_host.snoop_due(SNP_INV, line_of(line), u_host.cycle + longint'(offset), 1'b1);
+      if (poison) begin
+        u_host.core_write_due(line_of(line), value_pattern(3000 + round), u_host.cycle + longint'(
+                              offset), 1'b1);
+      end
       void'(u_host.release_go(line_of(line), offset));
       for (int port = 0; port < 2; port++) begin
         wait_txn_bounded(port, handles[port], 3000, "merge at an offset", done);
@@ -1012,11 +1015,11 @@
       end
       $display("spec_ids_exhausted: port %0d has %0d of 6 reads delivered before GO", 1 + side,
                speculative);
-      if (speculative > 4) begin
-        tb_error($sformatf("port %0d has %0d speculative deliveries on one miss", 1 + side,
-                           speculative));
+      // Reads that merge are served before GO, up to 4 of a port
+      if (speculative != 4) begin
+        tb_error($sformatf("port %0d has %0d speculative deliveries of 6 merged reads, expected 4",
+                           1 + side, speculative));
       end
-      if (speculative == 0) tb_error("no speculative delivery of a miss with data before GO");
       expect_count("beats before GO that are not speculative", delivered - speculative, 0);
     end
     race_short_go();
@@ -1257,6 +1260,10 @@
       if (!done) return;
       wait_txn_bounded(0, read_handle, 3000, "C7 read", done);
       wait_quiet();
+      if (!u_host.go_cycle_of.exists(line_of(line)) ||
+          txn_done_cycle(1, write_handle) <= u_host.go_cycle_of[line_of(line)]) begin
+        tb_error("C7: write to a line awaiting GO completed before GO");
+      end
       expect_count("C7: requests", count_requests(line), 1);
       expect_line(2, line, merge_bytes(host_mem_read(line_of(line)), value, strobe),
                   "C7: line after the write");
@@ -1343,5 +1350,37 @@
       if (port_stat(port, "poison_replay_max") > worst) worst = port_stat(port, "poison_replay_max");
     end
     measure("squash_to_replay_hot_line", real'(worst), "cycles", real'(REPLAY_LIMIT), 1'b1, 1'b1);
+    race_end_checks();
+  endtask
+
+  // First beat of every merged requester of one miss after the host data
+
+  task automatic test_measure_merged_first_beat();
+    tb_addr_t line;
+    int handles[NUM_PORTS];
+    longint worst;
+    longint latency;
+    bit done;
+    start(60000);
+    worst = 0;
+    for (int round = 0; round < 8; round++) begin
+      line = make_addr(4200 + round, 80 + round, round % 4);
+      set_host_latency(200, 200, 150, 100, 150);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (port <= round % 4 || round >= 4) handles[port] = read_req(port, 1, line);
+        else handles[port] = -1;
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (handles[port] < 0) continue;
+        wait_txn_bounded(port, handles[port], 1000, "merged read", done);
+        latency = txn_first_rvalid(port, handles[port]) - u_host.data_cycle_of[line_of(line)];
+        $display("measure_merged_first_beat: line %0d, %0d ports, port %0d first beat %0d cycles after data",
+                 round, (round >= 4) ? 4 : round % 4 + 1, port, latency);
+        if (latency > worst) worst = latency;
+      end
+      wait_quiet();
+    end
+    measure("miss_first_beat_merged", real'(worst), "cycles", real'(MISS_FIRST_BEAT_LIMIT), 1'b1,
+            1'b1);
     race_end_checks();
   endtask
