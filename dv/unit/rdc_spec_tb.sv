@@ -383,6 +383,172 @@ module rdc_spec_tb;
     drain(100);
   endtask
 
+  // Count the events of one port until the pool is idle again
+  int port_events[NUM_PORTS];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (spec_valid[p]) port_events[p]++;
+      end
+    end
+  end
+
+  // Outcomes decided long before the R beat wait for it, and leave once
+  task automatic test_beat_after_outcome();
+    int ms;
+    int mc;
+    int n0;
+    int ids[$];
+    $display("test: outcome before the R beat, one event per ID");
+    ms = 110;
+    mc = 111;
+    realloc(ms);
+    realloc(mc);
+    auto_beat = 1'b0;
+    for (int k = 0; k < 3; k++) begin
+      decide(0, ms, 0);
+      decide(0, mc, 0);
+    end
+    steps(12);
+    for (int i = 0; i < SPEC_IDS; i++) begin
+      if (live[0][i]) ids.push_back(i);
+    end
+    if (ids.size() != 6) fail($sformatf("%0d IDs recorded, expected 6", ids.size()));
+    squash(ms);
+    go(mc);
+    commit(mc);
+    n0 = port_events[0];
+    steps(20);
+    if (port_events[0] != n0) fail("event before the R beat");
+    // Beats one per cycle, then the events: exactly one each
+    foreach (ids[k]) begin
+      beat_s b;
+      b.id  = ids[k];
+      b.due = cyc + k;
+      beat_q[0].push_back(b);
+    end
+    drain(100);
+    steps(20);
+    if (port_events[0] != n0 + 6) begin
+      fail($sformatf("%0d events for 6 IDs", port_events[0] - n0));
+    end
+    auto_beat = 1'b1;
+  endtask
+
+  // A delivery held for want of an ID takes the first ID that frees
+  task automatic test_release_on_free();
+    int ma;
+    int mb;
+    int ev_cycle;
+    int rec_before;
+    $display("test: held delivery takes the first freed ID");
+    ma = 112;
+    mb = 113;
+    realloc(ma);
+    realloc(mb);
+    auto_beat = 1'b0;
+    for (int k = 0; k < SPEC_IDS; k++) begin
+      decide(1, ma, 0);
+    end
+    decide(1, mb, 0);
+    steps(SPEC_IDS + 6);
+    if (id_avail[1]) fail("port 1 offers an ID with all 64 in use");
+    if (dlv_q[1].size() != 1) fail("held delivery was recorded without an ID");
+    // Free one ID: beat of ID 5, then the attempt ends
+    begin
+      beat_s b;
+      b.id  = 5;
+      b.due = cyc;
+      beat_q[1].push_back(b);
+    end
+    go(ma);
+    commit(ma);
+    ev_cycle = -1;
+    for (int c = 0; c < 20 && dlv_q[1].size() > 0; c++) begin
+      if (spec_valid[1] && ev_cycle < 0) ev_cycle = cyc;
+      step();
+    end
+    if (dlv_q[1].size() != 0) begin
+      fail("held delivery not recorded after an ID freed");
+    end else if (ev_cycle < 0 || cyc - ev_cycle > 4) begin
+      fail($sformatf(
+           "held delivery recorded %0d cycles after the event at %0d", cyc - ev_cycle, ev_cycle));
+    end
+    if (!live[1][5]) fail("held delivery did not take the freed ID 5");
+    for (int i = 0; i < SPEC_IDS; i++) begin
+      if (live[1][i] && i != 5) begin
+        beat_s b;
+        b.id  = i;
+        b.due = cyc;
+        beat_q[1].push_back(b);
+      end
+    end
+    auto_beat = 1'b1;
+    beat_s_extra(1, 5);
+    go(mb);
+    commit(mb);
+    step();
+    drain(400);
+  endtask
+
+  // Beat for one ID of a port
+  function automatic void beat_s_extra(input int p, input int i);
+    beat_s b;
+    b.id  = i;
+    b.due = cyc;
+    beat_q[p].push_back(b);
+  endfunction
+
+  // Reset in mid-traffic: nothing leaves afterwards and every ID is free again
+  task automatic test_reset_mid_traffic();
+    int m;
+    $display("test: reset with IDs in use");
+    m = 114;
+    realloc(m);
+    auto_beat = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < 10; k++) decide(p, m, 0);
+    end
+    steps(14);
+    go(m);
+    commit(m);
+    step();
+    rst_n = 1'b0;
+    steps(3);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      dlv_q[p].delete();
+      beat_q[p].delete();
+      for (int i = 0; i < SPEC_IDS; i++) live[p][i] = 1'b0;
+    end
+    rst_n = 1'b1;
+    #1;
+    if (spec_valid !== '0 || id_avail !== '0) fail("sideband or ID offer out of reset");
+    for (int c = 0; c < 10; c++) begin
+      if (spec_valid !== '0) fail("event after reset");
+      step();
+    end
+    if (id_avail !== '1) fail("IDs not offered after reset");
+    // Every port can take all 64 IDs again
+    realloc(m);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int k = 0; k < SPEC_IDS; k++) decide(p, m, 0);
+    end
+    steps(SPEC_IDS + 4);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (dlv_q[p].size() != 0) fail($sformatf("port %0d took fewer than 64 IDs after reset", p));
+    end
+    go(m);
+    commit(m);
+    auto_beat = 1'b1;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int i = 0; i < SPEC_IDS; i++) beat_s_extra(p, i);
+    end
+    step();
+    drain(600);
+    realloc(m);
+  endtask
+
   // Random traffic on a few MSHRs shared by all ports
   task automatic test_random(input int cycles);
     typedef enum {
@@ -491,6 +657,7 @@ module rdc_spec_tb;
     auto_beat     = 1'b1;
     beat_max      = 4;
     rst_n         = 1'b0;
+    port_events   = '{default: 0};
     alloc_valid   = '0;
     alloc_mshr    = '0;
     alloc_epoch   = '0;
@@ -519,6 +686,9 @@ module rdc_spec_tb;
     test_exhaustion();
     test_epoch_races();
     test_squash_first();
+    test_beat_after_outcome();
+    test_release_on_free();
+    test_reset_mid_traffic();
     test_random(20000);
 
     $display("%0d events, %0d squashes", events, squash_events);
