@@ -145,9 +145,15 @@ module rdc_snoop_tb;
     return tag_st.exists(l) ? tag_st[l] : LINE_I;
   endfunction
 
-  // Region bias: only listed lines are device-bias
+  // Region bias: listed lines are device-bias or in a flipping region
+  bias_e region_st[line_t];
+
   always_comb begin
-    bias = dev_line.exists(bias_line) ? BIAS_DEVICE : BIAS_HOST;
+    if (region_st.exists(bias_line)) begin
+      bias = region_st[bias_line];
+    end else begin
+      bias = dev_line.exists(bias_line) ? BIAS_DEVICE : BIAS_HOST;
+    end
   end
 
   // MSHR check script: an entry answers the next check of its line once; the line comes a cycle
@@ -668,7 +674,7 @@ module rdc_snoop_tb;
     ticks(30);
     if (responses != n0) fail("response left before the held evict was accepted");
     ev_hold[1] = 1'b0;
-    ev_delay = saved_delay;
+    ev_delay   = saved_delay;
     wait_idle(100);
     if (!ev_count.exists(
             x1
@@ -906,6 +912,154 @@ module rdc_snoop_tb;
     rsp_pct = 100;
   endtask
 
+  // Expected answers of the snoop table for a line in the tags
+  function automatic snp_rsp_e table_rsp(input snp_op_e opc, input line_state_e st);
+    if (st == LINE_I) return RSP_I;
+    if (st == LINE_M) return RSP_FWD_M;
+    return (opc == SNP_INV) ? RSP_I : RSP_S;
+  endfunction
+
+  function automatic line_state_e table_next(input snp_op_e opc, input line_state_e st);
+    if (st == LINE_I || opc == SNP_INV) return LINE_I;
+    if (opc == SNP_DATA) return LINE_S;
+    return (st == LINE_S) ? LINE_S : LINE_E;
+  endfunction
+
+  // Every snoop against every tag state, in host, to-host and to-device regions
+  task automatic test_table();
+    snp_op_e     ops   [3];
+    line_state_e states[4];
+    bias_e       biases[3];
+    int          n;
+    int          e0;
+    $display(
+        "test: snoop table against I, S, E and M lines in HOST, TO_HOST and TO_DEVICE regions");
+    ops    = '{SNP_INV, SNP_DATA, SNP_CUR};
+    states = '{LINE_I, LINE_S, LINE_E, LINE_M};
+    biases = '{BIAS_HOST, BIAS_TO_HOST, BIAS_TO_DEVICE};
+    e0     = proto_errs;
+    n      = 0;
+    for (int r = 0; r < 3; r++) begin
+      for (int o = 0; o < 3; o++) begin
+        for (int t = 0; t < 4; t++) begin
+          line_t l;
+          l = mk_line(n % NUM_BANKS, 300 + n);
+          tag_st[l] = states[t];
+          tag_dt[l] = mk_data(300 + n);
+          region_st[l] = biases[r];
+          expect_rsp(n % 256, table_rsp(ops[o], states[t]), states[t] == LINE_M, mk_data(300 + n));
+          send_snoop(ops[o], l, n % 256);
+          wait_idle(50);
+          if (tag_state(l) != table_next(ops[o], states[t])) begin
+            fail($sformatf(
+                 "%s on %s in region state %0d left %s",
+                 ops[o].name(),
+                 states[t].name(),
+                 biases[r],
+                 tag_state(
+                     l
+                 ).name()
+                 ));
+          end
+          n++;
+        end
+      end
+    end
+    if (proto_errs != e0) fail("protocol error for a snoop outside a DEVICE region");
+  endtask
+
+  // A flipping region's snoops go to the miss tracker check; only DEVICE skips it
+  task automatic test_region_check();
+    line_t l;
+    int c0;
+    int e0;
+    $display("test: snoops in flipping regions are checked against the misses");
+    for (int r = 0; r < 3; r++) begin
+      l = mk_line(r, 360 + r);
+      region_st[l] = (r == 0) ? BIAS_TO_HOST : (r == 1) ? BIAS_TO_DEVICE : BIAS_DEVICE;
+      tag_st[l] = LINE_E;
+      c0 = chk_count;
+      e0 = proto_errs;
+      expect_rsp(100 + r, (r == 2) ? RSP_I : RSP_S, 1'b0, '0);
+      send_snoop(SNP_DATA, l, 100 + r);
+      wait_idle(50);
+      if ((r < 2) && (chk_count != c0 + 1)) fail("snoop in a flipping region not checked");
+      if ((r == 2) && (chk_count != c0)) fail("snoop in a DEVICE region checked");
+      if (proto_errs != e0 + ((r == 2) ? 1 : 0)) begin
+        fail($sformatf("protocol errors %0d for region state %0d", proto_errs - e0, region_st[l]));
+      end
+      if (tag_state(l) != ((r == 2) ? LINE_E : LINE_S)) fail("tag state after the snoop");
+    end
+  endtask
+
+  // The fill that a snoop waits for completes in the cycle of the snoop's check
+  task automatic test_fill_at_check();
+    line_t l;
+    int fill_cycle;
+    $display("test: fill done in the cycle of the check");
+    l = mk_line(3, 370);
+    tag_st[l] = LINE_M;
+    tag_dt[l] = mk_data(370);
+    script(l, SCHK_WAIT_FILL, RSP_I, 12);
+    expect_rsp(110, RSP_FWD_M, 1'b1, mk_data(370));
+    send_snoop(SNP_INV, l, 110);
+    while (!chk_valid[3]) tick();
+    fill_cycle         = cyc;
+    fill_done_valid[3] = 1'b1;
+    fill_done_idx[3]   = MSHR_W'(12);
+    tick();
+    fill_done_valid[3] = 1'b0;
+    wait_idle(50);
+    if (!op_issue_cycle.exists(l) || op_issue_cycle[l] <= fill_cycle) begin
+      fail("snoop did not run its lookup after the fill");
+    end
+    if (tag_state(l) != LINE_I) fail("line valid after SnpInv");
+  endtask
+
+  // An opcode outside the three snoops answers RspI and flags a protocol error
+  task automatic test_bad_opcode();
+    line_t l;
+    int c0;
+    int o0;
+    int e0;
+    $display("test: unknown snoop opcode");
+    l = mk_line(2, 371);
+    tag_st[l] = LINE_M;
+    c0 = chk_count;
+    o0 = op_issues;
+    e0 = proto_errs;
+    expect_rsp(111, RSP_I, 1'b0, '0);
+    send_snoop(snp_op_e'(2'd3), l, 111);
+    wait_idle(50);
+    if (chk_count != c0 || op_issues != o0) fail("unknown opcode looked up");
+    if (proto_errs != e0 + 1) fail("unknown opcode did not flag a protocol error");
+    if (tag_state(l) != LINE_M) fail("unknown opcode changed the line");
+  endtask
+
+  // Eight snoops to one line are applied and answered in arrival order
+  task automatic test_same_line_eight();
+    line_t l;
+    snp_op_e ops[SNOOPS];
+    line_state_e st;
+    $display("test: eight snoops to one line");
+    l = mk_line(1, 372);
+    tag_st[l] = LINE_M;
+    tag_dt[l] = mk_data(372);
+    ops = '{SNP_CUR, SNP_CUR, SNP_DATA, SNP_CUR, SNP_DATA, SNP_INV, SNP_DATA, SNP_CUR};
+    ready_pct = 40;
+    rsp_pct = 30;
+    st = LINE_M;
+    for (int k = 0; k < SNOOPS; k++) begin
+      expect_rsp(120 + k, table_rsp(ops[k], st), st == LINE_M, mk_data(372));
+      st = table_next(ops[k], st);
+    end
+    for (int k = 0; k < SNOOPS; k++) send_snoop(ops[k], l, 120 + k);
+    wait_idle(300);
+    if (tag_state(l) != LINE_I) fail("line state after eight snoops");
+    ready_pct = 100;
+    rsp_pct   = 100;
+  endtask
+
   initial begin
     errors          = 0;
     responses       = 0;
@@ -951,6 +1105,11 @@ module rdc_snoop_tb;
     test_evict_race();
     test_full();
     test_wait_evict();
+    test_table();
+    test_region_check();
+    test_fill_at_check();
+    test_bad_opcode();
+    test_same_line_eight();
     test_second_reset();
 
     $display("%0d responses", responses);
