@@ -115,6 +115,8 @@ module rdc_snoop
   logic                                           chk_device_r;
   logic       [      BANK_W-1:0]                  chk_bank;
   snp_chk_t                                       chk;
+  logic       [   NUM_BANKS-1:0]                  chk_fill_match;
+  logic                                           chk_filled;
   logic                                           chk_issue;
   logic                                           proto_err_r;
 
@@ -182,10 +184,19 @@ module rdc_snoop
   end
 
   // MSHR check two cycles after acceptance, with the GO and data of that cycle
-  assign chk_bank  = line_bank(chk_line_r);
-  assign chk       = i_chk[chk_bank];
-  assign chk_issue = chk_valid_r && i_init_done && !chk_device_r && !chk_bad_op_r;
-  assign o_chk_op  = chk_op_r;
+  assign chk_bank = line_bank(chk_line_r);
+  assign chk      = i_chk[chk_bank];
+
+  // Compare every bank's fill with its check result ahead of the bank select
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      chk_fill_match[b] = i_fill_done_valid[b] && (i_fill_done_idx[b] == i_chk[b].idx);
+    end
+  end
+
+  assign chk_filled = chk_fill_match[chk_bank];
+  assign chk_issue  = chk_valid_r && i_init_done && !chk_device_r && !chk_bad_op_r;
+  assign o_chk_op   = chk_op_r;
 
   always_comb begin
     o_chk_valid = '0;
@@ -357,7 +368,7 @@ module rdc_snoop
             rsp_nxt[chk_trk_r]   = chk.rsp;
           end
           SCHK_WAIT_FILL: begin
-            if (i_fill_done_valid[chk_bank] && (i_fill_done_idx[chk_bank] == chk.idx)) begin
+            if (chk_filled) begin
               state_nxt[chk_trk_r] = TRK_OP_REQ;
             end else begin
               state_nxt[chk_trk_r] = TRK_WAIT_FILL;
