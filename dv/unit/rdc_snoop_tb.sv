@@ -1060,6 +1060,86 @@ module rdc_snoop_tb;
     rsp_pct   = 100;
   endtask
 
+  // Random snoops to a few lines, some waiting for fills, with slow banks and a slow channel.
+  // A fill is scripted only for a line with no snoop in flight, one fill at a time.
+  bit fill_busy;
+  int max_busy;
+
+  always @(posedge clk) begin
+    if (rst_n && ($countones(pend_valid) > max_busy)) max_busy = $countones(pend_valid);
+  end
+
+  task automatic test_random(input int count);
+    localparam int LINES = 6;
+    line_t       lines    [LINES];
+    line_state_e model    [LINES];
+    snp_op_e     ops      [    3];
+    line_state_e states   [    4];
+    int          fill_idx;
+    int          fills;
+    $display("test: %0d random snoops", count);
+    fills    = 0;
+    max_busy = 0;
+    ops    = '{SNP_INV, SNP_DATA, SNP_CUR};
+    states = '{LINE_I, LINE_S, LINE_E, LINE_M};
+    for (int k = 0; k < LINES; k++) begin
+      // Two lines share bank 0 and one set of lines shares nothing
+      lines[k] = mk_line((k < 2) ? 0 : k % NUM_BANKS, 400 + k);
+      model[k] = states[$urandom_range(3, 0)];
+      tag_st[lines[k]] = model[k];
+      tag_dt[lines[k]] = mk_data(400 + k);
+    end
+    fill_idx = 0;
+    for (int n = 0; n < count; n++) begin
+      int k;
+      snp_op_e opc;
+      k = $urandom_range(LINES - 1, 0);
+      opc = ops[$urandom_range(2, 0)];
+      ready_pct = $urandom_range(100, 20);
+      rsp_pct = $urandom_range(100, 10);
+      // Now and then a line is refilled in M, and a snoop finds its fill pending
+      if ($urandom_range(99, 0) < 10 && !fill_busy && !line_pending(lines[k])) begin
+        int s;
+        int idx;
+        line_t l;
+        l = lines[k];
+        idx = fill_idx;
+        fill_idx = (fill_idx + 1) % MSHRS;
+        script(l, SCHK_WAIT_FILL, RSP_I, idx);
+        for (s = 0; s < SCRIPTS; s++) begin
+          if (scr_used[s] && scr_line[s] == l && scr_chk[s].idx == MSHR_W'(idx)) break;
+        end
+        model[k]  = LINE_M;
+        fill_busy = 1'b1;
+        fills++;
+        fork
+          automatic int slot = s;
+          automatic int bank = int'(line_bank(l));
+          automatic int fidx = idx;
+          automatic line_t fl = l;
+          begin
+            while (scr_used[slot]) tick();
+            ticks($urandom_range(6, 0));
+            tag_st[fl] = LINE_M;
+            fill_done(bank, fidx);
+            fill_busy = 1'b0;
+          end
+        join_none
+      end
+      expect_rsp(n % 256, table_rsp(opc, model[k]), model[k] == LINE_M, mk_data(400 + k));
+      model[k] = table_next(opc, model[k]);
+      send_snoop(opc, lines[k], n % 256);
+    end
+    wait_idle(2000);
+    $display("random: %0d snoops waited for a fill, up to %0d in flight", fills, max_busy);
+    for (int k = 0; k < LINES; k++) begin
+      if (tag_state(lines[k]) != model[k])
+        fail($sformatf("line %0d left in %s", k, tag_state(lines[k]).name()));
+    end
+    ready_pct = 100;
+    rsp_pct   = 100;
+  endtask
+
   initial begin
     errors          = 0;
     responses       = 0;
@@ -1086,6 +1166,7 @@ module rdc_snoop_tb;
     dm_b_err        = 1'b0;
     mshr_wake       = '0;
     pend_track      = 1'b0;
+    fill_busy       = 1'b0;
     for (int s = 0; s < SCRIPTS; s++) scr_used[s] = 1'b0;
     for (int b = 0; b < NUM_BANKS; b++) ev_hold[b] = 1'b0;
     no_expect = 1'b0;
@@ -1110,6 +1191,7 @@ module rdc_snoop_tb;
     test_fill_at_check();
     test_bad_opcode();
     test_same_line_eight();
+    test_random(2000);
     test_second_reset();
 
     $display("%0d responses", responses);
