@@ -227,7 +227,9 @@ module rdc_spec_port
     end
   end
 
-  // Offer the lowest free ID and hold it until it is taken
+  // Offer the lowest free ID and hold it until it is taken. The next pick
+  // leaves out the offered ID whenever one is offered, because it is only used
+  // once that ID is taken, so the allocation only enables the register.
   always_comb begin
     for (int i = 0; i < SPEC_IDS; i++) begin
       free_vec[i] = (state_r[i] == ID_FREE);
@@ -235,14 +237,14 @@ module rdc_spec_port
     if (rec_valid_r) begin
       free_vec[rec_id_r] = 1'b0;
     end
-    if (i_alloc_valid) begin
+    if (id_avail_r) begin
       free_vec[id_r] = 1'b0;
     end
     pick_vec = free_vec & (~free_vec + 1'b1);
     id_nxt   = '0;
     for (int i = 0; i < SPEC_IDS; i++) begin
       if (pick_vec[i]) begin
-        id_nxt = SPEC_ID_W'(i);
+        id_nxt = id_nxt | SPEC_ID_W'(i);
       end
     end
     id_avail_nxt = |free_vec;
