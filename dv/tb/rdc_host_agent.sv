@@ -334,6 +334,13 @@ module rdc_host_agent
     return 1'b1;
   endfunction
 
+  // Make the data of the line's open attempt due after a delay
+  function automatic bit release_data(tb_laddr_t line, int delay);
+    if (!line_tag.exists(line) || attempts[line_tag[line]].data_sent) return 1'b0;
+    attempts[line_tag[line]].data_due = cycle + longint'(delay);
+    return 1'b1;
+  endfunction
+
   // Answer the line's open attempt with GO-Retry after a delay, once its data
   // has gone if it was to carry any
   function automatic bit retry_go(tb_laddr_t line, int delay);

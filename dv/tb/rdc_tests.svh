@@ -1975,6 +1975,7 @@
       "race_random": test_race_random();
       "measure_squash_replay_hot": test_measure_squash_replay_hot();
       "measure_merged_first_beat": test_measure_merged_first_beat();
+      "snoop_around_go_data": test_snoop_around_go_data();
       default: tb_error($sformatf("no test named %s", name));
     endcase
   endtask

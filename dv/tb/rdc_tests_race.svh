@@ -1384,3 +1384,132 @@
             1'b1);
     race_end_checks();
   endtask
+
+  // Snoops between GO and the data of a miss, and a poisoned attempt whose GO
+  // comes before its data
+
+  task automatic test_snoop_around_go_data();
+    tb_addr_t line;
+    tb_line_t value;
+    tb_line_t expected;
+    tb_strb_t strobe;
+    int handle;
+    int port;
+    int answered;
+    int expected_response;
+    longint data_cycle;
+    longint answer_cycle;
+    bit seen;
+    bit done;
+    string label;
+    start(100000);
+
+    for (int round = 0; round < 5; round++) begin
+      label = pick(round < 3, pick(round == 0, "RdShared, SnpInv after GO",
+                                   pick(round == 1, "RdOwnNoData, SnpInv after GO",
+                                        "RdOwn, SnpInv after GO")),
+                   pick(round == 3, "RdShared, SnpInv before data and GO-S",
+                        "RdShared, SnpInv before data and GO-E"));
+      line = make_addr(4300 + round, 30 + round, round % 4);
+      value = value_pattern(4300 + round);
+      strobe = random_strobe();
+      expected = host_mem_read(line_of(line));
+      if (round == 3) u_host.core_shared[line_of(line)] = 1'b1;
+
+      // GO and data both held
+      set_host_latency(RACE_HOLD, RACE_HOLD, RACE_HOLD, 0, RACE_HOLD);
+      case (round)
+        1: begin
+          port = 1;
+          expected = value;
+          handle = write_req(port, 1, line, value);
+        end
+        2: begin
+          port = 2;
+          expected = merge_bytes(expected, value, strobe);
+          handle = write_req(port, 1, line, value, strobe);
+        end
+        default: begin
+          port = 0;
+          handle = read_req(port, 1, line);
+        end
+      endcase
+      wait_requests(line, 1, 300, seen);
+      if (!seen) tb_error({label, ": no request"});
+      race_short_go();
+      u_host.go_cycle_of.delete(line_of(line));
+      u_host.data_cycle_of.delete(line_of(line));
+      answered = count_snoop_responses(line);
+
+      // Order the SnpInv against GO and the data
+      if (round < 3) begin
+        void'(u_host.release_go(line_of(line), 0));
+        wait_go_sent(line, 100, seen);
+        repeat (2) @(posedge clk);
+        u_host.snoop_due(SNP_INV, line_of(line), u_host.cycle, 1'b0);
+        void'(u_host.release_data(line_of(line), 30));
+      end else begin
+        u_host.snoop_due(SNP_INV, line_of(line), u_host.cycle, 1'b1);
+        void'(u_host.release_go(line_of(line), 0));
+        wait_go_sent(line, 100, seen);
+        void'(u_host.release_data(line_of(line), 30));
+      end
+      seen = 1'b0;
+      for (int waited = 0; waited < 200 && !seen; waited++) begin
+        @(posedge clk);
+        seen = u_host.data_cycle_of.exists(line_of(line));
+      end
+      data_cycle = seen ? u_host.data_cycle_of[line_of(line)] : -1;
+      wait_snoop_answered(line, answered, 500, seen);
+      if (!seen) tb_error({label, ": SnpInv not answered"});
+      wait_txn_bounded(port, handle, 3000, label, done);
+      wait_quiet();
+
+      // Check the answer and what followed
+      answer_cycle = -1;
+      foreach (u_host.snoop_log[index]) begin
+        if (u_host.snoop_log[index].line == line_of(line) && index >= answered) begin
+          if (answer_cycle < 0) answer_cycle = u_host.snoop_log[index].cycle;
+        end
+      end
+      if (round < 3) begin
+        expected_response = (round == 0) ? int'(RSP_I) : int'(RSP_FWD_M);
+        expect_count({label, ": requests"}, count_requests(line), 1);
+        if (round != 1 && answer_cycle <= data_cycle) begin
+          tb_error($sformatf("%s: answered at cycle %0d, before the install of the data of cycle %0d",
+                             label, answer_cycle, data_cycle));
+        end
+        if (round > 0 && host_mem_read(line_of(line)) !== expected) begin
+          tb_error({label, ": RspFwdM did not carry the installed line"});
+        end
+      end else begin
+        longint resend_cycle;
+        int seen_requests;
+        expected_response = int'(RSP_I);
+        expect_count({label, ": requests"}, count_requests(line), 2);
+        expect_count({label, ": CleanEvicts"}, count_evicts(line, int'(EV_CLEAN)),
+                     (round == 4) ? 1 : 0);
+        resend_cycle = -1;
+        seen_requests = 0;
+        foreach (u_host.request_log[index]) begin
+          if (u_host.request_log[index].line == line_of(line)) begin
+            if (seen_requests == 1) resend_cycle = u_host.request_log[index].cycle;
+            seen_requests++;
+          end
+        end
+        if (resend_cycle <= data_cycle) begin
+          tb_error($sformatf("%s: resent at cycle %0d, before the first attempt's data at %0d",
+                             label, resend_cycle, data_cycle));
+        end
+      end
+      if (last_snoop_response(line) != expected_response) begin
+        tb_error($sformatf("%s: answered %0d, expected %0d", label, last_snoop_response(line),
+                           expected_response));
+      end
+      if (round != 1 && round != 2 && txn_data(port, handle) !== expected) begin
+        tb_error({label, ": read returned the wrong data"});
+      end
+      expect_line(3, line, expected, {label, ": line afterwards"});
+    end
+    race_end_checks();
+  endtask
