@@ -229,6 +229,21 @@
         expect_count({label, ": requests with SnpInv before GO"}, count_requests(line), 2);
         expect_count({label, ": CleanEvicts with SnpInv before GO"},
                      count_evicts(line, int'(EV_CLEAN)), (round == 1) ? 0 : 1);
+        if (write_handle >= 0) begin
+          longint resend_cycle;
+          int seen_requests;
+          resend_cycle = -1;
+          seen_requests = 0;
+          foreach (u_host.request_log[index]) begin
+            if (u_host.request_log[index].line == line_of(line)) begin
+              if (seen_requests == 1) resend_cycle = u_host.request_log[index].cycle;
+              seen_requests++;
+            end
+          end
+          if (txn_done_cycle(2 + int'(round == 3), write_handle) <= resend_cycle) begin
+            tb_error({label, ": B of the poisoned write before its resend"});
+          end
+        end
       end
       if (last_snoop_response(line) != expected_response) begin
         tb_error($sformatf("%s: SnpInv %s GO answered %0d, expected %0d", label,
@@ -329,13 +344,115 @@
     end
   endtask
 
+  // A snoop held by a presented evict holds every later snoop response
+  task automatic race_wbb_held_order(int index);
+    tb_addr_t first;
+    tb_addr_t second;
+    tb_addr_t others[3];
+    tb_line_t data;
+    int log_before;
+    bit seen;
+    first = make_addr(1340 + 2 * index, 168 + index, index % 4);
+    second = make_addr(1341 + 2 * index, 168 + index, index % 4);
+    for (int other = 0; other < 3; other++) begin
+      others[other] = make_addr(1360 + 3 * index + other, 110 + other, other);
+      read_line(other, others[other], data);
+    end
+    write_line(3, first, value_pattern(1340 + index));
+    u_host.ev_ready_percent = 0;
+    write_line(3, second, value_pattern(1341 + index));
+    wait_ev_presented(first, 300, seen);
+    if (!seen) tb_error("the evict of the first line was never presented");
+    log_before = u_host.snoop_log.size();
+    if (!u_host.send_snoop(SNP_DATA, line_of(first))) tb_error("snoop not queued");
+    for (int other = 0; other < 3; other++) begin
+      if (!u_host.send_snoop(SNP_INV, line_of(others[other]))) tb_error("snoop not queued");
+    end
+    repeat (60) @(posedge clk);
+    if (u_host.snoop_log.size() != log_before) begin
+      tb_error($sformatf("%0d snoop responses passed a snoop held by a presented evict",
+                         u_host.snoop_log.size() - log_before));
+    end
+    u_host.ev_ready_percent = 100;
+    wait_quiet();
+    if (u_host.snoop_log.size() != log_before + 4) begin
+      tb_error("snoops behind a held snoop not all answered");
+    end else if (u_host.snoop_log[log_before].line != line_of(first) ||
+                 u_host.snoop_log[log_before].response != RSP_I) begin
+      tb_error("the held snoop was not answered first with RspI");
+    end
+    expect_count("DirtyEvicts of the presented line", count_evicts(first, int'(EV_DIRTY)), 1);
+  endtask
+
+  // The CleanEvict of a poisoned GO-E waits behind a presented evict and is snooped
+  task automatic race_wbb_poisoned_grant(int index, logic [1:0] opcode);
+    tb_addr_t first;
+    tb_addr_t second;
+    tb_addr_t line;
+    int handle;
+    int answered;
+    int expected_response;
+    bit seen;
+    bit done;
+    string label;
+    label = $sformatf("snoop %0d of the CleanEvict of a poisoned GO-E", opcode);
+    first = make_addr(1380 + 2 * index, 176 + index, index % 4);
+    second = make_addr(1381 + 2 * index, 176 + index, index % 4);
+    line = make_addr(1390 + index, 120 + index, (index + 1) % 4);
+    race_short_go();
+    write_line(3, first, value_pattern(1380 + index));
+    u_host.ev_ready_percent = 0;
+    write_line(3, second, value_pattern(1381 + index));
+    wait_ev_presented(first, 300, seen);
+    if (!seen) tb_error({label, ": the blocking evict was never presented"});
+
+    // Poison a read miss and grant it E; its CleanEvict waits behind the lane
+    race_hold_go();
+    handle = read_req(0, 1, line);
+    wait_data_sent(line, 300, seen);
+    u_host.snoop_due(SNP_INV, line_of(line), u_host.cycle, 1'b1);
+    wait_snoop_answered(line, count_snoop_responses(line), 300, seen);
+    race_short_go();
+    void'(u_host.release_go(line_of(line), 0));
+    wait_go_sent(line, 100, seen);
+    repeat (20) @(posedge clk);
+    expect_count({label, ": requests while the CleanEvict waits"}, count_requests(line), 1);
+
+    // Snoop the waiting CleanEvict
+    answered = count_snoop_responses(line);
+    if (!u_host.send_snoop(opcode, line_of(line))) tb_error({label, ": snoop not queued"});
+    wait_snoop_answered(line, answered, 300, seen);
+    expected_response = (opcode == SNP_INV) ? int'(RSP_I) : int'(RSP_S);
+    if (!seen) tb_error({label, ": not answered while the lane is stalled"});
+    else if (last_snoop_response(line) != expected_response) begin
+      tb_error($sformatf("%s answered %0d, expected %0d", label, last_snoop_response(line),
+                         expected_response));
+    end
+    repeat (40) @(posedge clk);
+    if (opcode == SNP_CUR) begin
+      expect_count({label, ": resends before the kept CleanEvict is accepted"},
+                   count_requests(line), 1);
+    end
+    u_host.ev_ready_percent = 100;
+    wait_txn_bounded(0, handle, 3000, label, done);
+    wait_quiet();
+    expect_count({label, ": CleanEvicts"}, count_evicts(line, int'(EV_CLEAN)),
+                 (opcode == SNP_CUR) ? 1 : 0);
+    expect_count({label, ": requests"}, count_requests(line), 2);
+    if (txn_data(0, handle) !== host_mem_read(line_of(line))) begin
+      tb_error({label, ": read returned the wrong data"});
+    end
+  endtask
+
   task automatic test_snoop_wbb_stalled();
-    start(100000);
+    start(150000);
     set_host_latency(8, 16, 6, 50);
     race_port3_one_way();
     for (int round = 0; round < 6; round++) begin
       race_wbb_round(round, 2'(round % 3), round < 3);
     end
+    race_wbb_held_order(0);
+    for (int opcode = 0; opcode < 3; opcode++) race_wbb_poisoned_grant(opcode, 2'(opcode));
     race_end_checks();
   endtask
 
@@ -894,7 +1011,7 @@
       wait_quiet();
       expect_count("requests of the retried line", count_requests(line), retries + 1);
       expect_count("GO-Retry of the line", u_host.retry_cycles[line_of(line)].size(), retries);
-      if (round < 3 && race_squashes() - squashes_before < NUM_PORTS) begin
+      if (round < 3 && race_squashes() - squashes_before < longint'(NUM_PORTS)) begin
         tb_error($sformatf("%0d squashes after GO-Retry of four speculative deliveries",
                            race_squashes() - squashes_before));
       end
@@ -915,6 +1032,34 @@
           tb_error($sformatf("request resent %0d cycles after GO-Retry",
                              resend_cycle - u_host.retry_cycles[line_of(line)][retry]));
         end
+      end
+    end
+
+    // SnpInv poisons the deliveries, then GO-Retry ends the attempt
+    for (int round = 0; round < 2; round++) begin
+      line = make_addr(3210 + round, 50 + round, round % 4);
+      race_hold_go();
+      squashes_before = race_squashes();
+      for (int port = 0; port < NUM_PORTS; port++) handles[port] = read_req(port, 1, line);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        wait_speculative(port, handles[port], 300, seen);
+        if (!seen) tb_error($sformatf("port %0d not delivered before the SnpInv", port));
+      end
+      u_host.core_write_due(line_of(line), value_pattern(3210 + round), u_host.cycle, 1'b1);
+      race_short_go();
+      void'(u_host.retry_go(line_of(line), 4 * round));
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        wait_txn_bounded(port, handles[port], 3000, "read after SnpInv and GO-Retry", done);
+        if (txn_data(port, handles[port]) !== host_mem_read(line_of(line))) begin
+          tb_error($sformatf("port %0d read after SnpInv and GO-Retry returned the wrong data",
+                             port));
+        end
+      end
+      wait_quiet();
+      expect_count("requests after SnpInv and GO-Retry", count_requests(line), 2);
+      expect_count("CleanEvicts after SnpInv and GO-Retry", count_evicts(line), 0);
+      if (race_squashes() - squashes_before < longint'(NUM_PORTS)) begin
+        tb_error("deliveries of a poisoned and retried attempt not all squashed");
       end
     end
     race_end_checks();
