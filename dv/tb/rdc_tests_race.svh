@@ -569,6 +569,19 @@
     wait_data_sent(line, 300, seen);
     if (!seen) tb_error({label, ": no host data for the request"});
 
+    // A read of the S line during the upgrade is final only with the old value
+    if (upgrade) begin
+      int read_handle;
+      read_handle = read_req(2, 1, line);
+      repeat (100) @(posedge clk);
+      if (txn_done(2, read_handle) && !txn_speculative(2, read_handle) &&
+          txn_data(2, read_handle) !== host_mem_read(line_of(line))) begin
+        tb_error({label, ": a final read before GO returned the upgrade's write"});
+      end
+      $display("%s: read during the upgrade %s", label, pick(txn_done(2, read_handle), pick(
+               txn_speculative(2, read_handle), "speculative", "final"), "waits for GO"));
+    end
+
     // Snoop while GO is held
     expected_response = (opcode != SNP_INV && upgrade) ? int'(RSP_S) : int'(RSP_I);
     answered = count_snoop_responses(line);
@@ -787,9 +800,11 @@
     bit done;
     start(100000);
 
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < 8; round++) begin
       bit partial;
-      partial = round >= 2;
+      bit held;
+      partial = round % 4 >= 2;
+      held = round >= 4;
       line = make_addr(2850 + round, 30 + round, round % 4);
       race_hold_go();
       squashes_before = race_squashes();
@@ -809,17 +824,27 @@
       wait_speculative(0, handles[0], 300, seen);
       if (!seen) tb_error("first read of a line awaiting GO not delivered speculatively");
       repeat (4 * round) @(posedge clk);
+      // In the later rounds port 3 holds its R beat across the poison
+      if (held) `RDC_ON_PORT(3, rready_percent = 0)
       handles[1] = read_req(1, 1, line);
       handles[2] = read_req(3, 1, line);
       wait_speculative(1, handles[1], 300, seen);
       if (!seen) tb_error("hit on a line awaiting GO not delivered speculatively");
-      wait_speculative(3, handles[2], 300, seen);
-      if (!seen) tb_error("hit on a line awaiting GO not delivered speculatively");
+      if (held) begin
+        repeat (20) @(posedge clk);
+      end else begin
+        wait_speculative(3, handles[2], 300, seen);
+        if (!seen) tb_error("hit on a line awaiting GO not delivered speculatively");
+      end
 
       // A host write poisons the miss, then GO
       race_short_go();
       if (!u_host.core_write(line_of(line), host_value, '1)) tb_error("host write not queued");
       void'(u_host.release_go(line_of(line), 20));
+      if (held) begin
+        repeat (60) @(posedge clk);
+        `RDC_ON_PORT(3, rready_percent = 100)
+      end
       wait_txn_bounded(0, handles[0], 3000, "poisoned read", done);
       wait_txn_bounded(1, handles[1], 3000, "poisoned hit", done);
       wait_txn_bounded(3, handles[2], 3000, "poisoned hit", done);
@@ -828,7 +853,7 @@
 
       // Every delivery was squashed and replayed with the new value
       expected = partial ? merge_bytes(host_value, value, strobe) : host_value;
-      if (race_squashes() - squashes_before < 3) begin
+      if (race_squashes() - squashes_before < (held ? 2 : 3)) begin
         tb_error($sformatf("%0d squashes for three speculative deliveries",
                            race_squashes() - squashes_before));
       end
@@ -1423,9 +1448,15 @@
     int owner[$];
     tb_laddr_t core_lines[$];
     int operations;
+    int sets;
+    int tags;
     start(600000);
     if (!$value$plusargs("OPS=%d", operations)) operations = 800;
-    build_pool(6, 20, 0, 1, pool, owner, core_lines);
+
+    // Small pools make misses meet on one line more often
+    if (!$value$plusargs("POOL_SETS=%d", sets)) sets = 1 + int'(trand(6));
+    if (!$value$plusargs("POOL_TAGS=%d", tags)) tags = 4 + int'(trand(17));
+    build_pool(sets, tags, 0, 1, pool, owner, core_lines);
     u_host.set_core_lines(core_lines);
     u_host.core_per_mille = 10 + int'(trand(20));
     u_host.gap_snoop_percent = 70 + int'(trand(31));
