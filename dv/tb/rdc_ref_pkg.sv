@@ -370,6 +370,8 @@ package rdc_ref_pkg;
     extern function void snoop_after_earlier(input snoop_rec s);
     extern function void check_dirty_home();
     extern function int held_state(input line_t line);
+    extern function void squash_cause_check(input int port, input logic [5:0] spec_id,
+                                            input spec_rec s);
 
   endclass
 
@@ -1074,6 +1076,7 @@ package rdc_ref_pkg;
       fail($sformatf("sideband event on port %0d ID %0d in the cycle of its R beat", port,
                      spec_id));
     if (squash) begin
+      squash_cause_check(port, spec_id, s);
       n_squashes++;
       if (live_reg[REF_REG_CTRL][0]) squash_count++;
       return;
@@ -1934,6 +1937,20 @@ package rdc_ref_pkg;
       if (lines[l].dirty || lines[l].wr_inflight > 0)
         fail($sformatf("dirty %s never reached the host", line_str(l)));
     end
+  endfunction
+
+  // A squash needs a cause: an attempt of the line that started before the beat
+  // and was poisoned or answered GO-Retry
+  function void rdc_ref::squash_cause_check(input int port, input logic [5:0] spec_id,
+                                            input spec_rec s);
+    line_rec ls = get_line(s.line);
+    foreach (ls.attempts[i]) begin
+      if ((ls.attempts[i].poisoned || ls.attempts[i].retried) && ls.attempts[i].req_t < s.tr)
+        return;
+    end
+    if (ls.attempts.size() < REF_ATTEMPT_HIST)
+      fail($sformatf("squash on port %0d ID %0d for %s, which no SnpInv or GO-Retry discarded",
+                     port, spec_id, line_str(s.line)));
   endfunction
 
   // State the model believes the device holds a line in
