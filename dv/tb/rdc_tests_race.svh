@@ -1278,6 +1278,14 @@
           repeat (offset) @(posedge clk);
           handles[1] = read_req(1, 1, line);
         end
+        begin
+          // Reuse the bank's misses for other lines while port 1 may wait
+          repeat (offset + 2) @(posedge clk);
+          for (int other = 0; other < 4; other++) begin
+            void'(read_req(2, 2 + other, make_addr(3650 + 4 * round + other, 40 + round + other,
+                                                   round % 4)));
+          end
+        end
       join
       repeat (6) @(posedge clk);
       `RDC_ON_PORT(0, rready_percent = 100)
