@@ -1358,26 +1358,54 @@
 
   // C6: the CleanEvict of a poisoned GO-E and a victim compete for the last
   // writeback entry of a bank
+  function automatic tb_addr_t race_c6_link(int round, int link);
+    return make_addr(3900 + 40 * round + link, 190 + round, 0);
+  endfunction
+
   task automatic test_model_c6();
-    tb_addr_t chain[5];
     tb_addr_t line;
+    int capacity;
     int read_handle;
     int write_handle;
     bit seen;
     bit done;
-    start(150000);
+    start(200000);
     race_port3_one_way();
+    race_short_go();
+
+    // Count the writeback entries bank 0 can fill behind a stalled lane
+    write_line(3, race_c6_link(7, 0), value_pattern(3890));
+    u_host.ev_ready_percent = 0;
+    capacity = 0;
+    done = 1'b1;
+    for (int link = 1; link <= 20 && done; link++) begin
+      write_handle = write_req(3, 1, race_c6_link(7, link), value_pattern(3890 + link));
+      done = 1'b0;
+      for (int waited = 0; waited < 300 && !done; waited++) begin
+        @(posedge clk);
+        done = txn_done(3, write_handle);
+      end
+      if (done) capacity++;
+    end
+    u_host.ev_ready_percent = 100;
+    wait_txn_bounded(3, write_handle, 3000, "C6 write behind a full buffer", done);
+    wait_quiet();
+    $display("model_c6: bank 0 holds %0d writeback entries behind a stalled lane", capacity);
+    if (capacity < 2) begin
+      tb_error("C6: fewer than two writeback entries in bank 0");
+      return;
+    end
+
     for (int round = 0; round < 7; round++) begin
       race_short_go();
-      for (int link = 0; link < 5; link++) chain[link] = make_addr(3900 + 5 * round + link,
-                                                                     190 + round, 0);
       line = make_addr(3950 + round, 20 + round, 0);
 
-      // Three writeback entries of bank 0 in use behind a stalled lane
-      write_line(3, chain[0], value_pattern(3900 + 5 * round));
+      // All but one writeback entry of bank 0 in use behind a stalled lane
+      write_line(3, race_c6_link(round, 0), value_pattern(3900 + 40 * round));
       u_host.ev_ready_percent = 0;
-      for (int link = 1; link < 4; link++) write_line(3, chain[link], value_pattern(3900 + 5 *
-                                                                                    round + link));
+      for (int link = 1; link < capacity; link++) begin
+        write_line(3, race_c6_link(round, link), value_pattern(3900 + 40 * round + link));
+      end
 
       // Poison a read miss of bank 0, then end it with GO-E near a victim's miss
       race_hold_go();
@@ -1387,7 +1415,8 @@
       wait_snoop_answered(line, count_snoop_responses(line), 300, seen);
       if (!seen) tb_error("C6: SnpInv of the miss not answered");
       race_short_go();
-      write_handle = write_req(3, 1, chain[4], value_pattern(3900 + 5 * round + 4));
+      write_handle = write_req(3, 1, race_c6_link(round, capacity), value_pattern(
+                               3900 + 40 * round + capacity));
       void'(u_host.release_go(line_of(line), round));
       repeat (30) @(posedge clk);
       u_host.ev_ready_percent = 100;
@@ -1396,9 +1425,11 @@
       wait_quiet();
 
       // Every evict arrived once
-      for (int link = 0; link < 4; link++) begin
-        expect_count("C6: DirtyEvicts of a victim", count_evicts(chain[link], int'(EV_DIRTY)), 1);
-        if (host_mem_read(line_of(chain[link])) !== value_pattern(3900 + 5 * round + link)) begin
+      for (int link = 0; link < capacity; link++) begin
+        expect_count("C6: DirtyEvicts of a victim", count_evicts(race_c6_link(round, link), int'(
+                     EV_DIRTY)), 1);
+        if (host_mem_read(line_of(race_c6_link(round, link))) !==
+            value_pattern(3900 + 40 * round + link)) begin
           tb_error("C6: the host lost a victim");
         end
       end
