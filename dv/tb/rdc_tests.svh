@@ -1976,6 +1976,7 @@
       "measure_squash_replay_hot": test_measure_squash_replay_hot();
       "measure_merged_first_beat": test_measure_merged_first_beat();
       "snoop_around_go_data": test_snoop_around_go_data();
+      "spec_event_order": test_spec_event_order();
       default: tb_error($sformatf("no test named %s", name));
     endcase
   endtask

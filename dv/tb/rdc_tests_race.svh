@@ -1728,3 +1728,95 @@
     end
     race_end_checks();
   endtask
+
+  // Squash and commit of one port ready in the same cycle: the squash goes first
+
+  task automatic race_event_pair(int index, int delay_go, int delay_snoop, output longint go_cycle,
+                                 output longint snoop_cycle, output longint commit_cycle,
+                                 output longint squash_cycle);
+    tb_addr_t line_a;
+    tb_addr_t line_b;
+    int handle_a;
+    int handle_b;
+    bit seen;
+    bit done;
+    line_a = make_addr(4400 + 2 * index, 20 + index % 64, 0);
+    line_b = make_addr(4401 + 2 * index, 20 + index % 64, 1);
+    go_cycle = -1;
+    snoop_cycle = -1;
+    commit_cycle = -1;
+    squash_cycle = -1;
+    race_hold_go();
+    handle_a = (delay_go >= 0) ? read_req(0, 1, line_a) : -1;
+    handle_b = (delay_snoop >= 0) ? read_req(0, 2, line_b) : -1;
+    if (handle_a >= 0) wait_speculative(0, handle_a, 300, seen);
+    if (handle_b >= 0) wait_speculative(0, handle_b, 300, seen);
+    repeat (4) @(posedge clk);
+    race_short_go();
+    u_host.go_cycle_of.delete(line_of(line_a));
+    u_host.snoop_accept_of.delete(line_of(line_b));
+
+    // GO of A and a poisoning SnpInv of B at chosen delays
+    if (handle_a >= 0) void'(u_host.release_go(line_of(line_a), delay_go));
+    if (handle_b >= 0) begin
+      u_host.snoop_due(SNP_INV, line_of(line_b), u_host.cycle + longint'(delay_snoop), 1'b1);
+      void'(u_host.release_go(line_of(line_b), delay_snoop + 30));
+    end
+    if (handle_a >= 0) wait_txn_bounded(0, handle_a, 3000, "read of A", done);
+    if (handle_b >= 0) wait_txn_bounded(0, handle_b, 3000, "read of B", done);
+    wait_quiet();
+    if (handle_a >= 0) begin
+      go_cycle = u_host.go_cycle_of[line_of(line_a)];
+      commit_cycle = txn_done_cycle(0, handle_a);
+    end
+    if (handle_b >= 0) begin
+      longint key;
+      key = longint'(handle_b) * 256;
+      snoop_cycle = u_host.snoop_accept_of[line_of(line_b)];
+      if (g_port[0].u_lookup.squash_cycle.exists(key)) begin
+        squash_cycle = g_port[0].u_lookup.squash_cycle[key];
+      end else begin
+        tb_error("the poisoned delivery of B was not squashed");
+      end
+    end
+  endtask
+
+  task automatic test_spec_event_order();
+    longint go_cycle;
+    longint snoop_cycle;
+    longint commit_cycle;
+    longint squash_cycle;
+    longint commit_latency;
+    longint squash_latency;
+    int index;
+    start(150000);
+
+    // Latency of each event alone
+    race_event_pair(0, 0, -1, go_cycle, snoop_cycle, commit_cycle, squash_cycle);
+    commit_latency = commit_cycle - go_cycle;
+    race_event_pair(1, -1, 0, go_cycle, snoop_cycle, commit_cycle, squash_cycle);
+    squash_latency = squash_cycle - snoop_cycle;
+    $display("spec_event_order: commit %0d cycles after GO, squash %0d cycles after SnpInv",
+             commit_latency, squash_latency);
+
+    // Both together at every relative offset
+    index = 2;
+    for (int offset = -4; offset <= 4; offset++) begin
+      for (int repeat_count = 0; repeat_count < 2; repeat_count++) begin
+        longint commit_nominal;
+        longint squash_nominal;
+        race_event_pair(index, 4 + offset, 4, go_cycle, snoop_cycle, commit_cycle, squash_cycle);
+        index++;
+        commit_nominal = go_cycle + commit_latency;
+        squash_nominal = snoop_cycle + squash_latency;
+        $display("spec_event_order: offset %0d, commit due %0d at %0d, squash due %0d at %0d",
+                 offset, commit_nominal, commit_cycle, squash_nominal, squash_cycle);
+        if (commit_nominal == squash_nominal && commit_cycle < squash_cycle) begin
+          tb_error($sformatf(
+                   "commit and squash of port 0 both due at cycle %0d, commit emitted first",
+                   commit_nominal));
+        end
+      end
+    end
+    race_end_checks();
+  endtask
