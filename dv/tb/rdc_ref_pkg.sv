@@ -1892,9 +1892,30 @@ package rdc_ref_pkg;
     bit [REF_LINE_W+1:0] key = {2'(port), line};
     if (!spec_open.exists(key)) spec_open[key] = 0;
     spec_open[key]++;
-    if (spec_open[key] > REF_SPEC_PER_MISS)
-      fail($sformatf("port %0d has %0d speculative beats of %s open, more than %0d per miss",
-                     port, spec_open[key], line_str(line), REF_SPEC_PER_MISS));
+    if (spec_open[key] > REF_SPEC_PER_MISS) begin
+      // Leave out beats that carry the data of a discarded attempt and wait for
+      // their squash: they were delivered against an earlier attempt
+      line_rec ls = get_line(line);
+      string open_ids = "";
+      int current = 0;
+      for (int i = 0; i < REF_SPEC_IDS; i++) begin
+        bit discarded = 0;
+        if (!spec[port][i].valid || spec[port][i].line != line) continue;
+        foreach (ls.attempts[a]) begin
+          if ((ls.attempts[a].poisoned || ls.attempts[a].retried) && ls.attempts[a].data_seen &&
+              ls.attempts[a].host_data == spec[port][i].data)
+            discarded = 1;
+        end
+        if (ls.cur != null && ls.cur.data_seen && ls.cur.host_data == spec[port][i].data)
+          discarded = 0;
+        if (!discarded) current++;
+        open_ids = {open_ids, $sformatf(" ID %0d (read at %0t, R at %0t%s)", i, spec[port][i].rs,
+                                        spec[port][i].tr, discarded ? ", discarded data" : "")};
+      end
+      if (current > REF_SPEC_PER_MISS)
+        fail($sformatf("port %0d has %0d speculative beats of %s open, more than %0d per miss:%s",
+                       port, current, line_str(line), REF_SPEC_PER_MISS, open_ids));
+    end
   endfunction
 
   function void rdc_ref::spec_limit_give(input int port, input line_t line);

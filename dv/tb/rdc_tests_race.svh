@@ -1489,7 +1489,9 @@
     int operations;
     int sets;
     int tags;
+    int outstanding;
     start(600000);
+    if (!$value$plusargs("OUTSTANDING=%d", outstanding)) outstanding = 24;
     if (!$value$plusargs("OPS=%d", operations)) operations = 800;
 
     // Small pools make misses meet on one line more often
@@ -1505,15 +1507,18 @@
     u_host.shared_percent = int'(trand(30));
     set_host_latency(4 + int'(trand(10)), 30 + int'(trand(60)), 10 + int'(trand(30)),
                      60 + int'(trand(40)));
+
+    // Long data-to-GO gaps keep many speculation IDs in use
+    if ($test$plusargs("LONG_GAPS")) set_host_latency(100, 400, 380, 100, 60);
     set_backpressure(60 + int'(trand(41)));
     $display("race_random: %0d operations per port, %0d lines, SnpInv in %0d%% of gaps",
              operations, pool.size(), u_host.gap_snoop_percent);
     reg_write(REG_CTRL, 32'h3);
     fork
-      port_traffic(0, operations, pool, owner, 30, 20, 0, 24);
-      port_traffic(1, operations, pool, owner, 30, 20, 0, 24);
-      port_traffic(2, operations, pool, owner, 30, 20, 0, 24);
-      port_traffic(3, operations, pool, owner, 30, 20, 0, 24);
+      port_traffic(0, operations, pool, owner, 30, 20, 0, outstanding);
+      port_traffic(1, operations, pool, owner, 30, 20, 0, outstanding);
+      port_traffic(2, operations, pool, owner, 30, 20, 0, outstanding);
+      port_traffic(3, operations, pool, owner, 30, 20, 0, outstanding);
     join
     u_host.core_per_mille = 0;
     u_host.gap_snoop_percent = 0;
