@@ -188,6 +188,7 @@ package rdc_ref_pkg;
   typedef class spec_rec;
   typedef class snoop_rec;
   typedef class dm_rec;
+  typedef class limit_check;
 
   class rdc_ref;
 
@@ -364,9 +365,10 @@ package rdc_ref_pkg;
     extern function bit is_shadow_reg(input int unsigned addr);
 
     // Speculation limits, snoop chains and dirty lines at the end of a test
-    int         spec_open[bit [REF_LINE_W+1:0]];
-    extern function void spec_limit_take(input int port, input line_t line);
-    extern function void spec_limit_give(input int port, input line_t line);
+    attempt_rec spec_attempt[REF_PORTS][REF_SPEC_IDS];
+    limit_check limit_checks[$];
+    extern function void spec_limit_take(input int port, input int spec_id, input line_t line);
+    extern function void spec_limit_give(input int port, input int spec_id, input bit squash);
     extern function void snoop_after_earlier(input snoop_rec s);
     extern function void check_dirty_home();
     extern function int held_state(input line_t line);
@@ -496,6 +498,17 @@ package rdc_ref_pkg;
     stamp_t      t;
   endclass
 
+  // Speculative beats of one port and line found open together beyond the
+  // per-miss limit, judged once every one of them has its event
+  class limit_check;
+    int    port;
+    line_t line;
+    int    ids[$];
+    bit    resolved[$];
+    bit    stale[$];
+    string detail;
+  endclass
+
   // ---------------------------------------------------------------------------
   // Construction and reset
 
@@ -521,7 +534,7 @@ package rdc_ref_pkg;
     dm_w_early.delete();
     dm_wr_out.delete();
     ev_presented = 0;
-    spec_open.delete();
+    limit_checks.delete();
     for (int p = 0; p < REF_PORTS; p++) begin
       rd_q[p].delete();
       aw_q[p].delete();
@@ -920,7 +933,7 @@ package rdc_ref_pkg;
       s.data = data;
       s.rs = b.rs;
       s.tr = now();
-      spec_limit_take(port, line);
+      spec_limit_take(port, int'(ruser[5:0]), line);
     end else begin
       if (ruser !== 7'd0) fail($sformatf("RUSER 0x%0h on a final beat, port %0d", ruser, port));
       check_value($sformatf("read on port %0d", port), line, data, b.rs, now(), b.rs, now(),
@@ -1069,7 +1082,7 @@ package rdc_ref_pkg;
       return;
     end
     s.valid = 0;
-    spec_limit_give(port, s.line);
+    spec_limit_give(port, int'(spec_id), squash);
     trace($sformatf("%s port %0d ID %0d %s", squash ? "squash" : "commit", port, spec_id,
                     line_str(s.line)));
     if (s.tr == now())
@@ -1886,43 +1899,60 @@ package rdc_ref_pkg;
   // Speculation limits, snoop chains and dirty lines at the end of a test
 
   // Count a speculative beat against its port and line. Every speculative beat
-  // of a line belongs to its one outstanding miss, so a line with more than 4
-  // open beats of one port breaks the per-miss limit.
-  function void rdc_ref::spec_limit_take(input int port, input line_t line);
-    bit [REF_LINE_W+1:0] key = {2'(port), line};
-    if (!spec_open.exists(key)) spec_open[key] = 0;
-    spec_open[key]++;
-    if (spec_open[key] > REF_SPEC_PER_MISS) begin
-      // Leave out beats that carry the data of a discarded attempt and wait for
-      // their squash: they were delivered against an earlier attempt
-      line_rec ls = get_line(line);
-      string open_ids = "";
-      int current = 0;
-      for (int i = 0; i < REF_SPEC_IDS; i++) begin
-        bit discarded = 0;
-        if (!spec[port][i].valid || spec[port][i].line != line) continue;
-        foreach (ls.attempts[a]) begin
-          if ((ls.attempts[a].poisoned || ls.attempts[a].retried) && ls.attempts[a].data_seen &&
-              ls.attempts[a].host_data == spec[port][i].data)
-            discarded = 1;
-        end
-        if (ls.cur != null && ls.cur.data_seen && ls.cur.host_data == spec[port][i].data)
-          discarded = 0;
-        if (!discarded) current++;
-        open_ids = {open_ids, $sformatf(" ID %0d (read at %0t, R at %0t%s)", i, spec[port][i].rs,
-                                        spec[port][i].tr, discarded ? ", discarded data" : "")};
-      end
-      if (current > REF_SPEC_PER_MISS)
-        fail($sformatf("port %0d has %0d speculative beats of %s open, more than %0d per miss:%s",
-                       port, current, line_str(line), REF_SPEC_PER_MISS, open_ids));
+  // of a line belongs to its one outstanding miss, except a beat of an earlier,
+  // discarded attempt that still waits for its squash. Which is which is known
+  // only from the events, so an excess is judged once all its beats resolved.
+  function void rdc_ref::spec_limit_take(input int port, input int spec_id, input line_t line);
+    line_rec ls = get_line(line);
+    limit_check c;
+    int open_count = 0;
+    spec_attempt[port][spec_id] = (ls.cur != null) ? ls.cur :
+        ((ls.attempts.size() > 0) ? ls.attempts[ls.attempts.size()-1] : null);
+    for (int i = 0; i < REF_SPEC_IDS; i++) begin
+      if (spec[port][i].valid && spec[port][i].line == line) open_count++;
     end
+    if (open_count <= REF_SPEC_PER_MISS) return;
+    c = new();
+    c.port = port;
+    c.line = line;
+    c.detail = "";
+    for (int i = 0; i < REF_SPEC_IDS; i++) begin
+      if (spec[port][i].valid && spec[port][i].line == line) begin
+        c.ids.push_back(i);
+        c.resolved.push_back(0);
+        c.stale.push_back(0);
+        c.detail = {c.detail, $sformatf(" ID %0d (read at %0t, R at %0t)", i, spec[port][i].rs,
+                                        spec[port][i].tr)};
+      end
+    end
+    limit_checks.push_back(c);
   endfunction
 
-  function void rdc_ref::spec_limit_give(input int port, input line_t line);
-    bit [REF_LINE_W+1:0] key = {2'(port), line};
-    if (!spec_open.exists(key)) return;
-    spec_open[key]--;
-    if (spec_open[key] <= 0) spec_open.delete(key);
+  // A squash of a beat whose attempt at the R beat was neither poisoned nor
+  // retried shows that the beat came from an earlier attempt
+  function void rdc_ref::spec_limit_give(input int port, input int spec_id, input bit squash);
+    attempt_rec a = spec_attempt[port][spec_id];
+    bit stale = squash && a != null && !a.poisoned && !a.retried;
+    spec_attempt[port][spec_id] = null;
+    for (int k = limit_checks.size() - 1; k >= 0; k--) begin
+      limit_check c = limit_checks[k];
+      bit done = 1;
+      int current = 0;
+      if (c.port != port) continue;
+      foreach (c.ids[i]) begin
+        if (c.ids[i] == spec_id && !c.resolved[i]) begin
+          c.resolved[i] = 1;
+          c.stale[i] = stale;
+        end
+        if (!c.resolved[i]) done = 0;
+        else if (!c.stale[i]) current++;
+      end
+      if (!done) continue;
+      if (current > REF_SPEC_PER_MISS)
+        fail($sformatf("port %0d had %0d speculative beats of %s open, more than %0d per miss:%s",
+                       port, current, line_str(c.line), REF_SPEC_PER_MISS, c.detail));
+      limit_checks.delete(k);
+    end
   endfunction
 
   // A snoop accepted while an earlier snoop of its line is unanswered finds the

@@ -1973,6 +1973,7 @@
       "model_c6": test_model_c6();
       "model_c7": test_model_c7();
       "race_random": test_race_random();
+      "race_random_long": test_race_random(1'b1);
       "measure_squash_replay_hot": test_measure_squash_replay_hot();
       "measure_merged_first_beat": test_measure_merged_first_beat();
       "snoop_around_go_data": test_snoop_around_go_data();

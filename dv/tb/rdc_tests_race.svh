@@ -1482,7 +1482,7 @@
 
   // Random traffic with SnpInv in most data-to-GO gaps
 
-  task automatic test_race_random();
+  task automatic test_race_random(bit long_gaps = 1'b0);
     tb_addr_t pool[$];
     int owner[$];
     tb_laddr_t core_lines[$];
@@ -1491,7 +1491,7 @@
     int tags;
     int outstanding;
     start(600000);
-    if (!$value$plusargs("OUTSTANDING=%d", outstanding)) outstanding = 24;
+    if (!$value$plusargs("OUTSTANDING=%d", outstanding)) outstanding = long_gaps ? 64 : 24;
     if (!$value$plusargs("OPS=%d", operations)) operations = 800;
 
     // Small pools make misses meet on one line more often
@@ -1509,7 +1509,7 @@
                      60 + int'(trand(40)));
 
     // Long data-to-GO gaps keep many speculation IDs in use
-    if ($test$plusargs("LONG_GAPS")) set_host_latency(100, 400, 380, 100, 60);
+    if (long_gaps || $test$plusargs("LONG_GAPS")) set_host_latency(100, 400, 380, 100, 60);
     set_backpressure(60 + int'(trand(41)));
     $display("race_random: %0d operations per port, %0d lines, SnpInv in %0d%% of gaps",
              operations, pool.size(), u_host.gap_snoop_percent);
