@@ -233,16 +233,19 @@ holds a speculation ID from the port's pool of 64. A non-speculative beat has
 ``RUSER`` equal to 0 and its data is final. A speculative beat is final only
 when its ID is committed on the sideband, and it must be discarded and
 reissued by the master when its ID is squashed. A hit on a line that is still
-awaiting GO is also speculative, and so is a read merged into a partial-line
+awaiting GO is also speculative, except a read hit on an S line whose upgrade
+(RdOwn or RdOwnNoData) is outstanding, which returns the S value and is final, and so is a read merged into a partial-line
 write miss (RdOwn) before GO. A read merged into a full-line write miss
 (RdOwnNoData) has no host data to be delivered from, so it is delivered after
 GO and is not speculative. Device-memory fills are final on arrival, so their beats are not
 speculative.
 
-A port has at most 4 speculative deliveries outstanding against one miss. A
-further read of that port to the line waits for GO and is then delivered
-non-speculatively. When the port has no free speculation ID, a speculative
-delivery waits until an ID frees or GO arrives.
+A miss takes at most 4 merged requests, from all ports together. A further
+request to the line waits until the line is installed and is then looked up
+again, so it hits. A port has at most 4 speculative deliveries outstanding
+against one miss. When the port has no free speculation ID, a speculative
+delivery waits until an ID frees or GO arrives, and after GO it is delivered
+non-speculatively.
 
 Commit and squash sideband
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -265,8 +268,11 @@ Latency
 
 A read hit has ``RVALID`` no later than the 6th cycle after its AR handshake
 (handshake in cycle 0) when the bank is free and no older response of the same
-ID is pending. The first beat of a read miss is valid no later than the 4th
-cycle after the host data handshake. A master that reissues a squashed read in
+ID is pending. The first beat of the read that allocated a miss is valid no
+later than the 4th cycle after the host data handshake. Reads merged into the
+miss before its data are served after it from the fill buffer, one per bank
+and cycle. With every R channel free, the n-th of them is valid no later than
+the (7 + n)-th cycle after the data handshake. A master that reissues a squashed read in
 the cycle after the squash has its AR accepted within 10 cycles of the
 poisoning SnpInv or GO-Retry handshake, or of the R beat if that is later.
 
@@ -550,7 +556,12 @@ A flip changes one region's bias with traffic running. It is started by a
 commit with ``FLIP_CMD.START`` set, which puts the region in its transitional
 state. A flip to the bias the region already has ends at once. Host software
 should not access a region while it flips. The block keeps every request to
-it correct, but such requests can wait until the flip ends.
+it correct, but such requests can wait until the flip ends. A request whose
+AR or AW handshake is in the cycle after the COMMIT write or later is looked up
+in the new state. Earlier requests can still be looked up in the old state, and
+their misses are the ones that phase 1 drains. A GO-M to a walk request
+(RdOwnNoData for a line the device does not hold) gives the device nothing to
+write back, because nothing is installed.
 
 Every flip and range operation runs in three phases in every bank:
 
@@ -636,7 +647,8 @@ was allocated, even if a later commit removed that way from the mask.
 Registers
 ---------
 
-The registers are 32 bits wide at word-aligned byte addresses. Writes honour
+The registers are 32 bits wide at word-aligned byte addresses. An address
+with bits [1:0] not zero is outside the map. Writes honour
 ``PSTRB``. Reads and writes of addresses outside the map return 0, are
 ignored and answer ``PSLVERR``. Writes to read-only registers are ignored.
 Every access completes without wait states.
@@ -720,8 +732,8 @@ BIASw          [2i+1:2i]  ENTRY_i    region 16w + i: read the live state code, w
 
 ``o_irq`` is 1 while ``IRQ_STATUS & IRQ_EN`` is not zero.
 
-``ERR_ADDR`` captures the line address of a device-memory read or write
-error when both ``DM_READ`` and ``DM_WRITE`` are clear, so it keeps the first
+``ERR_ADDR`` captures the line address of a device-memory read error, or of a
+write dropped after its last try, when both ``DM_READ`` and ``DM_WRITE`` are clear, so it keeps the first
 such error until you clear them.
 
 Counters are 32 bits and wrap. Every line request of a supported burst
