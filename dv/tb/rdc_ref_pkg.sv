@@ -498,10 +498,10 @@ package rdc_ref_pkg;
     stamp_t      t;
   endclass
 
-  // Speculative beats of one port and line found open together beyond the
-  // per-miss limit, judged once every one of them has its event
+  // Speculative beats of one line found open together beyond the per-miss
+  // limit, judged once every one of them has its event
   class limit_check;
-    int    port;
+    int    ports[$];
     line_t line;
     int    ids[$];
     bit    resolved[$];
@@ -1898,31 +1898,36 @@ package rdc_ref_pkg;
   // ---------------------------------------------------------------------------
   // Speculation limits, snoop chains and dirty lines at the end of a test
 
-  // Count a speculative beat against its port and line. Every speculative beat
-  // of a line belongs to its one outstanding miss, except a beat of an earlier,
-  // discarded attempt that still waits for its squash. Which is which is known
-  // only from the events, so an excess is judged once all its beats resolved.
+  // Count a speculative beat against its line. A miss takes at most 4 merged
+  // requests from all ports together, so at most 4 speculative beats of a line
+  // are open, except beats of an earlier, discarded attempt that still wait for
+  // their squash. Which is which is known only from the events, so an excess is
+  // judged once all its beats have resolved.
   function void rdc_ref::spec_limit_take(input int port, input int spec_id, input line_t line);
     line_rec ls = get_line(line);
     limit_check c;
     int open_count = 0;
     spec_attempt[port][spec_id] = (ls.cur != null) ? ls.cur :
         ((ls.attempts.size() > 0) ? ls.attempts[ls.attempts.size()-1] : null);
-    for (int i = 0; i < REF_SPEC_IDS; i++) begin
-      if (spec[port][i].valid && spec[port][i].line == line) open_count++;
+    for (int p = 0; p < REF_PORTS; p++) begin
+      for (int i = 0; i < REF_SPEC_IDS; i++) begin
+        if (spec[p][i].valid && spec[p][i].line == line) open_count++;
+      end
     end
     if (open_count <= REF_SPEC_PER_MISS) return;
     c = new();
-    c.port = port;
     c.line = line;
     c.detail = "";
-    for (int i = 0; i < REF_SPEC_IDS; i++) begin
-      if (spec[port][i].valid && spec[port][i].line == line) begin
-        c.ids.push_back(i);
-        c.resolved.push_back(0);
-        c.stale.push_back(0);
-        c.detail = {c.detail, $sformatf(" ID %0d (read at %0t, R at %0t)", i, spec[port][i].rs,
-                                        spec[port][i].tr)};
+    for (int p = 0; p < REF_PORTS; p++) begin
+      for (int i = 0; i < REF_SPEC_IDS; i++) begin
+        if (spec[p][i].valid && spec[p][i].line == line) begin
+          c.ports.push_back(p);
+          c.ids.push_back(i);
+          c.resolved.push_back(0);
+          c.stale.push_back(0);
+          c.detail = {c.detail, $sformatf(" port %0d ID %0d (read at %0t, R at %0t)", p, i,
+                                          spec[p][i].rs, spec[p][i].tr)};
+        end
       end
     end
     limit_checks.push_back(c);
@@ -1938,9 +1943,8 @@ package rdc_ref_pkg;
       limit_check c = limit_checks[k];
       bit done = 1;
       int current = 0;
-      if (c.port != port) continue;
       foreach (c.ids[i]) begin
-        if (c.ids[i] == spec_id && !c.resolved[i]) begin
+        if (c.ports[i] == port && c.ids[i] == spec_id && !c.resolved[i]) begin
           c.resolved[i] = 1;
           c.stale[i] = stale;
         end
@@ -1949,8 +1953,8 @@ package rdc_ref_pkg;
       end
       if (!done) continue;
       if (current > REF_SPEC_PER_MISS)
-        fail($sformatf("port %0d had %0d speculative beats of %s open, more than %0d per miss:%s",
-                       port, current, line_str(c.line), REF_SPEC_PER_MISS, c.detail));
+        fail($sformatf("%0d speculative beats of %s were open, more than the %0d merged requests of a miss:%s",
+                       current, line_str(c.line), REF_SPEC_PER_MISS, c.detail));
       limit_checks.delete(k);
     end
   endfunction

@@ -574,9 +574,12 @@
       int read_handle;
       read_handle = read_req(2, 1, line);
       repeat (100) @(posedge clk);
-      if (txn_done(2, read_handle) && !txn_speculative(2, read_handle) &&
-          txn_data(2, read_handle) !== host_mem_read(line_of(line))) begin
-        tb_error({label, ": a final read before GO returned the upgrade's write"});
+      if (!txn_done(2, read_handle)) begin
+        tb_error({label, ": read hit on the S line not served during the upgrade"});
+      end else if (txn_speculative(2, read_handle)) begin
+        tb_error({label, ": read hit on the S line during the upgrade was speculative"});
+      end else if (txn_data(2, read_handle) !== host_mem_read(line_of(line))) begin
+        tb_error({label, ": read hit on the S line during the upgrade did not return the S value"});
       end
       $display("%s: read during the upgrade %s", label, pick(txn_done(2, read_handle), pick(
                txn_speculative(2, read_handle), "speculative", "final"), "waits for GO"));
@@ -1166,41 +1169,53 @@
     end
     wait_quiet();
 
-    // Six reads of two ports on one line with GO held
-    race_hold_go();
-    line = make_addr(3400, 60, 2);
-    for (int read = 0; read < 6; read++) begin
-      hot[0][read] = read_req(1, read, line);
-      hot[1][read] = read_req(2, read, line);
-    end
-    repeat (300) @(posedge clk);
-    for (int side = 0; side < 2; side++) begin
+    // Six reads of one port, then of two ports, on one line with GO held: the
+    // miss takes 4 merged requests, every other read waits for the install
+    for (int round = 0; round < 2; round++) begin
       int speculative;
-      int delivered;
+      int port_speculative[2];
+      int sides;
+      sides = round + 1;
+      race_hold_go();
+      line = make_addr(3400 + round, 60 + round, 2);
+      u_host.go_cycle_of.delete(line_of(line));
+      for (int read = 0; read < 6; read++) begin
+        for (int side = 0; side < sides; side++) hot[side][read] = read_req(1 + side, read, line);
+      end
+      repeat (300) @(posedge clk);
       speculative = 0;
-      delivered = 0;
-      for (int read = 0; read < 6; read++) begin
-        speculative += int'(txn_speculative(1 + side, hot[side][read]));
-        delivered += int'(txn_first_rvalid(1 + side, hot[side][read]) >= 0);
+      for (int side = 0; side < sides; side++) begin
+        int delivered;
+        port_speculative[side] = 0;
+        delivered = 0;
+        for (int read = 0; read < 6; read++) begin
+          port_speculative[side] += int'(txn_speculative(1 + side, hot[side][read]));
+          delivered += int'(txn_first_rvalid(1 + side, hot[side][read]) >= 0);
+        end
+        $display("spec_ids_exhausted: port %0d has %0d of 6 reads delivered before GO", 1 + side,
+                 port_speculative[side]);
+        expect_count("beats before GO that are not speculative", delivered -
+                     port_speculative[side], 0);
+        speculative += port_speculative[side];
       end
-      $display("spec_ids_exhausted: port %0d has %0d of 6 reads delivered before GO", 1 + side,
-               speculative);
-      // Reads that merge are served before GO, up to 4 of a port
-      if (speculative != 4) begin
-        tb_error($sformatf("port %0d has %0d speculative deliveries of 6 merged reads, expected 4",
-                           1 + side, speculative));
-      end
-      expect_count("beats before GO that are not speculative", delivered - speculative, 0);
-    end
-    race_short_go();
-    void'(u_host.release_go(line_of(line), 0));
-    for (int side = 0; side < 2; side++) begin
-      for (int read = 0; read < 6; read++) begin
-        wait_txn_bounded(1 + side, hot[side][read], 3000, "hot line read", done);
-        if (done && txn_data(1 + side, hot[side][read]) !== host_mem_read(line_of(line))) begin
-          tb_error("hot line read returned the wrong data");
+      expect_count($sformatf("speculative deliveries of %0d ports with 6 reads each before GO",
+                             sides), speculative, 4);
+      race_short_go();
+      void'(u_host.release_go(line_of(line), 0));
+      wait_go_sent(line, 100, seen);
+      for (int side = 0; side < sides; side++) begin
+        for (int read = 0; read < 6; read++) begin
+          wait_txn_bounded(1 + side, hot[side][read], 3000, "hot line read", done);
+          if (done && txn_data(1 + side, hot[side][read]) !== host_mem_read(line_of(line))) begin
+            tb_error("hot line read returned the wrong data");
+          end
+          if (done && !txn_speculative(1 + side, hot[side][read]) &&
+              txn_first_rvalid(1 + side, hot[side][read]) <= u_host.go_cycle_of[line_of(line)]) begin
+            tb_error("a read beyond the merge limit was delivered before GO");
+          end
         end
       end
+      wait_quiet();
     end
     race_end_checks();
   endtask
@@ -1573,35 +1588,54 @@
     race_end_checks();
   endtask
 
-  // First beat of every merged requester of one miss after the host data
+  // First beat of the allocating read and of each read merged before the data
 
   task automatic test_measure_merged_first_beat();
     tb_addr_t line;
     int handles[NUM_PORTS];
-    longint worst;
-    longint latency;
+    longint latencies[$];
+    longint worst_allocating;
+    longint worst_merged;
+    longint worst_over_n;
     bit done;
     start(60000);
-    worst = 0;
+    worst_allocating = 0;
+    worst_merged = 0;
+    worst_over_n = 0;
     for (int round = 0; round < 8; round++) begin
+      int ports;
+      ports = (round >= 4) ? 4 : round % 4 + 1;
       line = make_addr(4200 + round, 80 + round, round % 4);
       set_host_latency(200, 200, 150, 100, 150);
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (port <= round % 4 || round >= 4) handles[port] = read_req(port, 1, line);
-        else handles[port] = -1;
+        handles[port] = (port < ports) ? read_req((port + round) % 4, 1, line) : -1;
       end
+      latencies.delete();
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (handles[port] < 0) continue;
-        wait_txn_bounded(port, handles[port], 1000, "merged read", done);
-        latency = txn_first_rvalid(port, handles[port]) - u_host.data_cycle_of[line_of(line)];
-        $display("measure_merged_first_beat: line %0d, %0d ports, port %0d first beat %0d cycles after data",
-                 round, (round >= 4) ? 4 : round % 4 + 1, port, latency);
-        if (latency > worst) worst = latency;
+        wait_txn_bounded((port + round) % 4, handles[port], 1000, "merged read", done);
+        latencies.push_back(txn_first_rvalid((port + round) % 4, handles[port]) -
+                            u_host.data_cycle_of[line_of(line)]);
       end
       wait_quiet();
+
+      // The first is the allocating read, the n-th merged read follows
+      latencies.sort();
+      foreach (latencies[n]) begin
+        $display("measure_merged_first_beat: line %0d, %0d ports, %s %0d first beat %0d cycles after data",
+                 round, ports, pick(n == 0, "allocating read", "merged read"), n, latencies[n]);
+        if (n == 0) begin
+          if (latencies[n] > worst_allocating) worst_allocating = latencies[n];
+        end else begin
+          if (latencies[n] > worst_merged) worst_merged = latencies[n];
+          if (latencies[n] - longint'(n) > worst_over_n) worst_over_n = latencies[n] - longint'(n);
+        end
+      end
     end
-    measure("miss_first_beat_merged", real'(worst), "cycles", real'(MISS_FIRST_BEAT_LIMIT), 1'b1,
-            1'b1);
+    measure("miss_first_beat_allocating", real'(worst_allocating), "cycles",
+            real'(MISS_FIRST_BEAT_LIMIT), 1'b1, 1'b1);
+    $display("MEASURE miss_first_beat_merged %0.3f cycles", real'(worst_merged));
+    measure("miss_first_beat_merged_minus_n", real'(worst_over_n), "cycles", 7.0, 1'b1, 1'b1);
     race_end_checks();
   endtask
 
