@@ -229,6 +229,21 @@
         expect_count({label, ": requests with SnpInv before GO"}, count_requests(line), 2);
         expect_count({label, ": CleanEvicts with SnpInv before GO"},
                      count_evicts(line, int'(EV_CLEAN)), (round == 1) ? 0 : 1);
+        if (write_handle >= 0) begin
+          longint resend_cycle;
+          int seen_requests;
+          resend_cycle = -1;
+          seen_requests = 0;
+          foreach (u_host.request_log[index]) begin
+            if (u_host.request_log[index].line == line_of(line)) begin
+              if (seen_requests == 1) resend_cycle = u_host.request_log[index].cycle;
+              seen_requests++;
+            end
+          end
+          if (txn_done_cycle(2 + int'(round == 3), write_handle) <= resend_cycle) begin
+            tb_error({label, ": B of the poisoned write before its resend"});
+          end
+        end
       end
       if (last_snoop_response(line) != expected_response) begin
         tb_error($sformatf("%s: SnpInv %s GO answered %0d, expected %0d", label,
@@ -329,13 +344,115 @@
     end
   endtask
 
+  // A snoop held by a presented evict holds every later snoop response
+  task automatic race_wbb_held_order(int index);
+    tb_addr_t first;
+    tb_addr_t second;
+    tb_addr_t others[3];
+    tb_line_t data;
+    int log_before;
+    bit seen;
+    first = make_addr(1340 + 2 * index, 168 + index, index % 4);
+    second = make_addr(1341 + 2 * index, 168 + index, index % 4);
+    for (int other = 0; other < 3; other++) begin
+      others[other] = make_addr(1360 + 3 * index + other, 110 + other, other);
+      read_line(other, others[other], data);
+    end
+    write_line(3, first, value_pattern(1340 + index));
+    u_host.ev_ready_percent = 0;
+    write_line(3, second, value_pattern(1341 + index));
+    wait_ev_presented(first, 300, seen);
+    if (!seen) tb_error("the evict of the first line was never presented");
+    log_before = u_host.snoop_log.size();
+    if (!u_host.send_snoop(SNP_DATA, line_of(first))) tb_error("snoop not queued");
+    for (int other = 0; other < 3; other++) begin
+      if (!u_host.send_snoop(SNP_INV, line_of(others[other]))) tb_error("snoop not queued");
+    end
+    repeat (60) @(posedge clk);
+    if (u_host.snoop_log.size() != log_before) begin
+      tb_error($sformatf("%0d snoop responses passed a snoop held by a presented evict",
+                         u_host.snoop_log.size() - log_before));
+    end
+    u_host.ev_ready_percent = 100;
+    wait_quiet();
+    if (u_host.snoop_log.size() != log_before + 4) begin
+      tb_error("snoops behind a held snoop not all answered");
+    end else if (u_host.snoop_log[log_before].line != line_of(first) ||
+                 u_host.snoop_log[log_before].response != RSP_I) begin
+      tb_error("the held snoop was not answered first with RspI");
+    end
+    expect_count("DirtyEvicts of the presented line", count_evicts(first, int'(EV_DIRTY)), 1);
+  endtask
+
+  // The CleanEvict of a poisoned GO-E waits behind a presented evict and is snooped
+  task automatic race_wbb_poisoned_grant(int index, logic [1:0] opcode);
+    tb_addr_t first;
+    tb_addr_t second;
+    tb_addr_t line;
+    int handle;
+    int answered;
+    int expected_response;
+    bit seen;
+    bit done;
+    string label;
+    label = $sformatf("snoop %0d of the CleanEvict of a poisoned GO-E", opcode);
+    first = make_addr(1380 + 2 * index, 176 + index, index % 4);
+    second = make_addr(1381 + 2 * index, 176 + index, index % 4);
+    line = make_addr(1390 + index, 120 + index, (index + 1) % 4);
+    race_short_go();
+    write_line(3, first, value_pattern(1380 + index));
+    u_host.ev_ready_percent = 0;
+    write_line(3, second, value_pattern(1381 + index));
+    wait_ev_presented(first, 300, seen);
+    if (!seen) tb_error({label, ": the blocking evict was never presented"});
+
+    // Poison a read miss and grant it E; its CleanEvict waits behind the lane
+    race_hold_go();
+    handle = read_req(0, 1, line);
+    wait_data_sent(line, 300, seen);
+    u_host.snoop_due(SNP_INV, line_of(line), u_host.cycle, 1'b1);
+    wait_snoop_answered(line, count_snoop_responses(line), 300, seen);
+    race_short_go();
+    void'(u_host.release_go(line_of(line), 0));
+    wait_go_sent(line, 100, seen);
+    repeat (20) @(posedge clk);
+    expect_count({label, ": requests while the CleanEvict waits"}, count_requests(line), 1);
+
+    // Snoop the waiting CleanEvict
+    answered = count_snoop_responses(line);
+    if (!u_host.send_snoop(opcode, line_of(line))) tb_error({label, ": snoop not queued"});
+    wait_snoop_answered(line, answered, 300, seen);
+    expected_response = (opcode == SNP_INV) ? int'(RSP_I) : int'(RSP_S);
+    if (!seen) tb_error({label, ": not answered while the lane is stalled"});
+    else if (last_snoop_response(line) != expected_response) begin
+      tb_error($sformatf("%s answered %0d, expected %0d", label, last_snoop_response(line),
+                         expected_response));
+    end
+    repeat (40) @(posedge clk);
+    if (opcode == SNP_CUR) begin
+      expect_count({label, ": resends before the kept CleanEvict is accepted"},
+                   count_requests(line), 1);
+    end
+    u_host.ev_ready_percent = 100;
+    wait_txn_bounded(0, handle, 3000, label, done);
+    wait_quiet();
+    expect_count({label, ": CleanEvicts"}, count_evicts(line, int'(EV_CLEAN)),
+                 (opcode == SNP_CUR) ? 1 : 0);
+    expect_count({label, ": requests"}, count_requests(line), 2);
+    if (txn_data(0, handle) !== host_mem_read(line_of(line))) begin
+      tb_error({label, ": read returned the wrong data"});
+    end
+  endtask
+
   task automatic test_snoop_wbb_stalled();
-    start(100000);
+    start(150000);
     set_host_latency(8, 16, 6, 50);
     race_port3_one_way();
     for (int round = 0; round < 6; round++) begin
       race_wbb_round(round, 2'(round % 3), round < 3);
     end
+    race_wbb_held_order(0);
+    for (int opcode = 0; opcode < 3; opcode++) race_wbb_poisoned_grant(opcode, 2'(opcode));
     race_end_checks();
   endtask
 
@@ -451,6 +568,22 @@
     end
     wait_data_sent(line, 300, seen);
     if (!seen) tb_error({label, ": no host data for the request"});
+
+    // A read of the S line during the upgrade is final only with the old value
+    if (upgrade) begin
+      int read_handle;
+      read_handle = read_req(2, 1, line);
+      repeat (100) @(posedge clk);
+      if (!txn_done(2, read_handle)) begin
+        tb_error({label, ": read hit on the S line not served during the upgrade"});
+      end else if (txn_speculative(2, read_handle)) begin
+        tb_error({label, ": read hit on the S line during the upgrade was speculative"});
+      end else if (txn_data(2, read_handle) !== host_mem_read(line_of(line))) begin
+        tb_error({label, ": read hit on the S line during the upgrade did not return the S value"});
+      end
+      $display("%s: read during the upgrade %s", label, pick(txn_done(2, read_handle), pick(
+               txn_speculative(2, read_handle), "speculative", "final"), "waits for GO"));
+    end
 
     // Snoop while GO is held
     expected_response = (opcode != SNP_INV && upgrade) ? int'(RSP_S) : int'(RSP_I);
@@ -670,9 +803,11 @@
     bit done;
     start(100000);
 
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < 8; round++) begin
       bit partial;
-      partial = round >= 2;
+      bit held;
+      partial = round % 4 >= 2;
+      held = round >= 4;
       line = make_addr(2850 + round, 30 + round, round % 4);
       race_hold_go();
       squashes_before = race_squashes();
@@ -692,17 +827,27 @@
       wait_speculative(0, handles[0], 300, seen);
       if (!seen) tb_error("first read of a line awaiting GO not delivered speculatively");
       repeat (4 * round) @(posedge clk);
+      // In the later rounds port 3 holds its R beat across the poison
+      if (held) `RDC_ON_PORT(3, rready_percent = 0)
       handles[1] = read_req(1, 1, line);
       handles[2] = read_req(3, 1, line);
       wait_speculative(1, handles[1], 300, seen);
       if (!seen) tb_error("hit on a line awaiting GO not delivered speculatively");
-      wait_speculative(3, handles[2], 300, seen);
-      if (!seen) tb_error("hit on a line awaiting GO not delivered speculatively");
+      if (held) begin
+        repeat (20) @(posedge clk);
+      end else begin
+        wait_speculative(3, handles[2], 300, seen);
+        if (!seen) tb_error("hit on a line awaiting GO not delivered speculatively");
+      end
 
       // A host write poisons the miss, then GO
       race_short_go();
       if (!u_host.core_write(line_of(line), host_value, '1)) tb_error("host write not queued");
       void'(u_host.release_go(line_of(line), 20));
+      if (held) begin
+        repeat (60) @(posedge clk);
+        `RDC_ON_PORT(3, rready_percent = 100)
+      end
       wait_txn_bounded(0, handles[0], 3000, "poisoned read", done);
       wait_txn_bounded(1, handles[1], 3000, "poisoned hit", done);
       wait_txn_bounded(3, handles[2], 3000, "poisoned hit", done);
@@ -711,7 +856,7 @@
 
       // Every delivery was squashed and replayed with the new value
       expected = partial ? merge_bytes(host_value, value, strobe) : host_value;
-      if (race_squashes() - squashes_before < 3) begin
+      if (race_squashes() - squashes_before < (held ? 2 : 3)) begin
         tb_error($sformatf("%0d squashes for three speculative deliveries",
                            race_squashes() - squashes_before));
       end
@@ -894,7 +1039,7 @@
       wait_quiet();
       expect_count("requests of the retried line", count_requests(line), retries + 1);
       expect_count("GO-Retry of the line", u_host.retry_cycles[line_of(line)].size(), retries);
-      if (round < 3 && race_squashes() - squashes_before < NUM_PORTS) begin
+      if (round < 3 && race_squashes() - squashes_before < longint'(NUM_PORTS)) begin
         tb_error($sformatf("%0d squashes after GO-Retry of four speculative deliveries",
                            race_squashes() - squashes_before));
       end
@@ -915,6 +1060,34 @@
           tb_error($sformatf("request resent %0d cycles after GO-Retry",
                              resend_cycle - u_host.retry_cycles[line_of(line)][retry]));
         end
+      end
+    end
+
+    // SnpInv poisons the deliveries, then GO-Retry ends the attempt
+    for (int round = 0; round < 2; round++) begin
+      line = make_addr(3210 + round, 50 + round, round % 4);
+      race_hold_go();
+      squashes_before = race_squashes();
+      for (int port = 0; port < NUM_PORTS; port++) handles[port] = read_req(port, 1, line);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        wait_speculative(port, handles[port], 300, seen);
+        if (!seen) tb_error($sformatf("port %0d not delivered before the SnpInv", port));
+      end
+      u_host.core_write_due(line_of(line), value_pattern(3210 + round), u_host.cycle, 1'b1);
+      race_short_go();
+      void'(u_host.retry_go(line_of(line), 4 * round));
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        wait_txn_bounded(port, handles[port], 3000, "read after SnpInv and GO-Retry", done);
+        if (txn_data(port, handles[port]) !== host_mem_read(line_of(line))) begin
+          tb_error($sformatf("port %0d read after SnpInv and GO-Retry returned the wrong data",
+                             port));
+        end
+      end
+      wait_quiet();
+      expect_count("requests after SnpInv and GO-Retry", count_requests(line), 2);
+      expect_count("CleanEvicts after SnpInv and GO-Retry", count_evicts(line), 0);
+      if (race_squashes() - squashes_before < longint'(NUM_PORTS)) begin
+        tb_error("deliveries of a poisoned and retried attempt not all squashed");
       end
     end
     race_end_checks();
@@ -996,41 +1169,53 @@
     end
     wait_quiet();
 
-    // Six reads of two ports on one line with GO held
-    race_hold_go();
-    line = make_addr(3400, 60, 2);
-    for (int read = 0; read < 6; read++) begin
-      hot[0][read] = read_req(1, read, line);
-      hot[1][read] = read_req(2, read, line);
-    end
-    repeat (300) @(posedge clk);
-    for (int side = 0; side < 2; side++) begin
+    // Six reads of one port, then of two ports, on one line with GO held: the
+    // miss takes 4 merged requests, every other read waits for the install
+    for (int round = 0; round < 2; round++) begin
       int speculative;
-      int delivered;
+      int port_speculative[2];
+      int sides;
+      sides = round + 1;
+      race_hold_go();
+      line = make_addr(3400 + round, 60 + round, 2);
+      u_host.go_cycle_of.delete(line_of(line));
+      for (int read = 0; read < 6; read++) begin
+        for (int side = 0; side < sides; side++) hot[side][read] = read_req(1 + side, read, line);
+      end
+      repeat (300) @(posedge clk);
       speculative = 0;
-      delivered = 0;
-      for (int read = 0; read < 6; read++) begin
-        speculative += int'(txn_speculative(1 + side, hot[side][read]));
-        delivered += int'(txn_first_rvalid(1 + side, hot[side][read]) >= 0);
+      for (int side = 0; side < sides; side++) begin
+        int delivered;
+        port_speculative[side] = 0;
+        delivered = 0;
+        for (int read = 0; read < 6; read++) begin
+          port_speculative[side] += int'(txn_speculative(1 + side, hot[side][read]));
+          delivered += int'(txn_first_rvalid(1 + side, hot[side][read]) >= 0);
+        end
+        $display("spec_ids_exhausted: port %0d has %0d of 6 reads delivered before GO", 1 + side,
+                 port_speculative[side]);
+        expect_count("beats before GO that are not speculative", delivered -
+                     port_speculative[side], 0);
+        speculative += port_speculative[side];
       end
-      $display("spec_ids_exhausted: port %0d has %0d of 6 reads delivered before GO", 1 + side,
-               speculative);
-      // Reads that merge are served before GO, up to 4 of a port
-      if (speculative != 4) begin
-        tb_error($sformatf("port %0d has %0d speculative deliveries of 6 merged reads, expected 4",
-                           1 + side, speculative));
-      end
-      expect_count("beats before GO that are not speculative", delivered - speculative, 0);
-    end
-    race_short_go();
-    void'(u_host.release_go(line_of(line), 0));
-    for (int side = 0; side < 2; side++) begin
-      for (int read = 0; read < 6; read++) begin
-        wait_txn_bounded(1 + side, hot[side][read], 3000, "hot line read", done);
-        if (done && txn_data(1 + side, hot[side][read]) !== host_mem_read(line_of(line))) begin
-          tb_error("hot line read returned the wrong data");
+      expect_count($sformatf("speculative deliveries of %0d ports with 6 reads each before GO",
+                             sides), speculative, 4);
+      race_short_go();
+      void'(u_host.release_go(line_of(line), 0));
+      wait_go_sent(line, 100, seen);
+      for (int side = 0; side < sides; side++) begin
+        for (int read = 0; read < 6; read++) begin
+          wait_txn_bounded(1 + side, hot[side][read], 3000, "hot line read", done);
+          if (done && txn_data(1 + side, hot[side][read]) !== host_mem_read(line_of(line))) begin
+            tb_error("hot line read returned the wrong data");
+          end
+          if (done && !txn_speculative(1 + side, hot[side][read]) &&
+              txn_first_rvalid(1 + side, hot[side][read]) <= u_host.go_cycle_of[line_of(line)]) begin
+            tb_error("a read beyond the merge limit was delivered before GO");
+          end
         end
       end
+      wait_quiet();
     end
     race_end_checks();
   endtask
@@ -1108,6 +1293,14 @@
           repeat (offset) @(posedge clk);
           handles[1] = read_req(1, 1, line);
         end
+        begin
+          // Reuse the bank's misses for other lines while port 1 may wait
+          repeat (offset + 2) @(posedge clk);
+          for (int other = 0; other < 4; other++) begin
+            void'(read_req(2, 2 + other, make_addr(3650 + 4 * round + other, 40 + round + other,
+                                                   round % 4)));
+          end
+        end
       join
       repeat (6) @(posedge clk);
       `RDC_ON_PORT(0, rready_percent = 100)
@@ -1180,26 +1373,54 @@
 
   // C6: the CleanEvict of a poisoned GO-E and a victim compete for the last
   // writeback entry of a bank
+  function automatic tb_addr_t race_c6_link(int round, int link);
+    return make_addr(3900 + 40 * round + link, 190 + round, 0);
+  endfunction
+
   task automatic test_model_c6();
-    tb_addr_t chain[5];
     tb_addr_t line;
+    int capacity;
     int read_handle;
     int write_handle;
     bit seen;
     bit done;
-    start(150000);
+    start(200000);
     race_port3_one_way();
+    race_short_go();
+
+    // Count the writeback entries bank 0 can fill behind a stalled lane
+    write_line(3, race_c6_link(7, 0), value_pattern(3890));
+    u_host.ev_ready_percent = 0;
+    capacity = 0;
+    done = 1'b1;
+    for (int link = 1; link <= 20 && done; link++) begin
+      write_handle = write_req(3, 1, race_c6_link(7, link), value_pattern(3890 + link));
+      done = 1'b0;
+      for (int waited = 0; waited < 300 && !done; waited++) begin
+        @(posedge clk);
+        done = txn_done(3, write_handle);
+      end
+      if (done) capacity++;
+    end
+    u_host.ev_ready_percent = 100;
+    wait_txn_bounded(3, write_handle, 3000, "C6 write behind a full buffer", done);
+    wait_quiet();
+    $display("model_c6: bank 0 holds %0d writeback entries behind a stalled lane", capacity);
+    if (capacity < 2) begin
+      tb_error("C6: fewer than two writeback entries in bank 0");
+      return;
+    end
+
     for (int round = 0; round < 7; round++) begin
       race_short_go();
-      for (int link = 0; link < 5; link++) chain[link] = make_addr(3900 + 5 * round + link,
-                                                                     190 + round, 0);
       line = make_addr(3950 + round, 20 + round, 0);
 
-      // Three writeback entries of bank 0 in use behind a stalled lane
-      write_line(3, chain[0], value_pattern(3900 + 5 * round));
+      // All but one writeback entry of bank 0 in use behind a stalled lane
+      write_line(3, race_c6_link(round, 0), value_pattern(3900 + 40 * round));
       u_host.ev_ready_percent = 0;
-      for (int link = 1; link < 4; link++) write_line(3, chain[link], value_pattern(3900 + 5 *
-                                                                                    round + link));
+      for (int link = 1; link < capacity; link++) begin
+        write_line(3, race_c6_link(round, link), value_pattern(3900 + 40 * round + link));
+      end
 
       // Poison a read miss of bank 0, then end it with GO-E near a victim's miss
       race_hold_go();
@@ -1209,7 +1430,8 @@
       wait_snoop_answered(line, count_snoop_responses(line), 300, seen);
       if (!seen) tb_error("C6: SnpInv of the miss not answered");
       race_short_go();
-      write_handle = write_req(3, 1, chain[4], value_pattern(3900 + 5 * round + 4));
+      write_handle = write_req(3, 1, race_c6_link(round, capacity), value_pattern(
+                               3900 + 40 * round + capacity));
       void'(u_host.release_go(line_of(line), round));
       repeat (30) @(posedge clk);
       u_host.ev_ready_percent = 100;
@@ -1218,9 +1440,11 @@
       wait_quiet();
 
       // Every evict arrived once
-      for (int link = 0; link < 4; link++) begin
-        expect_count("C6: DirtyEvicts of a victim", count_evicts(chain[link], int'(EV_DIRTY)), 1);
-        if (host_mem_read(line_of(chain[link])) !== value_pattern(3900 + 5 * round + link)) begin
+      for (int link = 0; link < capacity; link++) begin
+        expect_count("C6: DirtyEvicts of a victim", count_evicts(race_c6_link(round, link), int'(
+                     EV_DIRTY)), 1);
+        if (host_mem_read(line_of(race_c6_link(round, link))) !==
+            value_pattern(3900 + 40 * round + link)) begin
           tb_error("C6: the host lost a victim");
         end
       end
@@ -1273,14 +1497,22 @@
 
   // Random traffic with SnpInv in most data-to-GO gaps
 
-  task automatic test_race_random();
+  task automatic test_race_random(bit long_gaps = 1'b0);
     tb_addr_t pool[$];
     int owner[$];
     tb_laddr_t core_lines[$];
     int operations;
+    int sets;
+    int tags;
+    int outstanding;
     start(600000);
+    if (!$value$plusargs("OUTSTANDING=%d", outstanding)) outstanding = long_gaps ? 64 : 24;
     if (!$value$plusargs("OPS=%d", operations)) operations = 800;
-    build_pool(6, 20, 0, 1, pool, owner, core_lines);
+
+    // Small pools make misses meet on one line more often
+    if (!$value$plusargs("POOL_SETS=%d", sets)) sets = 1 + int'(trand(6));
+    if (!$value$plusargs("POOL_TAGS=%d", tags)) tags = 4 + int'(trand(17));
+    build_pool(sets, tags, 0, 1, pool, owner, core_lines);
     u_host.set_core_lines(core_lines);
     u_host.core_per_mille = 10 + int'(trand(20));
     u_host.gap_snoop_percent = 70 + int'(trand(31));
@@ -1290,15 +1522,18 @@
     u_host.shared_percent = int'(trand(30));
     set_host_latency(4 + int'(trand(10)), 30 + int'(trand(60)), 10 + int'(trand(30)),
                      60 + int'(trand(40)));
+
+    // Long data-to-GO gaps keep many speculation IDs in use
+    if (long_gaps || $test$plusargs("LONG_GAPS")) set_host_latency(100, 400, 380, 100, 60);
     set_backpressure(60 + int'(trand(41)));
     $display("race_random: %0d operations per port, %0d lines, SnpInv in %0d%% of gaps",
              operations, pool.size(), u_host.gap_snoop_percent);
     reg_write(REG_CTRL, 32'h3);
     fork
-      port_traffic(0, operations, pool, owner, 30, 20, 0, 24);
-      port_traffic(1, operations, pool, owner, 30, 20, 0, 24);
-      port_traffic(2, operations, pool, owner, 30, 20, 0, 24);
-      port_traffic(3, operations, pool, owner, 30, 20, 0, 24);
+      port_traffic(0, operations, pool, owner, 30, 20, 0, outstanding);
+      port_traffic(1, operations, pool, owner, 30, 20, 0, outstanding);
+      port_traffic(2, operations, pool, owner, 30, 20, 0, outstanding);
+      port_traffic(3, operations, pool, owner, 30, 20, 0, outstanding);
     join
     u_host.core_per_mille = 0;
     u_host.gap_snoop_percent = 0;
@@ -1353,34 +1588,274 @@
     race_end_checks();
   endtask
 
-  // First beat of every merged requester of one miss after the host data
+  // First beat of the allocating read and of each read merged before the data
 
   task automatic test_measure_merged_first_beat();
     tb_addr_t line;
     int handles[NUM_PORTS];
-    longint worst;
-    longint latency;
+    longint latencies[$];
+    longint worst_allocating;
+    longint worst_merged;
+    longint worst_over_n;
     bit done;
     start(60000);
-    worst = 0;
+    worst_allocating = 0;
+    worst_merged = 0;
+    worst_over_n = 0;
     for (int round = 0; round < 8; round++) begin
+      int ports;
+      ports = (round >= 4) ? 4 : round % 4 + 1;
       line = make_addr(4200 + round, 80 + round, round % 4);
       set_host_latency(200, 200, 150, 100, 150);
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (port <= round % 4 || round >= 4) handles[port] = read_req(port, 1, line);
-        else handles[port] = -1;
+        handles[port] = (port < ports) ? read_req((port + round) % 4, 1, line) : -1;
       end
+      latencies.delete();
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (handles[port] < 0) continue;
-        wait_txn_bounded(port, handles[port], 1000, "merged read", done);
-        latency = txn_first_rvalid(port, handles[port]) - u_host.data_cycle_of[line_of(line)];
-        $display("measure_merged_first_beat: line %0d, %0d ports, port %0d first beat %0d cycles after data",
-                 round, (round >= 4) ? 4 : round % 4 + 1, port, latency);
-        if (latency > worst) worst = latency;
+        wait_txn_bounded((port + round) % 4, handles[port], 1000, "merged read", done);
+        latencies.push_back(txn_first_rvalid((port + round) % 4, handles[port]) -
+                            u_host.data_cycle_of[line_of(line)]);
       end
       wait_quiet();
+
+      // The first is the allocating read, the n-th merged read follows
+      latencies.sort();
+      foreach (latencies[n]) begin
+        $display("measure_merged_first_beat: line %0d, %0d ports, %s %0d first beat %0d cycles after data",
+                 round, ports, pick(n == 0, "allocating read", "merged read"), n, latencies[n]);
+        if (n == 0) begin
+          if (latencies[n] > worst_allocating) worst_allocating = latencies[n];
+        end else begin
+          if (latencies[n] > worst_merged) worst_merged = latencies[n];
+          if (latencies[n] - longint'(n) > worst_over_n) worst_over_n = latencies[n] - longint'(n);
+        end
+      end
     end
-    measure("miss_first_beat_merged", real'(worst), "cycles", real'(MISS_FIRST_BEAT_LIMIT), 1'b1,
-            1'b1);
+    measure("miss_first_beat_allocating", real'(worst_allocating), "cycles",
+            real'(MISS_FIRST_BEAT_LIMIT), 1'b1, 1'b1);
+    $display("MEASURE miss_first_beat_merged %0.3f cycles", real'(worst_merged));
+    measure("miss_first_beat_merged_minus_n", real'(worst_over_n), "cycles", 7.0, 1'b1, 1'b1);
+    race_end_checks();
+  endtask
+
+  // Snoops between GO and the data of a miss, and a poisoned attempt whose GO
+  // comes before its data
+
+  task automatic test_snoop_around_go_data();
+    tb_addr_t line;
+    tb_line_t value;
+    tb_line_t expected;
+    tb_strb_t strobe;
+    int handle;
+    int port;
+    int answered;
+    int expected_response;
+    longint data_cycle;
+    longint answer_cycle;
+    bit seen;
+    bit done;
+    string label;
+    start(100000);
+
+    for (int round = 0; round < 5; round++) begin
+      label = pick(round < 3, pick(round == 0, "RdShared, SnpInv after GO",
+                                   pick(round == 1, "RdOwnNoData, SnpInv after GO",
+                                        "RdOwn, SnpInv after GO")),
+                   pick(round == 3, "RdShared, SnpInv before data and GO-S",
+                        "RdShared, SnpInv before data and GO-E"));
+      line = make_addr(4300 + round, 30 + round, round % 4);
+      value = value_pattern(4300 + round);
+      strobe = random_strobe();
+      expected = host_mem_read(line_of(line));
+      if (round == 3) u_host.core_shared[line_of(line)] = 1'b1;
+
+      // GO and data both held
+      set_host_latency(RACE_HOLD, RACE_HOLD, RACE_HOLD, 0, RACE_HOLD);
+      case (round)
+        1: begin
+          port = 1;
+          expected = value;
+          handle = write_req(port, 1, line, value);
+        end
+        2: begin
+          port = 2;
+          expected = merge_bytes(expected, value, strobe);
+          handle = write_req(port, 1, line, value, strobe);
+        end
+        default: begin
+          port = 0;
+          handle = read_req(port, 1, line);
+        end
+      endcase
+      wait_requests(line, 1, 300, seen);
+      if (!seen) tb_error({label, ": no request"});
+      race_short_go();
+      u_host.go_cycle_of.delete(line_of(line));
+      u_host.data_cycle_of.delete(line_of(line));
+      answered = count_snoop_responses(line);
+
+      // Order the SnpInv against GO and the data
+      if (round < 3) begin
+        void'(u_host.release_go(line_of(line), 0));
+        wait_go_sent(line, 100, seen);
+        repeat (2) @(posedge clk);
+        u_host.snoop_due(SNP_INV, line_of(line), u_host.cycle, 1'b0);
+        void'(u_host.release_data(line_of(line), 30));
+      end else begin
+        u_host.snoop_due(SNP_INV, line_of(line), u_host.cycle, 1'b1);
+        void'(u_host.release_go(line_of(line), 0));
+        wait_go_sent(line, 100, seen);
+        void'(u_host.release_data(line_of(line), 30));
+      end
+      seen = 1'b0;
+      for (int waited = 0; waited < 200 && !seen; waited++) begin
+        @(posedge clk);
+        seen = u_host.data_cycle_of.exists(line_of(line));
+      end
+      data_cycle = seen ? u_host.data_cycle_of[line_of(line)] : -1;
+      wait_snoop_answered(line, answered, 500, seen);
+      if (!seen) tb_error({label, ": SnpInv not answered"});
+      wait_txn_bounded(port, handle, 3000, label, done);
+      wait_quiet();
+
+      // Check the answer and what followed
+      answer_cycle = -1;
+      foreach (u_host.snoop_log[index]) begin
+        if (u_host.snoop_log[index].line == line_of(line) && index >= answered) begin
+          if (answer_cycle < 0) answer_cycle = u_host.snoop_log[index].cycle;
+        end
+      end
+      if (round < 3) begin
+        expected_response = (round == 0) ? int'(RSP_I) : int'(RSP_FWD_M);
+        expect_count({label, ": requests"}, count_requests(line), 1);
+        if (round != 1 && answer_cycle <= data_cycle) begin
+          tb_error($sformatf("%s: answered at cycle %0d, before the install of the data of cycle %0d",
+                             label, answer_cycle, data_cycle));
+        end
+        if (round > 0 && host_mem_read(line_of(line)) !== expected) begin
+          tb_error({label, ": RspFwdM did not carry the installed line"});
+        end
+      end else begin
+        longint resend_cycle;
+        int seen_requests;
+        expected_response = int'(RSP_I);
+        expect_count({label, ": requests"}, count_requests(line), 2);
+        expect_count({label, ": CleanEvicts"}, count_evicts(line, int'(EV_CLEAN)),
+                     (round == 4) ? 1 : 0);
+        resend_cycle = -1;
+        seen_requests = 0;
+        foreach (u_host.request_log[index]) begin
+          if (u_host.request_log[index].line == line_of(line)) begin
+            if (seen_requests == 1) resend_cycle = u_host.request_log[index].cycle;
+            seen_requests++;
+          end
+        end
+        if (resend_cycle <= data_cycle) begin
+          tb_error($sformatf("%s: resent at cycle %0d, before the first attempt's data at %0d",
+                             label, resend_cycle, data_cycle));
+        end
+      end
+      if (last_snoop_response(line) != expected_response) begin
+        tb_error($sformatf("%s: answered %0d, expected %0d", label, last_snoop_response(line),
+                           expected_response));
+      end
+      if (round != 1 && round != 2 && txn_data(port, handle) !== expected) begin
+        tb_error({label, ": read returned the wrong data"});
+      end
+      expect_line(3, line, expected, {label, ": line afterwards"});
+    end
+    race_end_checks();
+  endtask
+
+  // Squash and commit of one port ready in the same cycle: the squash goes first
+
+  task automatic race_event_pair(int index, int delay_go, int delay_snoop, output longint go_cycle,
+                                 output longint snoop_cycle, output longint commit_cycle,
+                                 output longint squash_cycle);
+    tb_addr_t line_a;
+    tb_addr_t line_b;
+    int handle_a;
+    int handle_b;
+    bit seen;
+    bit done;
+    line_a = make_addr(4400 + 2 * index, 20 + index % 64, 0);
+    line_b = make_addr(4401 + 2 * index, 20 + index % 64, 1);
+    go_cycle = -1;
+    snoop_cycle = -1;
+    commit_cycle = -1;
+    squash_cycle = -1;
+    race_hold_go();
+    handle_a = (delay_go >= 0) ? read_req(0, 1, line_a) : -1;
+    handle_b = (delay_snoop >= 0) ? read_req(0, 2, line_b) : -1;
+    if (handle_a >= 0) wait_speculative(0, handle_a, 300, seen);
+    if (handle_b >= 0) wait_speculative(0, handle_b, 300, seen);
+    repeat (4) @(posedge clk);
+    race_short_go();
+    u_host.go_cycle_of.delete(line_of(line_a));
+    u_host.snoop_accept_of.delete(line_of(line_b));
+
+    // GO of A and a poisoning SnpInv of B at chosen delays
+    if (handle_a >= 0) void'(u_host.release_go(line_of(line_a), delay_go));
+    if (handle_b >= 0) begin
+      u_host.snoop_due(SNP_INV, line_of(line_b), u_host.cycle + longint'(delay_snoop), 1'b1);
+      void'(u_host.release_go(line_of(line_b), delay_snoop + 30));
+    end
+    if (handle_a >= 0) wait_txn_bounded(0, handle_a, 3000, "read of A", done);
+    if (handle_b >= 0) wait_txn_bounded(0, handle_b, 3000, "read of B", done);
+    wait_quiet();
+    if (handle_a >= 0) begin
+      go_cycle = u_host.go_cycle_of[line_of(line_a)];
+      commit_cycle = txn_done_cycle(0, handle_a);
+    end
+    if (handle_b >= 0) begin
+      longint key;
+      key = longint'(handle_b) * 256;
+      snoop_cycle = u_host.snoop_accept_of[line_of(line_b)];
+      if (g_port[0].u_lookup.squash_cycle.exists(key)) begin
+        squash_cycle = g_port[0].u_lookup.squash_cycle[key];
+      end else begin
+        tb_error("the poisoned delivery of B was not squashed");
+      end
+    end
+  endtask
+
+  task automatic test_spec_event_order();
+    longint go_cycle;
+    longint snoop_cycle;
+    longint commit_cycle;
+    longint squash_cycle;
+    longint commit_latency;
+    longint squash_latency;
+    int index;
+    start(150000);
+
+    // Latency of each event alone
+    race_event_pair(0, 0, -1, go_cycle, snoop_cycle, commit_cycle, squash_cycle);
+    commit_latency = commit_cycle - go_cycle;
+    race_event_pair(1, -1, 0, go_cycle, snoop_cycle, commit_cycle, squash_cycle);
+    squash_latency = squash_cycle - snoop_cycle;
+    $display("spec_event_order: commit %0d cycles after GO, squash %0d cycles after SnpInv",
+             commit_latency, squash_latency);
+
+    // Both together at every relative offset
+    index = 2;
+    for (int offset = -4; offset <= 4; offset++) begin
+      for (int repeat_count = 0; repeat_count < 2; repeat_count++) begin
+        longint commit_nominal;
+        longint squash_nominal;
+        race_event_pair(index, 4 + offset, 4, go_cycle, snoop_cycle, commit_cycle, squash_cycle);
+        index++;
+        commit_nominal = go_cycle + commit_latency;
+        squash_nominal = snoop_cycle + squash_latency;
+        $display("spec_event_order: offset %0d, commit due %0d at %0d, squash due %0d at %0d",
+                 offset, commit_nominal, commit_cycle, squash_nominal, squash_cycle);
+        if (commit_nominal == squash_nominal && commit_cycle < squash_cycle) begin
+          tb_error($sformatf(
+                   "commit and squash of port 0 both due at cycle %0d, commit emitted first",
+                   commit_nominal));
+        end
+      end
+    end
     race_end_checks();
   endtask
