@@ -894,6 +894,47 @@ module rdc_snoop_tb;
     tick();
   endtask
 
+  // Reset with snoops in flight; a snoop already valid in the first cycle after it
+  task automatic test_reset_mid_traffic();
+    line_t l;
+    $display("test: reset with snoops in flight, a snoop valid in the first cycle after it");
+    no_expect = 1'b1;
+    ready_pct = 30;
+    rsp_pct   = 20;
+    for (int k = 0; k < 5; k++) tag_st[mk_line(k%NUM_BANKS, 380+k)] = LINE_M;
+    script(mk_line(2, 382), SCHK_WAIT_FILL, RSP_I, 4);
+    fork
+      begin
+        for (int k = 0; k < 12; k++) begin
+          send_snoop((k % 3 == 0) ? SNP_INV : SNP_DATA, mk_line(k % NUM_BANKS, 380 + k % 5),
+                     200 + k);
+        end
+      end
+    join_none
+    ticks(9);
+    disable fork;
+    if (pend_valid == '0) fail("no snoop in flight at the reset");
+    snp_valid = 1'b0;
+    init_done = 1'b0;
+    rst_n     = 1'b0;
+    exp_q.delete();
+    for (int s = 0; s < SCRIPTS; s++) scr_used[s] = 1'b0;
+    ticks(2);
+    l = mk_line(0, 390);
+    tag_st[l] = LINE_M;
+    rst_n = 1'b1;
+    check_reset_outputs();
+    no_expect = 1'b0;
+    expect_rsp(99, RSP_I, 1'b0, '0);
+    send_snoop(SNP_INV, l, 99);
+    wait_idle(50);
+    if (tag_state(l) != LINE_M) fail("snoop during the reset walk changed a line");
+    init_done = 1'b1;
+    tick();
+    ready_pct = 100;
+    rsp_pct   = 100;
+  endtask
+
   // Eight snoops in flight with a slow response channel
   task automatic test_full();
     $display("test: eight snoops in flight");
@@ -1192,6 +1233,7 @@ module rdc_snoop_tb;
     test_bad_opcode();
     test_same_line_eight();
     test_random(2000);
+    test_reset_mid_traffic();
     test_second_reset();
 
     $display("%0d responses", responses);
