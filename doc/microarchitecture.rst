@@ -313,7 +313,8 @@ like a victim, by its own bias:
 The writeback entry must be free and within the walk quota. If it is not,
 the op changes nothing. A set stays current, and is walked again, until a
 walk op finds no way in range left. Its done bit is then set. A set that is
-already done is skipped.
+already done, or whose index or bank lies outside the range, is skipped
+without a walk op.
 
 Line walk
 ~~~~~~~~~

@@ -66,6 +66,7 @@ module rdc_tag_bank_walk
   logic                                    seq_end;
   logic                                    pick_urgent;
   logic                                    pick_seq;
+  logic                                    seq_in_range;
   logic                                    urgent_known;
   logic                                    urgent_push;
   logic                                    held_r;
@@ -93,6 +94,10 @@ module rdc_tag_bank_walk
   assign pick_urgent = active_r && set_walk && !cur_valid_r && urgent_valid_r[0];
   assign pick_seq = active_r && set_walk && !cur_valid_r && !urgent_valid_r[0] && !seq_end;
   assign set_nxt = pick_urgent ? urgent_set_r[0] : seq_r[SET_W-1:0];
+
+  // A set whose index or bank is outside the range holds no line of it
+  assign seq_in_range = ((({seq_r[SET_W-1:0], BANK} ^ i_walk.base[SET_W+BANK_W-1:0]) &
+                          i_walk.mask[SET_W+BANK_W-1:0]) == '0);
 
   assign set_done_evt = i_outcome_valid && i_outcome_advance && set_walk;
   assign finish = active_r && (set_walk ? (!cur_valid_r && !busy_r && !urgent_valid_r[0] && seq_end) :
@@ -175,9 +180,11 @@ module rdc_tag_bank_walk
         cur_valid_r       <= 1'b0;
         done_r[cur_set_r] <= 1'b1;
       end else if ((pick_urgent && !done_r[urgent_set_r[0]]) ||
-                   (pick_seq && !done_r[seq_r[SET_W-1:0]])) begin
+                   (pick_seq && !done_r[seq_r[SET_W-1:0]] && seq_in_range)) begin
         cur_valid_r <= 1'b1;
         cur_set_r   <= set_nxt;
+      end else if (pick_seq) begin
+        done_r[seq_r[SET_W-1:0]] <= 1'b1;
       end
       if (pick_seq) begin
         seq_r <= seq_r + 1'b1;

@@ -1261,6 +1261,17 @@ module rdc_tag_bank_tb;
     walk_wait(4000, n);
     walk_end();
     check(vlog.size() == 0, "invalidate of another bank: no victim");
+    check(n <= NUM_SETS + 8, $sformatf("sets outside the range need no walk op, took %0d", n));
+    // A one-line range walks one set
+    walk_begin(WALK_FLUSH, l[5], '1);
+    walk_wait(4000, n);
+    walk_end();
+    step(10);
+    check(vlog.size() == 1 && vlog[0].line == bank_line(l[5]) && vlog[0].data == pattern(315),
+          "one-line flush writes the line back");
+    check(n <= NUM_SETS + 16, $sformatf("one-line flush took %0d cycles", n));
+    vlog.delete();
+    install_as(0, 6, l[5], LINE_M, 1'b0, pattern(315), way);
     walk_begin(WALK_INVAL, l[0], TAG_MASK);
     walk_wait(4000, n);
     walk_end();
