@@ -123,7 +123,8 @@ wins over an MSHR hit. Because a fill's tag write is bypassed to younger
 operations of the same set, no merge reaches an MSHR after its fill.
 
 The data macros take their address, enable, write enable and write data from
-registers loaded in C2, so that the macro pins see no decision logic. C2
+registers loaded in C2 (``rdc_tag_bank_array``), so that the macro pins see
+no decision logic. C2
 chooses the way from the tag row with the tag write of the operation in C4
 applied, because the operation in C3 is still deciding. A read takes the hit
 way (or the way of a fill of the same line in C3), else the victim way, or

@@ -176,22 +176,11 @@ module rdc_tag_bank
   logic                                       c2_leq_a;
   logic                                       c2_seq_b;
   logic                                       c2_leq_b;
-  tag_row_t                                   c2_row;
-  logic       [   NUM_WAYS-1:0]               c2_hit_b;
-  logic                                       c2_fill_ahead;
-  logic                                       c2_hit_any;
-  logic       [      WAY_W-1:0]               c2_hit_way_b;
-  logic       [   NUM_WAYS-1:0]               c2_rsv;
   logic       [   NUM_WAYS-1:0]               c2_row_valid;
   logic       [   NUM_WAYS-1:0]               c2_mask_r;
   logic       [   NUM_WAYS-1:0]               c2_eligible;
   logic       [      WAY_W-1:0]               c2_vic_way;
   logic       [   NUM_WAYS-1:0]               c2_walk_next;
-  logic       [   NUM_WAYS-1:0]               c2_walk_cand;
-  logic       [      WAY_W-1:0]               c2_walk_way;
-  logic       [      WAY_W-1:0]               c2_way;
-  logic                                       c2_direct_write;
-  logic                                       c2_we;
 
   // Decide (C3)
   logic                                       c3_valid_r;
@@ -324,11 +313,6 @@ module rdc_tag_bank
   logic                                       c5_snp_valid_r;
   snp_res_t                                   c5_snp_res_r;
   logic                                       c6_rmw_r;
-  logic                                       data_en_r;
-  logic                                       data_we_r;
-  logic       [      SET_W-1:0]               data_set_r;
-  logic       [      WAY_W-1:0]               data_way_r;
-  logic       [     DATA_W-1:0]               data_wdata_r;
   logic       [     DATA_W-1:0]               c6_data_r;
 
   // ---------------------------------------------------------------------------
@@ -528,106 +512,63 @@ module rdc_tag_bank
 
   // The way is chosen from the row with the tag write of the op in C4. The op
   // in C3 is still deciding, so where it can change the choice C3 checks the
-  // way read and replays the op. A write is only issued when C3 is bound to
-  // make it: a full-line write hit with no op of the same set in C3.
+  // way read and replays the op.
   assign c2_seq_a = c2_seq_a_r;
   assign c2_leq_a = c2_leq_a_r;
   assign c2_seq_b = c2_seq_b_r;
   assign c2_leq_b = c2_leq_b_r;
 
-  always_comb begin
-    c2_row   = tag_rrow;
-    c2_hit_b = c2_hit;
-    if (c4_tag_we_r && c2_seq_b) begin
-      c2_row[c4_tag_way_r]   = c4_tag_entry_r;
-      c2_hit_b[c4_tag_way_r] = c2_leq_b && (c4_tag_entry_r.state != LINE_I);
-    end
-  end
-
-  // A fill of this line in C3 makes it hit in the fill way
-  assign c2_fill_ahead = c3_valid_r && (c3_op_r.kind == OP_FILL) && c2_leq_a;
-  assign c2_hit_any = (|c2_hit_b) || c2_fill_ahead;
-
-  always_comb begin
-    c2_hit_way_b = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (c2_hit_b[w]) begin
-        c2_hit_way_b = WAY_W'(w);
-      end
-    end
-    if (c2_fill_ahead) begin
-      c2_hit_way_b = c3_op_r.way;
-    end
-  end
-
-  // Victim and walk ways without the op in C3
-  always_comb begin
-    c2_rsv = i_rsv_ways;
-    if (c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC) && (!c4_cmd_r.walk || c4_cmd_r.upgrade) &&
-        c2_seq_b) begin
-      c2_rsv[c4_cmd_r.way] = 1'b1;
-    end
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      c2_row_valid[w] = c2_row[w].state != LINE_I;
-    end
-  end
-
-  assign c2_eligible = c2_mask_r & ~c2_rsv;
-
-  always_comb begin
-    c2_walk_cand = c2_walk_next;
-    if (c4_tag_we_r && c2_seq_b) begin
-      c2_walk_cand[c4_tag_way_r] = c4_line_match_r && walk_acts(c4_tag_entry_r.state, walk_op);
-    end
-    c2_walk_cand = c2_walk_cand & ~c2_rsv;
-    c2_walk_way  = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (c2_walk_cand[w]) begin
-        c2_walk_way = WAY_W'(w);
-      end
-    end
-  end
-
-  always_comb begin
-    unique case (c2_op_r.kind)
-      OP_FILL: c2_way = c2_op_r.way;
-      OP_WALK: c2_way = c2_walk_way;
-      default: c2_way = c2_hit_any ? c2_hit_way_b : c2_vic_way;
-    endcase
-  end
-
-  assign c2_direct_write = (c2_op_r.kind == OP_PORT) && c2_op_r.write && (&c2_wdata.strb) &&
-                           !c2_hold && (|c2_hit_b) && !(c3_valid_r && c2_seq_a) &&
-                           (c2_row[c2_hit_way_b].state inside {LINE_E, LINE_M}) &&
-                           !(c4_rmw_r && c2_seq_b && (c4_data_way_r == c2_hit_way_b));
-  assign c2_we = ((c2_op_r.kind == OP_FILL) && !c2_op_r.tag_only) || c2_direct_write;
-
-  // Data array port: the C6 RMW write uses the slot left empty at issue
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      data_en_r <= 1'b0;
-      data_we_r <= 1'b0;
-    end else begin
-      data_en_r <= c5_rmw_r || c2_valid_r;
-      data_we_r <= c5_rmw_r || (c2_valid_r && c2_we);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    data_set_r        <= c5_rmw_r ? c5_set_r : c2_op_r.line[SET_W-1:0];
-    data_way_r        <= c5_rmw_r ? c5_data_way_r : c2_way;
-    data_wdata_r      <= c5_rmw_r ? c5_data_r : c2_wdata.data;
-    c3_read_way_r     <= c2_way;
-    c3_walk_way_r     <= c2_walk_way;
-    c3_walk_found_r   <= |c2_walk_cand;
-    c3_direct_write_r <= c2_direct_write;
-  end
-
-  assign o_data_en    = data_en_r;
-  assign o_data_we    = data_we_r;
-  assign o_data_set   = data_set_r;
-  assign o_data_way   = data_way_r;
-  assign o_data_wdata = data_wdata_r;
+  rdc_tag_bank_array u_array (
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(c2_valid_r),
+      .i_port(c2_op_r.kind == OP_PORT),
+      .i_fill(c2_op_r.kind == OP_FILL),
+      .i_walk(c2_op_r.kind == OP_WALK),
+      .i_write(c2_op_r.write),
+      .i_tag_only(c2_op_r.tag_only),
+      .i_fill_way(c2_op_r.way),
+      .i_set(c2_op_r.line[SET_W-1:0]),
+      .i_wdata(c2_wdata),
+      .i_hold(c2_hold),
+      .i_mask(c2_mask_r),
+      .i_row(tag_rrow),
+      .i_hit(c2_hit),
+      .i_rsv_ways(i_rsv_ways),
+      .i_walk_cand(c2_walk_next),
+      .i_seq_a(c2_seq_a),
+      .i_leq_a(c2_leq_a),
+      .i_ahead_valid(c3_valid_r),
+      .i_ahead_fill(c3_valid_r && (c3_op_r.kind == OP_FILL)),
+      .i_ahead_way(c3_op_r.way),
+      .i_seq_b(c2_seq_b),
+      .i_leq_b(c2_leq_b),
+      .i_c4_tag_we(c4_tag_we_r),
+      .i_c4_tag_way(c4_tag_way_r),
+      .i_c4_tag_entry(c4_tag_entry_r),
+      .i_c4_walk_acts(c4_line_match_r && walk_acts(c4_tag_entry_r.state, walk_op)),
+      .i_c4_alloc    (c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC) &&
+                      (!c4_cmd_r.walk || c4_cmd_r.upgrade)),
+      .i_c4_alloc_way(c4_cmd_r.way),
+      .i_c4_rmw(c4_rmw_r),
+      .i_c4_data_way(c4_data_way_r),
+      .i_rmw_write(c5_rmw_r),
+      .i_rmw_set(c5_set_r),
+      .i_rmw_way(c5_data_way_r),
+      .i_rmw_data(c5_data_r),
+      .o_eligible(c2_eligible),
+      .o_row_valid(c2_row_valid),
+      .i_vic_way(c2_vic_way),
+      .o_read_way(c3_read_way_r),
+      .o_direct_write(c3_direct_write_r),
+      .o_walk_way(c3_walk_way_r),
+      .o_walk_found(c3_walk_found_r),
+      .o_data_en(o_data_en),
+      .o_data_we(o_data_we),
+      .o_data_set(o_data_set),
+      .o_data_way(o_data_way),
+      .o_data_wdata(o_data_wdata)
+  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1050,13 +991,13 @@ module rdc_tag_bank
   // The registered array access is exactly the decided one
   a_data_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dec_data_en |-> c3_valid_r && data_en_r && (data_way_r == dec_data_way) &&
-      (data_we_r == dec_data_we));
+      dec_data_en |-> c3_valid_r && o_data_en && (o_data_way == dec_data_way) &&
+      (o_data_we == dec_data_we));
   a_data_write_decided :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      data_we_r && !c6_rmw_r |-> dec_data_en && dec_data_we);
+      o_data_we && !c6_rmw_r |-> dec_data_en && dec_data_we);
   a_data_rmw_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) c6_rmw_r |-> data_en_r && data_we_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c6_rmw_r |-> o_data_en && o_data_we);
 
   // Allocation uses free, unreserved resources
   a_alloc_free :

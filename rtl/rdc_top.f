@@ -9,6 +9,7 @@ rtl/rdc_port.sv
 rtl/rdc_dispatch.sv
 rtl/rdc_tag_bank_decide.sv
 rtl/rdc_tag_bank_victim.sv
+rtl/rdc_tag_bank_array.sv
 rtl/rdc_tag_bank_walk.sv
 rtl/rdc_tag_bank.sv
 rtl/rdc_data_bank.sv
