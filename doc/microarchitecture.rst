@@ -123,7 +123,8 @@ wins over an MSHR hit. Because a fill's tag write is bypassed to younger
 operations of the same set, no merge reaches an MSHR after its fill.
 
 The data macros take their address, enable, write enable and write data from
-registers loaded in C2, so that the macro pins see no decision logic. C2
+registers loaded in C2 (``rdc_tag_bank_array``), so that the macro pins see
+no decision logic. C2
 chooses the way from the tag row with the tag write of the operation in C4
 applied, because the operation in C3 is still deciding. A read takes the hit
 way (or the way of a fill of the same line in C3), else the victim way, or
@@ -375,7 +376,8 @@ like a victim, by its own bias:
 The writeback entry must be free and within the walk quota. If it is not,
 the op changes nothing. A set stays current, and is walked again, until a
 walk op finds no way in range left. Its done bit is then set. A set that is
-already done is skipped.
+already done, or whose index or bank lies outside the range, is skipped
+without a walk op.
 
 Line walk
 ~~~~~~~~~
