@@ -75,6 +75,7 @@ module rdc_port
   localparam int WRAP_W = 4;
   localparam int WAKE_HISTORY = 3;
   localparam int WQ_COUNT_W = $clog2(SLOTS + 1);
+  localparam int LINE_KEY_W = 16;
 
   typedef enum logic [2:0] {
     SLOT_FREE   = 3'd0,
@@ -85,28 +86,27 @@ module rdc_port
     SLOT_DONE   = 3'd5
   } slot_state_e;
 
-  // Response slot
+  // Response slot; the line and partition are kept in each bank queue's RAM
   typedef struct packed {
-    slot_state_e            state;
-    logic [LINE_ADDR_W-1:0] line;
-    logic                   write;
-    logic                   err;
-    logic                   last;
-    logic [AXI_ID_W-1:0]    id;
-    logic [PART_W-1:0]      part;
-    logic [1:0]             resp;
-    logic [RUSER_W-1:0]     ruser;
-    logic                   wdata_ok;
-    logic                   line_blocked;
-    logic                   line_tail;
-    logic                   line_succ_valid;
-    logic [SLOT_W-1:0]      line_succ;
-    logic                   id_head;
-    logic                   id_tail;
-    logic                   id_succ_valid;
-    logic [SLOT_W-1:0]      id_succ;
-    wait_e                  wait_kind;
-    logic [MSHR_W-1:0]      wait_key;
+    slot_state_e           state;
+    logic [LINE_KEY_W-1:0] line_key;
+    logic [BANK_W-1:0]     bank;
+    logic                  write;
+    logic                  err;
+    logic                  last;
+    logic [AXI_ID_W-1:0]   id;
+    logic [1:0]            resp;
+    logic                  wdata_ok;
+    logic                  line_blocked;
+    logic                  line_tail;
+    logic                  line_succ_valid;
+    logic [SLOT_W-1:0]     line_succ;
+    logic                  id_head;
+    logic                  id_tail;
+    logic                  id_succ_valid;
+    logic [SLOT_W-1:0]     id_succ;
+    wait_e                 wait_kind;
+    logic [MSHR_W-1:0]     wait_key;
   } slot_t;
 
   // Next line request of the burst being split
@@ -125,124 +125,124 @@ module rdc_port
     logic [SLOT_W-1:0]      id_pred;
   } beat_t;
 
-  slot_t     [        SLOTS-1:0]                  slot_r;
-  slot_t     [        SLOTS-1:0]                  slot_nxt;
-  logic      [        SLOTS-1:0]                  occupied;
-  logic      [        SLOTS-1:0]                  unfinished;
-  logic      [        SLOTS-1:0]                  parked_wake;
-  wake_t                                          slot_wake;
-  logic                                           slot_woken;
+  slot_t     [        SLOTS-1:0]               slot_r;
+  slot_t     [        SLOTS-1:0]               slot_nxt;
+  logic      [        SLOTS-1:0]               occupied;
+  logic      [        SLOTS-1:0]               unfinished;
+  logic      [        SLOTS-1:0]               parked_wake;
+  wake_t                                       slot_wake;
+  logic                                        slot_woken;
 
   // Allocation
-  logic                                           free_avail_r;
-  logic      [       SLOT_W-1:0]                  free_idx_r;
-  logic      [        SLOTS-1:0]                  free_vec;
-  logic                                           free_avail_nxt;
-  logic      [       SLOT_W-1:0]                  free_idx_nxt;
-  logic                                           beat_valid_r;
-  beat_t                                          beat_r;
-  beat_t                                          beat_nxt;
-  logic                                           beat_valid_nxt;
-  logic                                           beat_last;
-  logic                                           alloc;
-  logic      [        SLOTS-1:0]                  alloc_vec;
-  logic      [       BANK_W-1:0]                  alloc_bank;
-  logic                                           id_pred_live;
-  logic                                           line_pred_live;
-  slot_t                                          new_slot;
+  logic                                        free_avail_r;
+  logic      [       SLOT_W-1:0]               free_idx_r;
+  logic      [        SLOTS-1:0]               free_vec;
+  logic                                        free_avail_nxt;
+  logic      [       SLOT_W-1:0]               free_idx_nxt;
+  logic                                        beat_valid_r;
+  beat_t                                       beat_r;
+  beat_t                                       beat_nxt;
+  logic                                        beat_valid_nxt;
+  logic                                        beat_last;
+  logic                                        alloc;
+  logic      [        SLOTS-1:0]               alloc_vec;
+  logic      [       BANK_W-1:0]               alloc_bank;
+  logic                                        id_pred_live;
+  logic                                        line_pred_live;
+  slot_t                                       new_slot;
 
   // Address channels
-  logic                                           prefer_write_r;
-  logic                                           accept_ok;
-  logic                                           take_write;
-  logic                                           ar_fire;
-  logic                                           aw_fire;
-  logic                                           in_write;
-  logic      [     AXI_ID_W-1:0]                  in_id;
-  logic      [  LINE_ADDR_W-1:0]                  in_line;
-  logic      [        LEN_W-1:0]                  in_len;
-  logic      [              2:0]                  in_size;
-  logic      [              1:0]                  in_burst;
-  logic                                           in_legal;
-  logic      [  LINE_ADDR_W-1:0]                  line_incr;
-  logic      [  LINE_ADDR_W-1:0]                  line_next;
-  logic      [  LINE_ADDR_W-1:0]                  wrap_mask_full;
+  logic                                        prefer_write_r;
+  logic                                        accept_ok;
+  logic                                        take_write;
+  logic                                        ar_fire;
+  logic                                        aw_fire;
+  logic                                        in_write;
+  logic      [     AXI_ID_W-1:0]               in_id;
+  logic      [  LINE_ADDR_W-1:0]               in_line;
+  logic      [        LEN_W-1:0]               in_len;
+  logic      [              2:0]               in_size;
+  logic      [              1:0]               in_burst;
+  logic                                        in_legal;
+  logic      [  LINE_ADDR_W-1:0]               line_incr;
+  logic      [  LINE_ADDR_W-1:0]               line_next;
+  logic      [  LINE_ADDR_W-1:0]               wrap_mask_full;
 
   // Predecessor search
-  logic      [  LINE_ADDR_W-1:0]                  cam_line;
-  logic      [        SLOTS-1:0]                  line_hit;
-  logic      [        SLOTS-1:0]                  id_hit;
-  logic                                           line_hit_alloc;
-  logic                                           id_hit_alloc;
-  logic      [       SLOT_W-1:0]                  line_hit_idx;
-  logic      [       SLOT_W-1:0]                  id_hit_idx;
+  logic      [  LINE_ADDR_W-1:0]               cam_line;
+  logic      [   LINE_KEY_W-1:0]               cam_key;
+  logic      [        SLOTS-1:0]               line_hit;
+  logic      [        SLOTS-1:0]               id_hit;
+  logic                                        line_hit_alloc;
+  logic                                        id_hit_alloc;
+  logic      [       SLOT_W-1:0]               line_hit_idx;
+  logic      [       SLOT_W-1:0]               id_hit_idx;
 
   // Dispatch
-  logic                                           bypass_ok;
-  logic      [    NUM_BANKS-1:0]                  bypass_req;
-  logic                                           bypass_grant;
-  logic      [    NUM_BANKS-1:0]                  head_valid;
-  bank_req_t [    NUM_BANKS-1:0]                  head;
-  logic      [    NUM_BANKS-1:0][      SLOTS-1:0] bank_ready;
-  logic      [    NUM_BANKS-1:0][      SLOTS-1:0] take;
-  logic      [    NUM_BANKS-1:0]                  new_valid;
-  bank_req_t                                      new_req;
-  logic      [        SLOTS-1:0][LINE_ADDR_W-1:0] slot_line;
-  logic      [        SLOTS-1:0]                  slot_write;
-  logic      [        SLOTS-1:0][     PART_W-1:0] slot_part;
-  logic      [        SLOTS-1:0]                  take_vec;
-  logic      [        SLOTS-1:0]                  grant_vec;
+  logic                                        bypass_ok;
+  logic      [    NUM_BANKS-1:0]               bypass_req;
+  logic                                        bypass_grant;
+  logic      [    NUM_BANKS-1:0]               head_valid;
+  bank_req_t [    NUM_BANKS-1:0]               head;
+  logic      [    NUM_BANKS-1:0][   SLOTS-1:0] bank_ready;
+  logic      [    NUM_BANKS-1:0][   SLOTS-1:0] take;
+  logic      [    NUM_BANKS-1:0]               new_valid;
+  logic      [    NUM_BANKS-1:0]               queue_empty;
+  logic      [    NUM_BANKS-1:0]               alloc_here;
+  bank_req_t                                   new_req;
+  logic      [        SLOTS-1:0]               take_vec;
+  logic      [        SLOTS-1:0]               grant_vec;
 
   // Write data
-  logic                                           wq_empty;
-  logic                                           wq_full;
-  logic      [   WQ_COUNT_W-1:0]                  wq_count;
-  logic      [       SLOT_W-1:0]                  wq_slot;
-  logic                                           w_fire;
-  logic      [        SLOTS-1:0]                  w_vec;
-  logic                                           wbuf_re;
-  logic      [       SLOT_W-1:0]                  wbuf_raddr;
-  logic                                           wdata_valid_r;
-  logic      [DATA_W+STRB_W-1:0]                  wbuf_rdata;
+  logic                                        wq_empty;
+  logic                                        wq_full;
+  logic      [   WQ_COUNT_W-1:0]               wq_count;
+  logic      [       SLOT_W-1:0]               wq_slot;
+  logic                                        w_fire;
+  logic      [        SLOTS-1:0]               w_vec;
+  logic                                        wbuf_re;
+  logic      [       SLOT_W-1:0]               wbuf_raddr;
+  logic                                        wdata_valid_r;
+  logic      [DATA_W+STRB_W-1:0]               wbuf_rdata;
 
   // Results and wakes
-  logic                                           res_final;
-  logic                                           res_park;
-  logic                                           res_read;
-  logic      [        SLOTS-1:0]                  res_vec;
-  logic      [        SLOTS-1:0]                  unblock_vec;
-  logic                                           park_wake;
-  logic      [       BANK_W-1:0]                  res_bank;
-  logic                                           res_line_succ_valid;
-  logic      [       SLOT_W-1:0]                  res_line_succ;
-  wake_t                                          park_window;
-  wake_t     [    NUM_BANKS-1:0]                  wake_hist_r         [WAKE_HISTORY];
+  logic                                        res_final;
+  logic                                        res_park;
+  logic                                        res_read;
+  logic      [        SLOTS-1:0]               res_vec;
+  logic      [        SLOTS-1:0]               unblock_vec;
+  logic                                        park_wake;
+  logic      [       BANK_W-1:0]               res_bank;
+  logic                                        res_line_succ_valid;
+  logic      [       SLOT_W-1:0]               res_line_succ;
+  wake_t                                       park_window;
+  wake_t     [    NUM_BANKS-1:0]               wake_hist_r         [WAKE_HISTORY];
 
   // Retirement
-  logic      [        SLOTS-1:0]                  read_ready;
-  logic      [        SLOTS-1:0]                  id_head;
-  logic      [        SLOTS-1:0]                  id_succ_valid;
-  logic      [        SLOTS-1:0][     SLOT_W-1:0] id_succ;
-  logic      [        SLOTS-1:0][   AXI_ID_W-1:0] slot_id;
-  logic      [        SLOTS-1:0][            1:0] slot_resp;
-  logic      [        SLOTS-1:0][    RUSER_W-1:0] slot_ruser;
-  logic      [        SLOTS-1:0]                  slot_last;
-  logic      [        SLOTS-1:0]                  write_mid;
-  logic      [        SLOTS-1:0]                  write_last;
-  logic                                           read_retire;
-  logic      [       SLOT_W-1:0]                  read_retire_slot;
-  logic                                           write_retire;
-  logic      [       SLOT_W-1:0]                  write_retire_slot;
-  logic      [        SLOTS-1:0]                  retire_vec;
-  logic      [        SLOTS-1:0]                  head_vec;
-  logic      [        SLOTS-1:0]                  inherit_vec;
-  logic                                           write_orphan_err;
-  logic                                           read_succ_valid;
-  logic      [       SLOT_W-1:0]                  read_succ;
-  logic                                           write_succ_valid;
-  logic      [       SLOT_W-1:0]                  write_succ;
-  logic                                           write_last_line;
-  logic      [              1:0]                  write_resp;
+  logic      [        SLOTS-1:0]               read_ready;
+  logic      [        SLOTS-1:0]               id_head;
+  logic      [        SLOTS-1:0]               id_succ_valid;
+  logic      [        SLOTS-1:0][  SLOT_W-1:0] id_succ;
+  logic      [        SLOTS-1:0][AXI_ID_W-1:0] slot_id;
+  logic      [        SLOTS-1:0][         1:0] slot_resp;
+  logic      [        SLOTS-1:0]               slot_err;
+  logic      [        SLOTS-1:0]               slot_last;
+  logic      [        SLOTS-1:0]               write_mid;
+  logic      [        SLOTS-1:0]               write_last;
+  logic                                        read_retire;
+  logic      [       SLOT_W-1:0]               read_retire_slot;
+  logic                                        write_retire;
+  logic      [       SLOT_W-1:0]               write_retire_slot;
+  logic      [        SLOTS-1:0]               retire_vec;
+  logic      [        SLOTS-1:0]               head_vec;
+  logic      [        SLOTS-1:0]               inherit_vec;
+  logic                                        write_orphan_err;
+  logic                                        read_succ_valid;
+  logic      [       SLOT_W-1:0]               read_succ;
+  logic                                        write_succ_valid;
+  logic      [       SLOT_W-1:0]               write_succ;
+  logic                                        write_last_line;
+  logic      [              1:0]               write_resp;
 
   function automatic logic wait_hit(input wait_e kind, input logic [MSHR_W-1:0] key,
                                     input wake_t wake);
@@ -257,6 +257,13 @@ module rdc_port
     endcase
   endfunction
 
+  // Fold the line into the key of the same-line search. Lines that share a key are
+  // kept in order as if they were one line, which costs only a little overlap.
+  function automatic logic [LINE_KEY_W-1:0] line_key(input logic [LINE_ADDR_W-1:0] line);
+    return line[LINE_KEY_W-1:0] ^ line[2*LINE_KEY_W-1:LINE_KEY_W]
+        ^ LINE_KEY_W'(line[LINE_ADDR_W-1:2*LINE_KEY_W]);
+  endfunction
+
   function automatic logic [SLOTS-1:0] slot_onehot(input logic valid, input logic [SLOT_W-1:0] idx);
     return valid ? (SLOTS'(1) << idx) : '0;
   endfunction
@@ -264,17 +271,14 @@ module rdc_port
   // Decode slot states
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      slot_wake = wake_hist_r[0][line_bank(slot_r[s].line)];
+      slot_wake = wake_hist_r[0][slot_r[s].bank];
       slot_woken = wait_hit(slot_r[s].wait_kind, slot_r[s].wait_key, slot_wake);
       parked_wake[s] = slot_r[s].state == SLOT_PARKED && slot_woken;
       occupied[s] = slot_r[s].state != SLOT_FREE;
       unfinished[s] = !slot_r[s].err && (slot_r[s].state inside {SLOT_WAIT, SLOT_QUEUED, SLOT_BANK, SLOT_PARKED});
-      slot_line[s] = slot_r[s].line;
-      slot_write[s] = slot_r[s].write;
-      slot_part[s] = slot_r[s].part;
       slot_id[s] = slot_r[s].id;
       slot_resp[s] = slot_r[s].resp;
-      slot_ruser[s] = slot_r[s].ruser;
+      slot_err[s] = slot_r[s].err;
       slot_last[s] = slot_r[s].last;
       id_head[s] = slot_r[s].id_head;
       id_succ_valid[s] = slot_r[s].id_succ_valid;
@@ -283,7 +287,7 @@ module rdc_port
       for (int b = 0; b < NUM_BANKS; b++) begin
         bank_ready[b][s] = slot_r[s].state == SLOT_WAIT && !slot_r[s].err && !slot_r[s].line_blocked
                            && (!slot_r[s].write || slot_r[s].wdata_ok)
-                           && line_bank(slot_r[s].line) == BANK_W'(b);
+                           && slot_r[s].bank == BANK_W'(b);
       end
     end
   end
@@ -354,14 +358,15 @@ module rdc_port
       cam_line = beat_r.line;
     end
   end
-  assign line_hit_alloc = alloc && !beat_r.err && (beat_r.line == cam_line);
-  assign id_hit_alloc   = alloc && (beat_r.write == in_write) && (beat_r.id == in_id);
+  assign cam_key = line_key(cam_line);
+  assign line_hit_alloc = alloc && !beat_r.err && (line_key(beat_r.line) == cam_key);
+  assign id_hit_alloc = alloc && (beat_r.write == in_write) && (beat_r.id == in_id);
 
   always_comb begin
     line_hit_idx = '0;
     id_hit_idx   = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      line_hit[s] = unfinished[s] && slot_r[s].line_tail && (slot_r[s].line == cam_line);
+      line_hit[s] = unfinished[s] && slot_r[s].line_tail && (slot_r[s].line_key == cam_key);
       id_hit[s] = occupied[s] && slot_r[s].id_tail && (slot_r[s].write == in_write) && (slot_r[s].id == in_id);
       line_hit_idx |= line_hit[s] ? SLOT_W'(s) : '0;
       id_hit_idx |= id_hit[s] ? SLOT_W'(s) : '0;
@@ -419,9 +424,10 @@ module rdc_port
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      bypass_req[b] = bypass_ok && !head_valid[b] && (alloc_bank == BANK_W'(b));
-      new_valid[b] = alloc && !beat_r.err && !beat_r.write && !line_pred_live && !bypass_grant
+      bypass_req[b] = bypass_ok && queue_empty[b] && (alloc_bank == BANK_W'(b));
+      new_valid[b] = alloc && !beat_r.err && !beat_r.write && !line_pred_live
                      && (alloc_bank == BANK_W'(b));
+      alloc_here[b] = alloc && !beat_r.err && (alloc_bank == BANK_W'(b));
     end
   end
 
@@ -437,12 +443,12 @@ module rdc_port
 
   always_comb begin
     new_slot = '0;
-    new_slot.line = beat_r.line;
+    new_slot.line_key = line_key(beat_r.line);
+    new_slot.bank = alloc_bank;
     new_slot.write = beat_r.write;
     new_slot.err = beat_r.err;
     new_slot.last = beat_last;
     new_slot.id = beat_r.id;
-    new_slot.part = i_part;
     new_slot.resp = (beat_r.err || (beat_r.write && beat_r.err_acc)) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     new_slot.line_blocked = line_pred_live;
     new_slot.line_tail = !beat_r.err;
@@ -463,18 +469,19 @@ module rdc_port
   // Queue requests per bank
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_queue
     rdc_port_queue u_queue (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_ready     (bank_ready[b]),
-        .i_slot_line (slot_line),
-        .i_slot_write(slot_write),
-        .i_slot_part (slot_part),
-        .i_new_valid (new_valid[b]),
-        .i_new_req   (new_req),
-        .o_head_valid(head_valid[b]),
-        .o_head      (head[b]),
-        .i_grant     (i_req_grant[b]),
-        .o_take      (take[b])
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_ready       (bank_ready[b]),
+        .i_alloc_valid (alloc_here[b]),
+        .i_alloc_req   (new_req),
+        .i_new_valid   (new_valid[b]),
+        .i_new_req     (new_req),
+        .i_bypass_grant(bypass_req[b] && i_req_grant[b]),
+        .o_empty       (queue_empty[b]),
+        .o_head_valid  (head_valid[b]),
+        .o_head        (head[b]),
+        .i_grant       (i_req_grant[b]),
+        .o_take        (take[b])
     );
   end
 
@@ -545,7 +552,7 @@ module rdc_port
   assign res_park = i_res_valid && (i_res.kind == RES_PARK);
   assign res_read = i_res_valid && (i_res.kind == RES_READ);
   assign res_vec = slot_onehot(i_res_valid, i_res.slot);
-  assign res_bank = line_bank(slot_r[i_res.slot].line);
+  assign res_bank = slot_r[i_res.slot].bank;
   assign res_line_succ_valid = slot_r[i_res.slot].line_succ_valid;
   assign res_line_succ = slot_r[i_res.slot].line_succ;
   assign unblock_vec = slot_onehot(res_final && res_line_succ_valid, res_line_succ);
@@ -591,7 +598,7 @@ module rdc_port
       .i_id_succ          (id_succ),
       .i_slot_id          (slot_id),
       .i_slot_resp        (slot_resp),
-      .i_slot_ruser       (slot_ruser),
+      .i_slot_err         (slot_err),
       .i_slot_last        (slot_last),
       .i_write_mid        (write_mid),
       .i_write_last       (write_last),
@@ -674,7 +681,6 @@ module rdc_port
             slot_nxt[s].wait_key = i_res.wait_key;
           end else begin
             slot_nxt[s].state = SLOT_DONE;
-            slot_nxt[s].ruser = i_res.ruser;
           end
         end
         if (unblock_vec[s]) begin
@@ -723,7 +729,8 @@ module rdc_port
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       head_ok[b] = line_bank(head[b].line) == BANK_W'(b) && !slot_r[head[b].slot].line_blocked &&
-          slot_r[head[b].slot].state == SLOT_QUEUED;
+          slot_r[head[b].slot].state == SLOT_QUEUED && slot_r[head[b].slot].bank == BANK_W'(b) &&
+          head[b].write == slot_r[head[b].slot].write;
     end
   end
 

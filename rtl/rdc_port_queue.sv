@@ -6,15 +6,18 @@ module rdc_port_queue
     input logic i_clk,
     input logic i_rst_n,
 
-    // Slot table view
-    input logic [SLOTS-1:0]                  i_ready,
-    input logic [SLOTS-1:0][LINE_ADDR_W-1:0] i_slot_line,
-    input logic [SLOTS-1:0]                  i_slot_write,
-    input logic [SLOTS-1:0][     PART_W-1:0] i_slot_part,
+    // Slots of this bank ready to dispatch
+    input logic [SLOTS-1:0] i_ready,
 
-    // New request that missed the dispatch bypass
-    input logic      i_new_valid,
-    input bank_req_t i_new_req,
+    // Request of every slot allocated to this bank
+    input logic      i_alloc_valid,
+    input bank_req_t i_alloc_req,
+
+    // New read that may queue, and whether the bank took it straight from the split register
+    input  logic      i_new_valid,
+    input  bank_req_t i_new_req,
+    input  logic      i_bypass_grant,
+    output logic      o_empty,
 
     // Head towards the crossbar
     output logic                  o_head_valid,
@@ -24,33 +27,45 @@ module rdc_port_queue
 );
 
   localparam int COUNT_W = $clog2(SLOTS + 1);
+  localparam int REQ_ROW_W = 64;
+  localparam int REQ_PAD_W = REQ_ROW_W - $bits(bank_req_t);
 
-  logic                    head_valid_r;
-  bank_req_t               head_r;
-  logic                    head_free;
-  logic      [  SLOTS-1:0] pick;
-  logic      [ SLOT_W-1:0] pick_idx;
-  logic                    take_pick;
-  logic                    take_fifo;
-  logic                    take_new;
-  logic                    push;
-  logic      [ SLOT_W-1:0] fifo_slot;
-  logic                    fifo_full;
-  logic                    fifo_empty;
-  logic      [COUNT_W-1:0] fifo_count;
-  logic      [ SLOT_W-1:0] load_slot;
+  logic                      head_valid_r;
+  logic                      head_new_r;
+  logic      [   SLOT_W-1:0] head_slot_r;
+  bank_req_t                 new_req_r;
+  logic                      load;
+  logic                      any_ready;
+  logic      [    SLOTS-1:0] pick;
+  logic      [   SLOT_W-1:0] pick_idx;
+  logic                      take_pick;
+  logic                      take_fifo;
+  logic                      take_new;
+  logic                      push;
+  logic      [   SLOT_W-1:0] fifo_slot;
+  logic                      fifo_full;
+  logic                      fifo_empty;
+  logic      [  COUNT_W-1:0] fifo_count;
+  logic      [   SLOT_W-1:0] load_slot;
+  logic                      req_re;
+  bank_req_t                 req_rdata;
+  // Pad bits of the macro row are written as zero and never used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [REQ_PAD_W-1:0] req_pad;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign o_head_valid = head_valid_r;
-  assign o_head       = head_r;
-
-  // Refill the head: woken and late slots first, then the FIFO, then the new request
-  assign head_free    = !head_valid_r || i_grant;
-  assign take_pick    = head_free && (|i_ready);
-  assign take_fifo    = head_free && !(|i_ready) && !fifo_empty;
-  assign take_new     = head_free && !(|i_ready) && fifo_empty && i_new_valid;
-  assign push         = i_new_valid && !take_new;
-  assign o_take       = take_pick ? pick : '0;
-  assign load_slot    = take_pick ? pick_idx : fifo_slot;
+  // Refill the head only while it is empty, so that the grant, which arrives late in
+  // the cycle, clears the head valid and nothing else. A queue dispatches at most every
+  // other cycle; new reads to an idle bank take the bypass instead.
+  assign load      = !head_valid_r;
+  assign any_ready = |i_ready;
+  assign take_pick = load && any_ready;
+  assign take_fifo = load && !any_ready && !fifo_empty;
+  assign take_new  = load && !any_ready && fifo_empty && i_new_valid;
+  assign push      = i_new_valid && !take_new;
+  assign o_take    = take_pick ? pick : '0;
+  assign load_slot = take_pick ? pick_idx : fifo_slot;
+  assign o_empty   = load && !any_ready && fifo_empty;
 
   rdc_rr_arb #(
       .N(SLOTS)
@@ -78,24 +93,51 @@ module rdc_port_queue
       .o_count(fifo_count)
   );
 
-  // Load the head register
+  // Keep the request of each slot; the read data stays on the output while the head waits
+  assign req_re = take_pick || take_fifo;
+
+  rdc_sram_1r1w #(
+      .ROWS (SLOTS),
+      .WIDTH(REQ_ROW_W)
+  ) u_req_ram (
+      .i_clk  (i_clk),
+      .i_re   (req_re),
+      .i_raddr(load_slot),
+      .o_rdata({req_pad, req_rdata}),
+      .i_we   (i_alloc_valid),
+      .i_waddr(i_alloc_req.slot),
+      .i_wdata({REQ_PAD_W'(0), i_alloc_req})
+  );
+
+  // Load the head
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_valid_r <= 1'b0;
-      head_r       <= '0;
-    end else if (head_free) begin
-      head_valid_r <= take_pick || take_fifo || take_new;
-      if (take_new) begin
-        head_r <= i_new_req;
-      end else begin
-        head_r.port  <= '0;
-        head_r.slot  <= load_slot;
-        head_r.line  <= i_slot_line[load_slot];
-        head_r.write <= i_slot_write[load_slot];
-        head_r.part  <= i_slot_part[load_slot];
-      end
+      head_new_r   <= 1'b0;
+      head_slot_r  <= '0;
+    end else if (load) begin
+      head_valid_r <= req_re || (take_new && !i_bypass_grant);
+      head_new_r   <= !req_re;
+      head_slot_r  <= req_re ? load_slot : i_new_req.slot;
+    end else if (i_grant) begin
+      head_valid_r <= 1'b0;
     end
   end
+
+  // Hold the new request that went to the head (not reset)
+  always_ff @(posedge i_clk) begin
+    if (take_new) begin
+      new_req_r <= i_new_req;
+    end
+  end
+
+  always_comb begin
+    o_head      = head_new_r ? new_req_r : req_rdata;
+    o_head.port = '0;
+    o_head.slot = head_slot_r;
+  end
+
+  assign o_head_valid = head_valid_r;
 
 `ifndef SYNTHESIS
   logic head_held;
@@ -105,15 +147,18 @@ module rdc_port_queue
   a_head_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_held |=> head_valid_r);
   a_head_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_held |=> $stable(head_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_held |=> $stable(o_head));
   a_no_push_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !fifo_full);
-  a_fifo_behind_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fifo_empty |-> head_valid_r);
   a_grant_needs_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant && !head_valid_r |-> !i_new_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> head_valid_r || i_bypass_grant);
+  a_bypass_when_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bypass_grant |-> o_empty && i_new_valid);
   a_new_not_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_new_valid |-> !i_ready[i_new_req.slot]);
+  a_read_after_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    req_re && i_alloc_valid |-> i_alloc_req.slot != load_slot);
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_count <= COUNT_W'(SLOTS));
 `endif

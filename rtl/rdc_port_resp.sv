@@ -15,7 +15,7 @@ module rdc_port_resp
     input logic [SLOTS-1:0][  SLOT_W-1:0] i_id_succ,
     input logic [SLOTS-1:0][AXI_ID_W-1:0] i_slot_id,
     input logic [SLOTS-1:0][         1:0] i_slot_resp,
-    input logic [SLOTS-1:0][ RUSER_W-1:0] i_slot_ruser,
+    input logic [SLOTS-1:0]               i_slot_err,
     input logic [SLOTS-1:0]               i_slot_last,
     input logic [SLOTS-1:0]               i_write_mid,
     input logic [SLOTS-1:0]               i_write_last,
@@ -51,35 +51,61 @@ module rdc_port_resp
     output logic [SPEC_ID_W-1:0] o_rbeat_id
 );
 
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [DATA_W-1:0]   data;
+    logic [1:0]          resp;
+    logic                last;
+    logic [RUSER_W-1:0]  ruser;
+  } r_beat_t;
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [1:0]          resp;
+  } b_beat_t;
+
+  localparam int RESP_ROW_W = DATA_W + 64;
+  localparam int RESP_PAD_W = RESP_ROW_W - DATA_W - RUSER_W;
+
   // Response buffer read stage
-  logic                inflight_valid_r;
-  logic [  SLOT_W-1:0] inflight_r;
-  logic [   SLOTS-1:0] read_cand;
-  logic [   SLOTS-1:0] read_pick;
-  logic [  SLOT_W-1:0] read_pick_idx;
-  logic                read_pick_valid;
-  logic [  DATA_W-1:0] buf_rdata;
+  logic                     inflight_valid_r;
+  logic    [    SLOT_W-1:0] inflight_r;
+  logic    [     SLOTS-1:0] read_cand;
+  logic    [     SLOTS-1:0] read_pick;
+  logic    [    SLOT_W-1:0] read_pick_idx;
+  logic                     read_pick_valid;
+  logic    [   RUSER_W-1:0] buf_ruser;
+  // Pad bits of the last macro column are written as zero and never used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic    [RESP_PAD_W-1:0] buf_pad;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [    DATA_W-1:0] buf_rdata;
 
-  // R output register
-  logic                rvalid_r;
-  logic [AXI_ID_W-1:0] rid_r;
-  logic [  DATA_W-1:0] rdata_r;
-  logic [         1:0] rresp_r;
-  logic                rlast_r;
-  logic [ RUSER_W-1:0] ruser_r;
-  logic                r_free;
-  logic                land;
-  logic                bypass;
+  // R output register and its skid register
+  logic                     rvalid_r;
+  r_beat_t                  rbeat_r;
+  logic                     rskid_valid_r;
+  r_beat_t                  rskid_r;
+  r_beat_t                  rbeat_in;
+  logic                     r_out_free;
+  logic                     r_accept;
+  logic                     land;
+  logic                     bypass;
+  logic                     r_push;
 
-  // B output register
-  logic                bvalid_r;
-  logic [AXI_ID_W-1:0] bid_r;
-  logic [         1:0] bresp_r;
-  logic                b_free;
-  logic [   SLOTS-1:0] write_cand;
-  logic [   SLOTS-1:0] write_pick;
-  logic [  SLOT_W-1:0] write_pick_idx;
-  logic                write_pick_valid;
+  // B output register and its skid register
+  logic                     bvalid_r;
+  b_beat_t                  bbeat_r;
+  logic                     bskid_valid_r;
+  b_beat_t                  bskid_r;
+  b_beat_t                  bbeat_in;
+  logic                     b_out_free;
+  logic                     b_accept;
+  logic                     b_push;
+  logic    [     SLOTS-1:0] write_cand;
+  logic    [     SLOTS-1:0] write_pick;
+  logic    [    SLOT_W-1:0] write_pick_idx;
+  logic                     write_pick_valid;
 
   // Pick the next read beat. The successor of a head in flight counts as head, so a
   // burst streams one beat per cycle; going no further keeps a stalled R from
@@ -107,18 +133,18 @@ module rdc_port_resp
       .o_grant_idx(read_pick_idx)
   );
 
-  // Buffer read data, one row per slot
+  // Buffer read data and RUSER, one row per slot
   rdc_sram_1r1w #(
       .ROWS (SLOTS),
-      .WIDTH(DATA_W)
+      .WIDTH(RESP_ROW_W)
   ) u_resp_buf (
       .i_clk  (i_clk),
       .i_re   (read_pick_valid),
       .i_raddr(read_pick_idx),
-      .o_rdata(buf_rdata),
+      .o_rdata({buf_pad, buf_ruser, buf_rdata}),
       .i_we   (i_res_valid),
       .i_waddr(i_res_slot),
-      .i_wdata(i_res_data)
+      .i_wdata({RESP_PAD_W'(0), i_res_ruser, i_res_data})
   );
 
   always_ff @(posedge i_clk) begin
@@ -131,58 +157,73 @@ module rdc_port_resp
     end
   end
 
-  // Land the buffered beat, or bypass a fresh result of an ID head
-  assign r_free = !rvalid_r || i_axi_rready;
-  assign land = inflight_valid_r && i_read_ready[inflight_r] && i_id_head[inflight_r] && r_free;
-  assign bypass = i_res_valid && i_id_head[i_res_slot] && r_free && !land;
+  // Land the buffered beat, or bypass a fresh result of an ID head. Both go to the output
+  // register while the skid register is empty, so RREADY only moves registers.
+  assign r_accept = !rskid_valid_r;
+  assign land = inflight_valid_r && i_read_ready[inflight_r] && i_id_head[inflight_r] && r_accept;
+  assign bypass = i_res_valid && i_id_head[i_res_slot] && r_accept && !land;
+  assign r_push = land || bypass;
 
-  assign o_read_retire = land || bypass;
+  assign o_read_retire = r_push;
   assign o_read_retire_slot = land ? inflight_r : i_res_slot;
+
+  always_comb begin
+    if (land) begin
+      rbeat_in.id    = i_slot_id[inflight_r];
+      rbeat_in.data  = buf_rdata;
+      rbeat_in.resp  = i_slot_resp[inflight_r];
+      rbeat_in.last  = i_slot_last[inflight_r];
+      rbeat_in.ruser = i_slot_err[inflight_r] ? '0 : buf_ruser;
+    end else begin
+      rbeat_in.id    = i_slot_id[i_res_slot];
+      rbeat_in.data  = i_res_data;
+      rbeat_in.resp  = i_res_resp;
+      rbeat_in.last  = i_slot_last[i_res_slot];
+      rbeat_in.ruser = i_res_ruser;
+    end
+  end
+
+  // Move R beats through the output and skid registers
+  assign r_out_free = !rvalid_r || i_axi_rready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rvalid_r <= 1'b0;
-      rid_r    <= '0;
-      rresp_r  <= '0;
-      rlast_r  <= 1'b0;
-      ruser_r  <= '0;
-    end else if (r_free) begin
-      rvalid_r <= land || bypass;
-      if (land) begin
-        rid_r   <= i_slot_id[inflight_r];
-        rresp_r <= i_slot_resp[inflight_r];
-        rlast_r <= i_slot_last[inflight_r];
-        ruser_r <= i_slot_ruser[inflight_r];
-      end else if (bypass) begin
-        rid_r   <= i_slot_id[i_res_slot];
-        rresp_r <= i_res_resp;
-        rlast_r <= i_slot_last[i_res_slot];
-        ruser_r <= i_res_ruser;
+      rvalid_r      <= 1'b0;
+      rskid_valid_r <= 1'b0;
+    end else begin
+      if (r_out_free) begin
+        rvalid_r <= rskid_valid_r || r_push;
+      end
+      if (rskid_valid_r) begin
+        rskid_valid_r <= !r_out_free;
+      end else begin
+        rskid_valid_r <= r_push && !r_out_free;
       end
     end
   end
 
-  // Load read data (not reset)
+  // Load R beats (not reset)
   always_ff @(posedge i_clk) begin
-    if (r_free && land) begin
-      rdata_r <= buf_rdata;
-    end else if (r_free && bypass) begin
-      rdata_r <= i_res_data;
+    if (r_out_free) begin
+      rbeat_r <= rskid_valid_r ? rskid_r : rbeat_in;
+    end
+    if (!rskid_valid_r && !r_out_free) begin
+      rskid_r <= rbeat_in;
     end
   end
 
   assign o_axi_rvalid     = rvalid_r;
-  assign o_axi_rid        = rid_r;
-  assign o_axi_rdata      = rdata_r;
-  assign o_axi_rresp      = rresp_r;
-  assign o_axi_rlast      = rlast_r;
-  assign o_axi_ruser      = ruser_r;
-  assign o_rbeat_valid    = rvalid_r && i_axi_rready && ruser_r[RUSER_W-1];
-  assign o_rbeat_id       = ruser_r[SPEC_ID_W-1:0];
+  assign o_axi_rid        = rbeat_r.id;
+  assign o_axi_rdata      = rbeat_r.data;
+  assign o_axi_rresp      = rbeat_r.resp;
+  assign o_axi_rlast      = rbeat_r.last;
+  assign o_axi_ruser      = rbeat_r.ruser;
+  assign o_rbeat_valid    = rvalid_r && i_axi_rready && rbeat_r.ruser[RUSER_W-1];
+  assign o_rbeat_id       = rbeat_r.ruser[SPEC_ID_W-1:0];
 
-  // Retire one write line per cycle; the last line of a burst needs B free
-  assign b_free           = !bvalid_r || i_axi_bready;
-  assign write_cand       = i_write_mid | (b_free ? i_write_last : '0);
+  // Retire one write line per cycle; the last line of a burst needs room for its B
+  assign b_accept         = !bskid_valid_r;
+  assign write_cand       = i_write_mid | (b_accept ? i_write_last : '0);
   assign write_pick_valid = |write_cand;
 
   rdc_rr_arb #(
@@ -198,42 +239,52 @@ module rdc_port_resp
 
   assign o_write_retire      = write_pick_valid;
   assign o_write_retire_slot = write_pick_idx;
+  assign b_push              = write_pick_valid && i_write_last[write_pick_idx];
+  assign bbeat_in.id         = i_slot_id[write_pick_idx];
+  assign bbeat_in.resp       = i_slot_resp[write_pick_idx];
+
+  // Move B responses through the output and skid registers
+  assign b_out_free          = !bvalid_r || i_axi_bready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bvalid_r <= 1'b0;
-      bid_r    <= '0;
-      bresp_r  <= '0;
-    end else if (b_free) begin
-      bvalid_r <= write_pick_valid && i_write_last[write_pick_idx];
-      bid_r    <= i_slot_id[write_pick_idx];
-      bresp_r  <= i_slot_resp[write_pick_idx];
+      bvalid_r      <= 1'b0;
+      bskid_valid_r <= 1'b0;
+      bbeat_r       <= '0;
+      bskid_r       <= '0;
+    end else begin
+      if (b_out_free) begin
+        bvalid_r <= bskid_valid_r || b_push;
+        bbeat_r  <= bskid_valid_r ? bskid_r : bbeat_in;
+      end
+      if (bskid_valid_r) begin
+        bskid_valid_r <= !b_out_free;
+      end else begin
+        bskid_valid_r <= b_push && !b_out_free;
+        bskid_r       <= bbeat_in;
+      end
     end
   end
 
   assign o_axi_bvalid = bvalid_r;
-  assign o_axi_bid    = bid_r;
-  assign o_axi_bresp  = bresp_r;
+  assign o_axi_bid    = bbeat_r.id;
+  assign o_axi_bresp  = bbeat_r.resp;
 
 `ifndef SYNTHESIS
-  logic [AXI_ID_W+DATA_W+RUSER_W+2:0] r_payload;
-  logic [AXI_ID_W+1:0] b_payload;
   logic r_held;
   logic b_held;
 
-  assign r_payload = {rid_r, rdata_r, rresp_r, rlast_r, ruser_r};
-  assign b_payload = {bid_r, bresp_r};
   assign r_held = o_axi_rvalid && !i_axi_rready;
   assign b_held = o_axi_bvalid && !i_axi_bready;
 
   a_r_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_held |=> o_axi_rvalid);
   a_r_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_held |=> $stable(r_payload));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_held |=> $stable(rbeat_r));
   a_b_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_held |=> o_axi_bvalid);
   a_b_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_held |=> $stable(b_payload));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_held |=> $stable(bbeat_r));
   a_read_pick_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(read_pick));
   a_write_pick_onehot :
@@ -241,6 +292,14 @@ module rdc_port_resp
   a_no_double_retire :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_read_retire && o_write_retire |-> o_read_retire_slot != o_write_retire_slot);
+  a_r_skid_only_when_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rskid_valid_r |-> rvalid_r);
+  a_b_skid_only_when_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bskid_valid_r |-> bvalid_r);
+  a_r_no_push_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rskid_valid_r |-> !r_push);
+  a_b_no_push_full :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bskid_valid_r |-> !b_push);
   a_write_classes :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_write_mid & i_write_last) == '0);
 `endif
