@@ -77,9 +77,12 @@ ASAP7 macros. Simulation models of the macros are in ``rtl/macros``.
    * - Fill buffer, per bank
      - 32 MSHRs x 2 rows x 512 bits
      - 2 ``fakeram7_64x256``
-   * - Response data, per port
-     - 64 slots x 512 bits
-     - 8 ``fakeregfile_64x64``
+   * - Response data and RUSER, per port
+     - 64 slots x 519 bits
+     - 9 ``fakeregfile_64x64``
+   * - Slot requests, per port
+     - 4 bank queues x 64 slots x 58 bits
+     - 4 ``fakeregfile_64x64``
    * - Write data, per port
      - 64 slots x 576 bits
      - 9 ``fakeregfile_64x64``
@@ -134,9 +137,30 @@ in the write data buffer. In the cycle after the grant the port reads the
 write data buffer and ``rdc_dispatch`` steers the data to the bank, which
 samples it in C2.
 
+The slot table keeps in registers only the fields that are searched or
+decoded every cycle: state, ID, ordering links, wait condition, bank and a
+16-bit line key. The line request itself (line, partition, write) is written
+at allocation into a register file of the slot's bank queue, which has one
+per bank so that every queue can read in the same cycle. The same-line check
+compares line keys, which fold the 46-bit line by exclusive-or. Two lines
+that share a key are therefore ordered as if they were one line, which costs
+a little overlap but never lets same-line requests pass each other.
+
+A queue loads its head only while the head is empty, and it reads the slot's
+request from its register file in the same cycle, so that the head shows the
+register file's output. The grant, which the matching decides late in the
+cycle, then only clears the head. A queue therefore dispatches at most every
+other cycle. A new read to a bank whose queue is empty (no head, nothing
+queued and no slot ready) is offered straight from the split register
+instead, which keeps the hit latency and lets a stream of new reads to one
+bank dispatch every cycle.
+
 Responses leave on R and B in per-ID order. A result that arrives for the
-oldest outstanding slot of its ID while R is free bypasses the response
-buffer, which gives the six-cycle hit latency.
+oldest outstanding slot of its ID bypasses the response buffer, which gives
+the six-cycle hit latency. R and B each have an output register and a skid
+register behind it. A beat or response is moved into them whenever the skid
+register is empty, so ``RREADY`` and ``BREADY`` only load and unload these
+registers and never reach the retirement logic.
 
 Parking and wake-up
 -------------------
