@@ -36,6 +36,7 @@ module rdc_port_queue
   bank_req_t                 new_req_r;
   logic                      load;
   logic                      any_ready;
+  logic                      any_ready_r;
   logic      [    SLOTS-1:0] pick;
   logic      [   SLOT_W-1:0] pick_idx;
   logic                      take_pick;
@@ -57,15 +58,27 @@ module rdc_port_queue
   // Refill the head only while it is empty, so that the grant, which arrives late in
   // the cycle, clears the head valid and nothing else. A queue dispatches at most every
   // other cycle; new reads to an idle bank take the bypass instead.
-  assign load      = !head_valid_r;
+  assign load = !head_valid_r;
   assign any_ready = |i_ready;
-  assign take_pick = load && any_ready;
+
+  // Offer the bypass on registered state only. A slot that became ready in this cycle
+  // waits behind the new read for one cycle, and after that the bypass is no longer
+  // offered, so it cannot starve.
+  assign o_empty = load && fifo_empty && !any_ready_r;
+  assign take_new = load && fifo_empty && i_new_valid && (!any_ready_r || !any_ready);
+  assign take_pick = load && any_ready && !take_new;
   assign take_fifo = load && !any_ready && !fifo_empty;
-  assign take_new  = load && !any_ready && fifo_empty && i_new_valid;
-  assign push      = i_new_valid && !take_new;
-  assign o_take    = take_pick ? pick : '0;
+  assign push = i_new_valid && !take_new;
+  assign o_take = take_pick ? pick : '0;
   assign load_slot = take_pick ? pick_idx : fifo_slot;
-  assign o_empty   = load && !any_ready && fifo_empty;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      any_ready_r <= 1'b0;
+    end else begin
+      any_ready_r <= any_ready;
+    end
+  end
 
   rdc_rr_arb #(
       .N(SLOTS)
