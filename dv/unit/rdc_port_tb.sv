@@ -1042,6 +1042,52 @@ module rdc_port_tb;
     wait_idle("throughput");
   endtask
 
+  // Lines that differ but share the port's same-line key must still complete in order.
+  // Each port has its own lines, as in the same-line test.
+  task automatic test_shared_key();
+    logic [LINE_ADDR_W-1:0] line;
+    logic [LINE_ADDR_W-1:0] lines[NUM_PORTS][3];
+    $display("[%0d] different lines with one same-line key", cyc);
+    set_quiet();
+    park_rate = 20;
+    miss_rate = 30;
+    spec_rate = 50;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      line = '0;
+      line[30:28] = 3'(p + 1);
+      line[6:0] = 7'd40;
+      lines[p][0] = line;
+      lines[p][1] = line ^ (LINE_ADDR_W'(1) << 18) ^ (LINE_ADDR_W'(1) << 2);
+      lines[p][2] = line ^ (LINE_ADDR_W'(1) << 34) ^ (LINE_ADDR_W'(1) << 2);
+    end
+    for (int n = 0; n < 30; n++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        send_write(p, $urandom_range(3), {lines[p][$urandom_range(2)], 6'd0}, 0, 6, 1,
+                   $urandom_range(1));
+        send_read(p, $urandom_range(3), {lines[p][$urandom_range(2)], 6'd0}, 0);
+      end
+    end
+    rready_rate = 60;
+    bready_rate = 60;
+    wait_idle("shared key");
+  endtask
+
+  // Parked requests must get back in while new reads stream to the same bank
+  task automatic test_bank_stream();
+    $display("[%0d] wakes under a read stream to one bank", cyc);
+    set_quiet();
+    park_rate = 25;
+    wake_min  = 2;
+    wake_max  = 20;
+    for (int n = 0; n < 200; n++) begin
+      send_read(0, n % IDS, line_addr(3'd1, (n * 4) % 128), 0);
+      if (n % 8 == 0) begin
+        send_write(0, 1, line_addr(3'd1, (n * 4 + 64) % 128), 0);
+      end
+    end
+    wait_idle("bank stream");
+  endtask
+
   // Drop everything the models hold, as the block loses it in reset
   task automatic clear_models();
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1163,6 +1209,8 @@ module rdc_port_tb;
     test_burst_rate();
     test_delivery_gap();
     test_throughput();
+    test_shared_key();
+    test_bank_stream();
 
     $display("R beats %0d, B responses %0d, bank grants %0d", r_beats, b_resps, bank_grants);
     if (errors == 0) begin
