@@ -46,49 +46,63 @@ module rdc_dispatch
   localparam int DLV_WAIT_LIMIT = 8;
   localparam int DLV_WAIT_W = $clog2(DLV_WAIT_LIMIT + 1);
 
-  logic [   BANK_W-1:0]                 diag_r;
-  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0] match_req;
-  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0] grant;
-  logic [NUM_PORTS-1:0]                 port_taken;
-  logic [NUM_BANKS-1:0]                 bank_taken;
-  logic [NUM_PORTS-1:0]                 hole;
-  logic [NUM_BANKS-1:0][    PORT_W-1:0] wdata_sel_r;
-  logic [NUM_BANKS-1:0]                 wdata_due_r;
+  logic [   BANK_W-1:0]                                diag_r;
+  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0]                match_req;
+  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0]                grant;
+  logic [NUM_BANKS-1:0]                                bank_taken;
+  logic [NUM_BANKS-1:0][ NUM_PORTS-1:0][NUM_BANKS-1:0] wave_grant;
+  logic [NUM_BANKS-1:0][ NUM_PORTS-1:0]                wave_port_used;
+  logic [NUM_BANKS-1:0][ NUM_BANKS-1:0]                wave_bank_used;
+  logic [   BANK_W-1:0]                                cell_bank;
+  logic [NUM_PORTS-1:0]                                hole;
+  logic [NUM_BANKS-1:0][    PORT_W-1:0]                wdata_sel_r;
+  logic [NUM_BANKS-1:0]                                wdata_due_r;
 
   // Result crossbar
-  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0] pipe_hit;
-  logic [NUM_PORTS-1:0]                 pipe_valid;
-  logic [NUM_PORTS-1:0][    BANK_W-1:0] pipe_bank;
-  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0] dlv_req;
-  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0] dlv_arb_req;
-  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0] dlv_grant;
-  logic [NUM_PORTS-1:0][    BANK_W-1:0] dlv_bank;
-  logic [NUM_PORTS-1:0]                 dlv_valid;
-  logic [NUM_PORTS-1:0][DLV_WAIT_W-1:0] dlv_wait_r;
-  logic [NUM_PORTS-1:0]                 hole_last_r;
+  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0]                pipe_hit;
+  logic [NUM_PORTS-1:0]                                pipe_valid;
+  logic [NUM_PORTS-1:0][    BANK_W-1:0]                pipe_bank;
+  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0]                dlv_req;
+  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0]                dlv_arb_req;
+  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0]                dlv_grant;
+  logic [NUM_PORTS-1:0][    BANK_W-1:0]                dlv_bank;
+  logic [NUM_PORTS-1:0]                                dlv_valid;
+  logic [NUM_PORTS-1:0][DLV_WAIT_W-1:0]                dlv_wait_r;
+  logic [NUM_PORTS-1:0]                                hole_last_r;
 
-  // Match ports to banks with a wrapped wavefront; the first diagonal rotates every cycle
+  // Bank of a port's cell on a step of the wavefront, as an unsigned index
+  function automatic logic [BANK_W-1:0] wave_bank(input int port, input int first, input int step);
+    return BANK_W'(port + first + step);
+  endfunction
+
+  // Match ports to banks with a wrapped wavefront; the first diagonal rotates every cycle.
+  // Build the wavefront once for each first diagonal and select it with the register, so
+  // that every wavefront is fixed logic and the bank readies pass four small steps.
   always_comb begin
-    grant = '0;
-    port_taken = '0;
-    bank_taken = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         match_req[p][b] = i_port_req_valid[p][b] && i_bank_req_ready[b] && !hole[p];
       end
     end
-    for (int step = 0; step < NUM_BANKS; step++) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        for (int b = 0; b < NUM_BANKS; b++) begin
-          if ((BANK_W'(b - p) == BANK_W'(diag_r + BANK_W'(step)))
-              && match_req[p][b] && !port_taken[p] && !bank_taken[b]) begin
-            grant[p][b]   = 1'b1;
-            port_taken[p] = 1'b1;
-            bank_taken[b] = 1'b1;
+    cell_bank = '0;
+    wave_grant = '0;
+    wave_port_used = '0;
+    wave_bank_used = '0;
+    for (int first = 0; first < NUM_BANKS; first++) begin
+      for (int step = 0; step < NUM_BANKS; step++) begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          cell_bank = wave_bank(p, first, step);
+          if (match_req[p][cell_bank] && !wave_port_used[first][p]
+              && !wave_bank_used[first][cell_bank]) begin
+            wave_grant[first][p][cell_bank] = 1'b1;
+            wave_port_used[first][p] = 1'b1;
+            wave_bank_used[first][cell_bank] = 1'b1;
           end
         end
       end
     end
+    grant = wave_grant[diag_r];
+    bank_taken = wave_bank_used[diag_r];
   end
 
   always_ff @(posedge i_clk) begin
