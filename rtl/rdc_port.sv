@@ -149,6 +149,7 @@ module rdc_port
   logic      [       BANK_W-1:0]               alloc_bank;
   logic                                        id_pred_live;
   logic                                        line_pred_live;
+  logic                                        line_pred_found;
   slot_t                                       new_slot;
 
   // Address channels
@@ -416,8 +417,8 @@ module rdc_port
   // Check that the predecessors are still live
   assign alloc_bank = line_bank(beat_r.line);
   assign id_pred_live = beat_r.id_pred_valid && occupied[beat_r.id_pred] && !retire_vec[beat_r.id_pred];
-  assign line_pred_live = !beat_r.err && beat_r.line_pred_valid && unfinished[beat_r.line_pred]
-                          && !(res_final && (i_res.slot == beat_r.line_pred));
+  assign line_pred_found = !beat_r.err && beat_r.line_pred_valid && unfinished[beat_r.line_pred];
+  assign line_pred_live = line_pred_found && !(res_final && (i_res.slot == beat_r.line_pred));
 
   // Dispatch straight from the split register when the bank queue is empty
   assign bypass_ok = beat_valid_r && free_avail_r && !beat_r.err && !beat_r.write && !beat_r.line_pred_valid;
@@ -425,7 +426,7 @@ module rdc_port
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       bypass_req[b] = bypass_ok && queue_empty[b] && (alloc_bank == BANK_W'(b));
-      new_valid[b] = alloc && !beat_r.err && !beat_r.write && !line_pred_live
+      new_valid[b] = alloc && !beat_r.err && !beat_r.write && !line_pred_found
                      && (alloc_bank == BANK_W'(b));
       alloc_here[b] = alloc && !beat_r.err && (alloc_bank == BANK_W'(b));
     end
@@ -459,7 +460,9 @@ module rdc_port
       new_slot.state = beat_r.write ? SLOT_WAIT : SLOT_DONE;
     end else if (bypass_grant) begin
       new_slot.state = SLOT_BANK;
-    end else if (beat_r.write || line_pred_live) begin
+    end else if (beat_r.write || line_pred_found) begin
+      // Keep a read whose predecessor finishes in this cycle out of the queue; it waits
+      // unblocked and dispatches from its slot, so queueing never waits for the result
       new_slot.state = SLOT_WAIT;
     end else begin
       new_slot.state = SLOT_QUEUED;

@@ -70,7 +70,6 @@ module rdc_port_queue
   assign take_fifo = load && !any_ready && !fifo_empty;
   assign push = i_new_valid && !take_new;
   assign o_take = take_pick ? pick : '0;
-  assign load_slot = take_pick ? pick_idx : fifo_slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -106,8 +105,11 @@ module rdc_port_queue
       .o_count(fifo_count)
   );
 
-  // Keep the request of each slot; the read data stays on the output while the head waits
-  assign req_re = take_pick || take_fifo;
+  // Keep the request of each slot; the read data stays on the output while the head waits.
+  // Read whenever the head is empty, also when the new read wins, so that the address does
+  // not wait for the new read.
+  assign req_re = load && (any_ready || !fifo_empty);
+  assign load_slot = any_ready ? pick_idx : fifo_slot;
 
   rdc_sram_1r1w #(
       .ROWS (SLOTS),
@@ -129,9 +131,9 @@ module rdc_port_queue
       head_new_r   <= 1'b0;
       head_slot_r  <= '0;
     end else if (load) begin
-      head_valid_r <= req_re || (take_new && !i_bypass_grant);
-      head_new_r   <= !req_re;
-      head_slot_r  <= req_re ? load_slot : i_new_req.slot;
+      head_valid_r <= take_pick || take_fifo || (take_new && !i_bypass_grant);
+      head_new_r   <= take_new;
+      head_slot_r  <= take_new ? i_new_req.slot : load_slot;
     end else if (i_grant) begin
       head_valid_r <= 1'b0;
     end
@@ -171,7 +173,7 @@ module rdc_port_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_new_valid |-> !i_ready[i_new_req.slot]);
   a_read_after_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    req_re && i_alloc_valid |-> i_alloc_req.slot != load_slot);
+    (take_pick || take_fifo) && i_alloc_valid |-> i_alloc_req.slot != load_slot);
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_count <= COUNT_W'(SLOTS));
 `endif
