@@ -151,9 +151,9 @@ request from its register file in the same cycle, so that the head shows the
 register file's output. The grant, which the matching decides late in the
 cycle, then only clears the head. A queue therefore dispatches at most every
 other cycle. A new read to a bank whose queue is empty (no head, nothing
-queued and no slot ready) is offered straight from the split register
-instead, which keeps the hit latency and lets a stream of new reads to one
-bank dispatch every cycle.
+queued and no slot ready in the cycle before) is offered straight from the
+split register instead, which keeps the hit latency and lets a stream of new
+reads to one bank dispatch every cycle.
 
 Responses leave on R and B in per-ID order. A result that arrives for the
 oldest outstanding slot of its ID bypasses the response buffer, which gives
