@@ -758,9 +758,9 @@ Commit
 A write of 1 to ``COMMIT`` copies every shadow register to its live copy in
 one cycle, the cycle after the COMMIT write completes, and starts the flip or
 range operation whose ``START`` bit is set. That ``START`` bit is cleared.
-Requests accepted from the second cycle after the COMMIT write use the new
-partition IDs, and victim choices made from that cycle on use the new way
-masks. Every register access after the COMMIT write sees the outcome of the
+Requests accepted from the cycle after the COMMIT write use the new
+partition IDs, and victim choices made from the second cycle after it use the
+new way masks. Every register access after the COMMIT write sees the outcome of the
 commit: the live bias codes, the cleared ``START`` bit, ``STATUS.BUSY`` of
 the operation it started and ``ERR_STATUS.REFUSED`` of a refused commit.
 When a flip starts, the region takes its transitional state and its shadow

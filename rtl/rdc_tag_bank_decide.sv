@@ -341,7 +341,6 @@ module rdc_tag_bank_decide
           o_cmd_valid        = 1'b1;
           o_cmd.way          = i_hit_way;
           o_cmd.upgrade      = 1'b1;
-          o_cmd.device       = hit_entry.device;
           o_evt.miss[i_port] = 1'b1;
         end
       end else if (mshr_hit) begin
