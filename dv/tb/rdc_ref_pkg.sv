@@ -91,7 +91,7 @@ package rdc_ref_pkg;
   localparam int REF_REGIONS = 256;
   localparam int REF_PARTS = 8;
   localparam int REF_HIST_MAX = 64;
-  localparam int REF_ATTEMPT_HIST = 8;
+  localparam int REF_ATTEMPT_HIST = 64;
   localparam int REF_DM_WRITE_RETRIES = 4;
   localparam int REF_SPEC_PER_MISS = 4;
 
@@ -1900,18 +1900,29 @@ package rdc_ref_pkg;
 
   // Count a speculative beat against its line. A miss takes at most 4 merged
   // requests from all ports together, so at most 4 speculative beats of a line
-  // are open, except beats of an earlier, discarded attempt that still wait for
-  // their squash. Which is which is known only from the events, so an excess is
-  // judged once all its beats have resolved.
+  // are open against one attempt. An R beat can leave long after its delivery
+  // was decided, so only beats of reads accepted after the previous attempt of
+  // the line had ended are surely of the current one; others are left out. An
+  // excess is judged once all its beats have resolved, leaving out beats that
+  // their event shows to be of an earlier attempt.
   function void rdc_ref::spec_limit_take(input int port, input int spec_id, input line_t line);
     line_rec ls = get_line(line);
+    attempt_rec a;
     limit_check c;
+    stamp_t after = 0;
     int open_count = 0;
-    spec_attempt[port][spec_id] = (ls.cur != null) ? ls.cur :
+    a = (ls.cur != null) ? ls.cur :
         ((ls.attempts.size() > 0) ? ls.attempts[ls.attempts.size()-1] : null);
+    spec_attempt[port][spec_id] = a;
+    foreach (ls.attempts[i]) begin
+      if (ls.attempts[i] == a && i > 0) begin
+        attempt_rec previous = ls.attempts[i-1];
+        after = (previous.go_seen || previous.retried) ? previous.go_t : REF_NEVER;
+      end
+    end
     for (int p = 0; p < REF_PORTS; p++) begin
       for (int i = 0; i < REF_SPEC_IDS; i++) begin
-        if (spec[p][i].valid && spec[p][i].line == line) open_count++;
+        if (spec[p][i].valid && spec[p][i].line == line && spec[p][i].rs > after) open_count++;
       end
     end
     if (open_count <= REF_SPEC_PER_MISS) return;
@@ -1920,7 +1931,7 @@ package rdc_ref_pkg;
     c.detail = "";
     for (int p = 0; p < REF_PORTS; p++) begin
       for (int i = 0; i < REF_SPEC_IDS; i++) begin
-        if (spec[p][i].valid && spec[p][i].line == line) begin
+        if (spec[p][i].valid && spec[p][i].line == line && spec[p][i].rs > after) begin
           c.ports.push_back(p);
           c.ids.push_back(i);
           c.resolved.push_back(0);
@@ -1933,11 +1944,13 @@ package rdc_ref_pkg;
     limit_checks.push_back(c);
   endfunction
 
-  // A squash of a beat whose attempt at the R beat was neither poisoned nor
-  // retried shows that the beat came from an earlier attempt
+  // A beat came from an earlier attempt than the one open at its R beat when it
+  // is squashed though that attempt was neither poisoned nor retried, or
+  // committed before that attempt had its GO
   function void rdc_ref::spec_limit_give(input int port, input int spec_id, input bit squash);
     attempt_rec a = spec_attempt[port][spec_id];
-    bit stale = squash && a != null && !a.poisoned && !a.retried;
+    bit stale = a != null && (squash ? (!a.poisoned && !a.retried) :
+                              !(a.go_seen && a.go_t <= now()));
     spec_attempt[port][spec_id] = null;
     for (int k = limit_checks.size() - 1; k >= 0; k--) begin
       limit_check c = limit_checks[k];
