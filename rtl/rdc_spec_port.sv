@@ -195,13 +195,15 @@ module rdc_spec_port
     end
   end
 
-  // Free the emitted entry, and keep the ready vectors in registers
+  // Free the emitted entry, and keep the ready vectors in registers. A
+  // resolved entry keeps its state, so a grant clears only its own vector.
   always_comb begin
     for (int i = 0; i < SPEC_IDS; i++) begin
-      state_nxt[i]        = emit_vec[i] ? ID_FREE : state_upd[i];
-      rbeat_nxt[i]        = rbeat_upd[i] && !emit_vec[i];
-      squash_ready_nxt[i] = rbeat_nxt[i] && (state_upd[i] == ID_SQUASH);
-      commit_ready_nxt[i] = rbeat_nxt[i] && (state_upd[i] == ID_COMMIT);
+      state_nxt[i] = emit_vec[i] ? ID_FREE : state_upd[i];
+      rbeat_nxt[i] = rbeat_upd[i] && !emit_vec[i];
+      squash_ready_nxt[i] = rbeat_upd[i] && (state_upd[i] == ID_SQUASH) && !squash_grant[i];
+      commit_ready_nxt[i] = rbeat_upd[i] && (state_upd[i] == ID_COMMIT)
+                            && !(commit_grant[i] && !emit_squash);
     end
   end
 
@@ -225,7 +227,9 @@ module rdc_spec_port
     end
   end
 
-  // Offer the lowest free ID and hold it until it is taken
+  // Offer the lowest free ID and hold it until it is taken. The next pick
+  // leaves out the offered ID whenever one is offered, because it is only used
+  // once that ID is taken, so the allocation only enables the register.
   always_comb begin
     for (int i = 0; i < SPEC_IDS; i++) begin
       free_vec[i] = (state_r[i] == ID_FREE);
@@ -233,14 +237,14 @@ module rdc_spec_port
     if (rec_valid_r) begin
       free_vec[rec_id_r] = 1'b0;
     end
-    if (i_alloc_valid) begin
+    if (id_avail_r) begin
       free_vec[id_r] = 1'b0;
     end
     pick_vec = free_vec & (~free_vec + 1'b1);
     id_nxt   = '0;
     for (int i = 0; i < SPEC_IDS; i++) begin
       if (pick_vec[i]) begin
-        id_nxt = SPEC_ID_W'(i);
+        id_nxt = id_nxt | SPEC_ID_W'(i);
       end
     end
     id_avail_nxt = |free_vec;
