@@ -1156,6 +1156,16 @@
     end
     if (!seen && sent > 65) tb_error("a waiting delivery did not take the freed speculation ID");
 
+    // A squash frees an ID for a waiting delivery too
+    spec_before = g_port[0].u_lookup.spec_beats;
+    u_host.snoop_due(SNP_INV, line_of(lines[1]), u_host.cycle, 1'b1);
+    seen = 1'b0;
+    for (int waited = 0; waited < 100 && !seen; waited++) begin
+      @(posedge clk);
+      seen = g_port[0].u_lookup.spec_beats > spec_before;
+    end
+    if (!seen && sent > 66) tb_error("a waiting delivery did not take the ID freed by a squash");
+
     // Release the rest
     race_short_go();
     for (int index = 0; index < 80; index++) begin
