@@ -195,15 +195,13 @@ module rdc_spec_port
     end
   end
 
-  // Free the emitted entry, and keep the ready vectors in registers. A
-  // resolved entry keeps its state, so a grant clears only its own vector.
+  // Free the emitted entry, and keep the ready vectors in registers
   always_comb begin
     for (int i = 0; i < SPEC_IDS; i++) begin
-      state_nxt[i] = emit_vec[i] ? ID_FREE : state_upd[i];
-      rbeat_nxt[i] = rbeat_upd[i] && !emit_vec[i];
-      squash_ready_nxt[i] = rbeat_upd[i] && (state_upd[i] == ID_SQUASH) && !squash_grant[i];
-      commit_ready_nxt[i] = rbeat_upd[i] && (state_upd[i] == ID_COMMIT)
-                            && !(commit_grant[i] && !emit_squash);
+      state_nxt[i]        = emit_vec[i] ? ID_FREE : state_upd[i];
+      rbeat_nxt[i]        = rbeat_upd[i] && !emit_vec[i];
+      squash_ready_nxt[i] = rbeat_nxt[i] && (state_upd[i] == ID_SQUASH);
+      commit_ready_nxt[i] = rbeat_nxt[i] && (state_upd[i] == ID_COMMIT);
     end
   end
 
