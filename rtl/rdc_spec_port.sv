@@ -88,16 +88,6 @@ module rdc_spec_port
   logic                                   alloc_commit;
   id_state_e                              alloc_state;
 
-  // Set where any lower bit is set, in log2 levels rather than a carry chain
-  function automatic logic [SPEC_IDS-1:0] lower_set(input logic [SPEC_IDS-1:0] value);
-    logic [SPEC_IDS-1:0] acc;
-    acc = value << 1;
-    for (int shift = 1; shift < SPEC_IDS; shift = shift * 2) begin
-      acc = acc | (acc << shift);
-    end
-    return acc;
-  endfunction
-
   // Sweep keys as global MSHR numbers
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -208,8 +198,8 @@ module rdc_spec_port
   // Free the emitted entry, and keep the ready vectors in registers
   always_comb begin
     for (int i = 0; i < SPEC_IDS; i++) begin
-      state_nxt[i] = emit_vec[i] ? ID_FREE : state_upd[i];
-      rbeat_nxt[i] = rbeat_upd[i] && !emit_vec[i];
+      state_nxt[i]        = emit_vec[i] ? ID_FREE : state_upd[i];
+      rbeat_nxt[i]        = rbeat_upd[i] && !emit_vec[i];
       squash_ready_nxt[i] = rbeat_nxt[i] && (state_upd[i] == ID_SQUASH);
       commit_ready_nxt[i] = rbeat_nxt[i] && (state_upd[i] == ID_COMMIT);
     end
@@ -248,7 +238,7 @@ module rdc_spec_port
     if (id_avail_r) begin
       free_vec[id_r] = 1'b0;
     end
-    pick_vec = free_vec & ~lower_set(free_vec);
+    pick_vec = free_vec & (~free_vec + 1'b1);
     id_nxt   = '0;
     for (int i = 0; i < SPEC_IDS; i++) begin
       if (pick_vec[i]) begin
