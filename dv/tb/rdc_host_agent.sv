@@ -326,6 +326,34 @@ module rdc_host_agent
     return 1'b1;
   endfunction
 
+  // Host-held copies, for building flips and range operations around them
+  function automatic void give_host_copy(tb_laddr_t line);
+    core_shared[line] = 1'b1;
+  endfunction
+
+  function automatic bit host_has_copy(tb_laddr_t line);
+    return core_shared.exists(line) && core_shared[line];
+  endfunction
+
+  function automatic bit device_owns(tb_laddr_t line);
+    return view_of(line) == VIEW_OWNED;
+  endfunction
+
+  function automatic bit device_may_hold(tb_laddr_t line);
+    return view_of(line) != VIEW_I;
+  endfunction
+
+  // The device hands a region back to the host; its device-bias lines were
+  // never the host's, so the host forgets every grant of the region
+  function automatic void forget_lines(tb_laddr_t first, int count);
+    for (int index = 0; index < count; index++) begin
+      tb_laddr_t line;
+      line = first + tb_laddr_t'(index);
+      if (view.exists(line)) view.delete(line);
+      if (expect_clean_evict.exists(line)) expect_clean_evict.delete(line);
+    end
+  endfunction
+
   // True once the line's open attempt has had its data sent
   function automatic bit data_went(tb_laddr_t line);
     return line_tag.exists(line) && attempts[line_tag[line]].data_sent;

@@ -362,6 +362,39 @@ package rdc_ref_pkg;
     extern function bit [31:0] reg_reset(input int unsigned addr);
     extern function bit is_shadow_reg(input int unsigned addr);
 
+    // Reconfiguration: flips, range operations and line bias
+    localparam int OP_NONE = 0;
+    localparam int OP_FLIP = 1;
+    localparam int OP_FLUSH = 2;
+    localparam int OP_INVAL = 3;
+    int         op_kind;
+    stamp_t     op_start_t;
+    line_t      op_base_line;
+    line_t      op_line_mask;
+    bit         op_owed[line_t];
+    bit         op_owned[line_t];
+    bit         op_lost;
+    stamp_t     op_lost_t;
+    stamp_t     op_busy_read_t;
+    bit         op_fail_sure;
+    bit         op_fail_expected;
+    bit         op_done_flag;
+    bit         op_done_stale;
+    int unsigned n_op_writebacks;
+    extern function bit in_region(input line_t line, input int region);
+    extern function bit in_op_range(input line_t line);
+    extern function void op_begin(input bit flip, input bit [1:0] bias_before);
+    extern function void op_finish();
+    extern function void writeback_seen(input line_rec ls, input string what);
+    extern function void flip_rd_check(input attempt_rec a);
+    extern function void flip_ev_check(input line_rec ls, input int opcode);
+    extern function void flip_dm_check(input line_rec ls);
+    extern function bit walk_grant(input attempt_rec a);
+    extern function void flip_go(input attempt_rec a);
+    extern function void op_status_read(input logic [31:0] data);
+    extern function void op_irq_read(input logic [31:0] data);
+    extern function int unsigned dirty_lines(input line_t base, input int log2_bytes);
+
   endclass
 
   // Write of one line by a port or by the host side
@@ -394,6 +427,7 @@ package rdc_ref_pkg;
     bit          poisoned;
     bit          retried;
     bit          ended;
+    bit [1:0]    region_bias;
   endclass
 
   // Everything known about one line
@@ -429,6 +463,10 @@ package rdc_ref_pkg;
     int         dm_writes;
     int         dm_fails;
     data_t      dm_retry_data;
+
+    // Bias of the cached copy and writebacks in flight
+    bit         dev_line;
+    int         wb_inflight;
   endclass
 
   // Read burst awaiting R beats
@@ -539,6 +577,8 @@ package rdc_ref_pkg;
       ls.dm_reads = 0;
       ls.dm_writes = 0;
       ls.dm_fails = 0;
+      ls.dev_line = 0;
+      ls.wb_inflight = 0;
     end
 
     reset_regs();
@@ -566,6 +606,13 @@ package rdc_ref_pkg;
     end
     op_busy = 0;
     op_is_flip = 0;
+    op_kind = OP_NONE;
+    op_owed.delete();
+    op_owned.delete();
+    op_lost = 0;
+    op_fail_expected = 0;
+    op_done_flag = 0;
+    op_done_stale = 0;
     refused_flag = 0;
     protocol_cause = 0;
     dm_read_cause = 0;
@@ -1033,6 +1080,7 @@ package rdc_ref_pkg;
         n_writes++;
         if (rec.delivered) continue;
         ls.wr_since_clean = 1;
+        if (bias_of(ls.line) == REF_BIAS_DEVICE) ls.dev_line = 1;
         if (ls.state == REF_ST_E || ls.state == REF_ST_M || !is_host_bias(ls.line)) ls.dirty = 1;
         else if (ls.own_end_t < rec.t_start)
           fail($sformatf("write to %s on port %0d completed while the device held it in %0d",
@@ -1133,6 +1181,8 @@ package rdc_ref_pkg;
     bit [1:0] bias = bias_of(a.line);
     bit lenient = bias == REF_BIAS_TO_DEVICE;
 
+    a.region_bias = bias;
+    flip_rd_check(a);
     if (in_reset) fail("read-type request during reset");
     if (a.tag[7]) fail($sformatf("host tag 0x%02h has bit 7 set", a.tag));
     if (a.opcode > REF_RD_OWN_NODATA) fail($sformatf("read lane opcode %0d", a.opcode));
@@ -1234,6 +1284,8 @@ package rdc_ref_pkg;
     n_evicts++;
     ev_presented = 0;
     trace($sformatf("evict %0d %s", opcode, line_str(line)));
+    flip_ev_check(ls, opcode);
+    if (opcode == REF_DIRTY_EVICT) writeback_seen(ls, "DirtyEvict");
     if (in_reset) fail("evict during reset");
     if (bias == REF_BIAS_DEVICE) fail($sformatf("evict for device-bias %s", line_str(line)));
 
@@ -1305,7 +1357,8 @@ package rdc_ref_pkg;
     end else begin
       set_state(ls, kind == REF_GO_S ? REF_ST_S : (kind == REF_GO_M ? REF_ST_M : REF_ST_E));
       mark_clean(ls);
-      ls.dirty = (kind == REF_GO_M);
+      ls.dirty = (kind == REF_GO_M) && !walk_grant(a);
+      flip_go(a);
     end
     if (a.opcode == REF_RD_OWN_NODATA || a.data_seen) end_attempt(a);
   endfunction
@@ -1437,6 +1490,7 @@ package rdc_ref_pkg;
 
     // Check forwarded data
     if (opcode == REF_RSP_FWD_M) begin
+      writeback_seen(ls, "RspFwdM");
       if ($isunknown(data)) fail($sformatf("unknown bits in RspFwdM data of %s",
                                           line_str(s.line)));
       else check_value("RspFwdM", s.line, data, s.t, now(), s.t, now(), -1, s.t);
@@ -1517,6 +1571,7 @@ package rdc_ref_pkg;
       dm_read_cause = 1;
       return;
     end
+    ls.dev_line = 1;
     if (!ls.base_known && !$isunknown(data)) begin
       ls.base_known = 1;
       ls.base_data = data;
@@ -1571,6 +1626,9 @@ package rdc_ref_pkg;
       if (data != ls.dm_retry_data)
         fail($sformatf("device-memory write retry of %s with other data", line_str(r.line)));
     end else begin
+      writeback_seen(ls, "device-memory write");
+      flip_dm_check(ls);
+      ls.wb_inflight++;
       if (!modified(ls))
         fail($sformatf("device-memory write-back of unmodified %s", line_str(r.line)));
       check_value("device-memory write", r.line, data, now(), now(), now(), now(), -1, now());
@@ -1596,6 +1654,11 @@ package rdc_ref_pkg;
     if (resp >= 2'd2) begin
       ls.dm_fails++;
       if (ls.dm_fails > REF_DM_WRITE_RETRIES) begin
+        if (ls.wb_inflight > 0) ls.wb_inflight--;
+        if (op_busy && !op_lost) begin
+          op_lost   = 1;
+          op_lost_t = now();
+        end
         if (!dm_read_cause && !dm_write_cause) begin
           err_line_valid = 1;
           err_line = r.line;
@@ -1609,6 +1672,8 @@ package rdc_ref_pkg;
     end
 
     ls.dm_fails = 0;
+    if (ls.wb_inflight > 0) ls.wb_inflight--;
+    if (op_busy) n_op_writebacks++;
     ls.home_known = 1;
     ls.home_data = r.data;
     mark_clean(ls);
@@ -1695,6 +1760,12 @@ package rdc_ref_pkg;
         end
       end
       REF_REG_COMMIT: if (strb[0] && data[0]) do_commit();
+      REF_REG_IRQ_STATUS: begin
+        if (strb[0] && data[4]) begin
+          op_done_flag  = 0;
+          op_done_stale = 0;
+        end
+      end
       REF_REG_ERR_STATUS: begin
         if (strb[0] && data[0]) protocol_cause = 0;
         if (strb[0] && data[1]) refused_flag = 0;
@@ -1746,16 +1817,20 @@ package rdc_ref_pkg;
 
     // Start an operation
     if (flip_start) begin
+      bit [1:0] bias_before;
       flip_region = int'(shadow_reg[REF_REG_FLIP_CMD][7:0]);
       flip_target = shadow_reg[REF_REG_FLIP_CMD][8];
       op_busy = 1;
       op_is_flip = 1;
       bias_shadow[flip_region] = flip_target;
+      bias_before = bias_live[flip_region];
       if (bias_live[flip_region][0] != flip_target)
         bias_live[flip_region] = flip_target ? REF_BIAS_TO_DEVICE : REF_BIAS_TO_HOST;
+      op_begin(1, bias_before);
     end else if (range_start) begin
       op_busy = 1;
       op_is_flip = 0;
+      op_begin(0, REF_BIAS_HOST);
     end
     shadow_reg[REF_REG_FLIP_CMD][31] = 0;
     shadow_reg[REF_REG_RANGE_CMD][31] = 0;
@@ -1765,6 +1840,7 @@ package rdc_ref_pkg;
 
   function void rdc_ref::op_ended();
     if (!op_busy) return;
+    op_finish();
     op_busy = 0;
     if (!op_is_flip) return;
     bias_live[flip_region] = flip_target ? REF_BIAS_DEVICE : REF_BIAS_HOST;
@@ -1798,7 +1874,7 @@ package rdc_ref_pkg;
         if (data[0]) init_seen = 1;
         else if (init_seen) fail("STATUS.INIT_DONE read 0 after the reset walk ended");
         if (data[1] && !op_busy) fail("STATUS.BUSY read 1 with no operation started");
-        if (!data[1] && data[0]) op_ended();
+        op_status_read(data);
       end
       REF_REG_COMMIT: expect_value = 0;
       REF_REG_ERR_STATUS: begin
@@ -1819,7 +1895,7 @@ package rdc_ref_pkg;
       end
       REF_REG_IRQ_STATUS: begin
         exact = 0;
-        if (data[4]) op_ended();
+        op_irq_read(data);
       end
       default: begin
         if (shadow_reg.exists(addr)) begin
@@ -1898,6 +1974,199 @@ package rdc_ref_pkg;
     $display("rdc_ref: %0d host requests, %0d evicts, %0d snoops, %0d device-memory requests",
              n_host_reqs, n_evicts, n_snoops, n_dm);
     $display("rdc_ref: %0d errors", error_count);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Reconfiguration: flips, range operations and line bias
+  //
+  // A cached line is host-bias or device-bias and leaves by its own bias. The
+  // model keeps the bias of the last fill per line (dev_line). At the commit
+  // that starts an operation it notes the lines it must write back (dirty in
+  // the region or range) and, for invalidate, the lines the host granted in E
+  // or M; when the operation is seen to end (STATUS.BUSY read 0 or
+  // IRQ_STATUS.OP_DONE read 1) each of them must have left since the commit.
+  // Every dirty line reaches its home exactly once: a second writeback of a
+  // line while its device-memory write is in flight is an error, and a
+  // writeback of a clean line is caught where the message arrives.
+
+  function bit rdc_ref::in_region(input line_t line, input int region);
+    bit [22:0] base;
+    base = {live_reg[REF_REG_HDM_BASE_HI][19:0], live_reg[REF_REG_HDM_BASE_LO][31:29]};
+    return line[45:23] == base && line[22:15] == region[7:0];
+  endfunction
+
+  function bit rdc_ref::in_op_range(input line_t line);
+    return (line & ~op_line_mask) == op_base_line;
+  endfunction
+
+  function void rdc_ref::op_begin(input bit flip, input bit [1:0] bias_before);
+    op_start_t = now();
+    op_owed.delete();
+    op_owned.delete();
+    op_lost = 0;
+    op_fail_sure = 0;
+    op_fail_expected = 0;
+    op_busy_read_t = 0;
+    op_done_stale = op_done_flag;
+    n_op_writebacks = 0;
+
+    if (flip) begin
+      op_kind = OP_FLIP;
+      op_base_line = {live_reg[REF_REG_HDM_BASE_HI][19:0], live_reg[REF_REG_HDM_BASE_LO][31:29],
+                      flip_region[7:0], 15'd0};
+      op_line_mask = line_t'(15'h7FFF);
+
+      // Device to host writes back every dirty device-bias line of the region
+      if (bias_before == REF_BIAS_DEVICE && !flip_target) begin
+        foreach (lines[l]) begin
+          if (in_op_range(l)) begin
+            lines[l].dev_line = 1;
+            if (lines[l].dirty) op_owed[l] = 1;
+          end
+        end
+      end
+    end else begin
+      bit [31:0] cmd = live_reg[REF_REG_RANGE_CMD];
+      int log2_bytes = int'(cmd[5:0]);
+      logic [REF_ADDR_W-1:0] base;
+      if (log2_bytes < 6) log2_bytes = 6;
+      if (log2_bytes > REF_ADDR_W) log2_bytes = REF_ADDR_W;
+      case (cmd[9:8])
+        2'd1: op_kind = OP_FLUSH;
+        2'd2: op_kind = OP_INVAL;
+        default: op_kind = OP_NONE;
+      endcase
+      base = {live_reg[REF_REG_RANGE_BASE_HI][19:0], live_reg[REF_REG_RANGE_BASE_LO][31:6], 6'd0};
+      op_line_mask = (line_t'(1) << (log2_bytes - 6)) - 1;
+      if (log2_bytes == REF_ADDR_W) op_line_mask = '1;
+      op_base_line = base[REF_ADDR_W-1:6] & ~op_line_mask;
+      if (op_kind != OP_NONE) begin
+        foreach (lines[l]) begin
+          if (in_op_range(l)) begin
+            if (lines[l].dirty) op_owed[l] = 1;
+            if (op_kind == OP_INVAL && !lines[l].dev_line && !lines[l].owe_clean &&
+                (lines[l].state == REF_ST_E || lines[l].state == REF_ST_M))
+              op_owned[l] = 1;
+          end
+        end
+      end
+    end
+    trace($sformatf("operation %0d starts: %0d dirty lines owed, %0d owned lines", op_kind,
+                    op_owed.num(), op_owned.num()));
+  endfunction
+
+  function void rdc_ref::op_finish();
+    int missing = 0;
+    int kept = 0;
+    string first = "";
+
+    // Each owed line has left since the commit, or was dropped after its last try
+    foreach (op_owed[l]) begin
+      line_rec ls = lines[l];
+      if (ls.clean_t < op_start_t) begin
+        if (missing == 0) first = line_str(l);
+        missing++;
+      end
+    end
+    if (missing > 0)
+      fail($sformatf("operation %0d ended with %0d dirty lines never written back (first %s)",
+                     op_kind, missing, first));
+
+    // Invalidate leaves no host grant behind
+    foreach (op_owned[l]) begin
+      line_rec ls = lines[l];
+      if (ls.own_end_t < op_start_t && (ls.state == REF_ST_E || ls.state == REF_ST_M)) begin
+        if (kept == 0) first = line_str(l);
+        kept++;
+      end
+    end
+    if (kept > 0)
+      fail($sformatf("invalidate ended with %0d lines still held in E or M (first %s)", kept,
+                     first));
+
+    // Record the outcome for STATUS.OP_FAIL
+    op_fail_expected = op_lost;
+    op_fail_sure = op_lost && op_lost_t <= op_busy_read_t;
+    op_done_flag = 1;
+
+    // A flip decides the bias of every copy in its region
+    if (op_kind == OP_FLIP) begin
+      foreach (lines[l]) begin
+        if (in_op_range(l)) lines[l].dev_line = flip_target;
+      end
+    end
+    op_owed.delete();
+    op_owned.delete();
+  endfunction
+
+  // A dirty value leaves the cache; never while an earlier writeback of it is in flight
+  function void rdc_ref::writeback_seen(input line_rec ls, input string what);
+    if (ls.wb_inflight > 0)
+      fail($sformatf("%s of %s while its device-memory write is still in flight", what,
+                     line_str(ls.line)));
+  endfunction
+
+  function void rdc_ref::flip_rd_check(input attempt_rec a);
+    line_rec ls = get_line(a.line);
+    if (a.region_bias == REF_BIAS_TO_HOST && ls.dev_line &&
+        (ls.dirty || ls.wb_inflight > 0 || ls.dm_writes > 0))
+      fail($sformatf("request %0d for %s before its device-bias copy reached device memory",
+                     a.opcode, line_str(a.line)));
+  endfunction
+
+  function void rdc_ref::flip_ev_check(input line_rec ls, input int opcode);
+    if (ls.dev_line && !ls.owe_clean)
+      fail($sformatf("%s of %s, a device-bias line", opcode == REF_DIRTY_EVICT ? "DirtyEvict" :
+                     "CleanEvict", line_str(ls.line)));
+  endfunction
+
+  function void rdc_ref::flip_dm_check(input line_rec ls);
+    bit [1:0] bias = bias_of(ls.line);
+    if (!ls.dev_line && bias != REF_BIAS_TO_DEVICE && bias != REF_BIAS_DEVICE)
+      fail($sformatf("device-memory write of %s, a host-bias line", line_str(ls.line)));
+  endfunction
+
+  // An ownership request of the host-to-device walk installs nothing
+  function bit rdc_ref::walk_grant(input attempt_rec a);
+    line_rec ls = get_line(a.line);
+    return a.region_bias == REF_BIAS_TO_DEVICE && a.opcode == REF_RD_OWN_NODATA &&
+        ls.wr_inflight == 0;
+  endfunction
+
+  function void rdc_ref::flip_go(input attempt_rec a);
+    line_rec ls = get_line(a.line);
+    ls.dev_line = a.region_bias == REF_BIAS_TO_DEVICE;
+  endfunction
+
+  function void rdc_ref::op_status_read(input logic [31:0] data);
+    if (data[1] && op_busy) op_busy_read_t = now();
+    if (!data[1] && data[0]) op_ended();
+    if (!data[1] && data[0] && !op_busy) begin
+      if (data[2] && !op_fail_expected)
+        fail("STATUS.OP_FAIL set with no device-memory write dropped during the operation");
+      if (!data[2] && op_fail_sure)
+        fail("STATUS.OP_FAIL clear after a device-memory write was dropped during the operation");
+    end
+  endfunction
+
+  function void rdc_ref::op_irq_read(input logic [31:0] data);
+    if (data[4] && !op_done_stale) op_ended();
+    if (data[4] && !op_done_flag && !op_done_stale)
+      fail("IRQ_STATUS.OP_DONE set with no operation ended");
+    if (!data[4] && op_done_flag) fail("IRQ_STATUS.OP_DONE clear after an operation ended");
+    if (data[1] !== refused_flag)
+      fail($sformatf("IRQ_STATUS bit 1 read %0b, ERR_STATUS.REFUSED is %0b", data[1],
+                     refused_flag));
+  endfunction
+
+  // Dirty lines of a range as the model sees them
+  function int unsigned rdc_ref::dirty_lines(input line_t base, input int log2_bytes);
+    line_t mask = (log2_bytes >= REF_ADDR_W) ? '1 : (line_t'(1) << (log2_bytes - 6)) - 1;
+    int unsigned count = 0;
+    foreach (lines[l]) begin
+      if ((l & ~mask) == (base & ~mask) && lines[l].dirty) count++;
+    end
+    return count;
   endfunction
 
 endpackage

@@ -151,6 +151,10 @@ package rdc_tb_pkg;
   tb_addr_t hdm_base;
   bit device_bias[BIAS_ENTRIES];
 
+  // Serve the device-memory window from device memory on both homes. Tests
+  // that flip regions set it, because a line keeps its value across a flip.
+  bit hdm_alias;
+
   // Choose between two texts; a plain conditional pads the shorter literal
   function automatic string pick(bit condition, string when_true, string when_false);
     if (condition) return when_true;
@@ -271,6 +275,7 @@ package rdc_tb_pkg;
 
   // Home memory access
   function automatic tb_line_t host_mem_read(tb_laddr_t line);
+    if (hdm_alias && in_hdm_window(line)) return device_mem_read(line);
     if (!host_mem.exists(line)) begin
       host_mem[line] = line_pattern(line, HOST_SALT);
       if (ref_model != null && !is_device_bias(line))
@@ -280,13 +285,17 @@ package rdc_tb_pkg;
   endfunction
 
   function automatic void host_mem_write(tb_laddr_t line, tb_line_t data, tb_strb_t strobe);
+    if (hdm_alias && in_hdm_window(line)) begin
+      device_mem_write(line, data, strobe);
+      return;
+    end
     host_mem[line] = merge_bytes(host_mem_read(line), data, strobe);
   endfunction
 
   function automatic tb_line_t device_mem_read(tb_laddr_t line);
     if (!device_mem.exists(line)) begin
       device_mem[line] = line_pattern(line, DEVICE_SALT);
-      if (ref_model != null && is_device_bias(line)) begin
+      if (ref_model != null && (is_device_bias(line) || hdm_alias)) begin
         ref_model.mem_init(addr_of(line), device_mem[line]);
       end
     end

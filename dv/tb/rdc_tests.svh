@@ -1928,6 +1928,8 @@
     end
   endtask
 
+  `include "rdc_tests_flip.svh"
+
   // Select a test by name
   task automatic run_test(string name);
     case (name)
@@ -1954,6 +1956,15 @@
       "measure_hit_throughput": test_measure_hit_throughput();
       "measure_miss_bw_clean": measure_miss_bandwidth(1'b0);
       "measure_miss_bw_dirty": measure_miss_bandwidth(1'b1);
+      "flip_to_device": test_flip_to_device();
+      "flip_to_host": test_flip_to_host();
+      "flip_dm_write_error": test_flip_dm_write_error();
+      "range_flush": test_range_op(1'b0);
+      "range_invalidate": test_range_op(1'b1);
+      "way_mask_change": test_way_mask_change();
+      "regs_all": test_regs_all();
+      "measure_flip_impact_to_device": measure_flip_impact(1'b1);
+      "measure_flip_impact_to_host": measure_flip_impact(1'b0);
       default: tb_error($sformatf("no test named %s", name));
     endcase
   endtask
