@@ -77,10 +77,21 @@
     reg_write(REG_IRQ_STATUS, 32'h10);
   endtask
 
+  // Check that the commit starting an operation was taken
+  task automatic expect_started(string what);
+    logic [31:0] flags;
+    reg_read(REG_ERR_STATUS, flags);
+    if (flags[ERR_REFUSED]) begin
+      tb_error($sformatf("the commit starting the %s was refused", what));
+      reg_write(REG_ERR_STATUS, 32'h2);
+    end
+  endtask
+
   // Start a flip and update the bias mirrors
   task automatic flip_start(int region, bit to_device);
     reg_write(REG_FLIP_CMD, {1'b1, 22'd0, to_device, 8'(region)});
     commit();
+    expect_started("flip");
     bias_shadow[region] = to_device;
     op_flip_region = region;
     op_flip_to_device = to_device;
@@ -99,6 +110,7 @@
     reg_write(REG_RANGE_BASE_HI, {12'd0, base[51:32]});
     reg_write(REG_RANGE_CMD, {1'b1, 21'd0, 2'(op), 2'd0, 6'(log2_bytes)});
     commit();
+    expect_started("range operation");
     op_flip_region = -1;
     $display("%0d: range %s of 2^%0d bytes at 0x%0h committed", cycle,
              pick(op == OP_FLUSH_CODE, "flush", "invalidate"), log2_bytes, base);
@@ -576,6 +588,12 @@
 
   // Range flush and invalidate of one line, 4 KiB, 2 MiB and the whole space
 
+  // Wait for the round's own traffic; other ports may still be running
+  task automatic range_settle();
+    if (traffic_stop) wait_quiet();
+    else repeat (100) @(posedge clk);
+  endtask
+
   task automatic range_round(int round, bit invalidate);
     tb_addr_t base;
     int log2_bytes;
@@ -662,7 +680,7 @@
       u_host.give_host_copy(line_of(shared_in[index]));
       read_line(index % 4, shared_in[index], data);
     end
-    wait_quiet();
+    range_settle();
 
     // Misses to the range outstanding at the commit
     evict_index = u_host.evict_log.size();
@@ -681,7 +699,7 @@
     foreach (miss_handles[index]) wait_txn(index % 4, miss_handles[index]);
     u_dmem.min_latency = 4;
     u_dmem.max_latency = 20;
-    wait_quiet();
+    range_settle();
 
     // Writebacks exactly once for dirty lines in the range, none outside
     foreach (dirty_in[index]) begin
@@ -746,7 +764,7 @@
       expect_line((index + 1) % 4, dirty_out[index], sb_value(line_of(dirty_out[index])),
                   "dirty line outside the range");
     end
-    wait_quiet();
+    range_settle();
 
     // After the whole space nothing is left dirty
     if (log2_bytes == 52) begin
