@@ -489,7 +489,8 @@ module rdc_host_agent
     attempts[tag].data_cycle = cycle;
     data_cycle_of[line] = cycle;
     data_count++;
-    if (verbose) $display("%0d host: data tag %0d line 0x%0h data %08h", cycle, tag, line, o_rsp_data[31:0]);
+    if (verbose)
+      $display("%0d host: data tag %0d line 0x%0h data %08h", cycle, tag, line, o_rsp_data[31:0]);
 
     // Plan a snoop inside the data-to-GO gap
     if (!attempts[tag].go_sent && !attempts[tag].snooped && !core_busy.exists(

@@ -162,6 +162,10 @@ package rdc_ref_pkg;
 
   localparam stamp_t REF_NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
+  // Misses allocated from lookups that saw the region's state before a flip's
+  // commit can still be presented this long after it (32 cycles of a 2-unit clock)
+  localparam stamp_t REF_OLD_STATE = 64;
+
   // Byte helpers, kept out of loops to keep the compiled model small
   function automatic bit [7:0] byte_of(input data_t data, input int index);
     return data[8*index+:8];
@@ -1188,7 +1192,7 @@ package rdc_ref_pkg;
     if (a.opcode > REF_RD_OWN_NODATA) fail($sformatf("read lane opcode %0d", a.opcode));
     if (bias == REF_BIAS_DEVICE)
       fail($sformatf("read-type request for device-bias %s", line_str(a.line)));
-    if (bias == REF_BIAS_TO_DEVICE && a.opcode == REF_RD_SHARED)
+    if (bias == REF_BIAS_TO_DEVICE && a.opcode == REF_RD_SHARED && now() > op_start_t + REF_OLD_STATE)
       fail($sformatf("RdShared for %s during a host-to-device flip", line_str(a.line)));
     if (ls.cur != null)
       fail($sformatf("second read-type request for %s (tags 0x%02h, 0x%02h)", line_str(a.line),

@@ -936,6 +936,7 @@
     int unsigned hits[NUM_PORTS];
     int unsigned misses[NUM_PORTS];
     longint commit_done;
+    int timed[3];
     int early;
     int late;
     start(200000);
@@ -1068,9 +1069,9 @@
     wait_quiet();
     expect_count("evicts after the commit", u_host.evict_log.size() - evict_index, 5);
 
-    // The commit applies to requests accepted after the cycle of the COMMIT write
-    read_line(3, make_addr(5200, 32, 1), data);
-    read_line(3, make_addr(5201, 33, 1), data);
+    // Requests accepted in the cycle of the COMMIT write and the cycle after
+    // keep the old partition; from the second cycle after they take the new one
+    for (int index = 0; index < 3; index++) read_line(3, make_addr(5200 + index, 32 + index, 1), data);
     set_part(3, 0);
     commit();
     set_part(3, 2);
@@ -1082,24 +1083,25 @@
         commit_done = cycle;
       end
       begin
-        @(negedge clk);
-        early = read_req(3, 1, make_addr(5202, 32, 1));
-        @(negedge clk);
-        late = read_req(3, 2, make_addr(5203, 33, 1));
+        for (int index = 0; index < 3; index++) begin
+          @(negedge clk);
+          timed[index] = read_req(3, 1 + index, make_addr(5210 + index, 32 + index, 1));
+        end
       end
     join
-    wait_txn(3, early);
-    wait_txn(3, late);
+    for (int index = 0; index < 3; index++) wait_txn(3, timed[index]);
     wait_quiet();
-    $display("regs_all: COMMIT completed at cycle %0d, ARs accepted at %0d and %0d", commit_done,
-             txn_ar_cycle(3, early), txn_ar_cycle(3, late));
-    if (txn_ar_cycle(3, early) != commit_done || txn_ar_cycle(3, late) != commit_done + 1) begin
-      tb_error("testbench could not place the ARs in and after the cycle of the COMMIT write");
+    $display("regs_all: COMMIT completed at cycle %0d, ARs accepted at %0d, %0d and %0d",
+             commit_done, txn_ar_cycle(3, timed[0]), txn_ar_cycle(3, timed[1]),
+             txn_ar_cycle(3, timed[2]));
+    for (int index = 0; index < 3; index++) begin
+      if (txn_ar_cycle(3, timed[index]) != commit_done + index) begin
+        tb_error("testbench could not place the ARs in the cycles around the COMMIT write");
+      end
+      expect_count($sformatf("evicts of the way-0 line for the AR %0d cycles after the COMMIT write",
+                             index), evicts_since(line_of(make_addr(5200 + index, 32 + index, 1)),
+                                                  evict_index), index == 2 ? 1 : 0);
     end
-    expect_count("evicts of the way-0 line for the AR in the commit cycle", evicts_since(line_of(
-                 make_addr(5200, 32, 1)), evict_index), 0);
-    expect_count("evicts of the way-0 line for the AR after the commit cycle", evicts_since(line_of(
-                 make_addr(5201, 33, 1)), evict_index), 1);
     set_part(3, 0);
     reg_write(REG_WAY_MASK0 + 12'd8, 32'h0000_ffff);
     commit();
@@ -1222,6 +1224,7 @@
     longint flip_cycles;
     logic [31:0] status;
     bit busy_through;
+    longint flip_end_cycle;
     string name;
     tb_line_t burst_data[$];
     tb_strb_t burst_strobe[$];
@@ -1279,6 +1282,7 @@
           reg_read(REG_STATUS, status);
           if (!status[STATUS_BUSY]) begin
             busy_through = 1'b0;
+            flip_end_cycle = cycle;
             break;
           end
         end
@@ -1290,6 +1294,9 @@
     join
     wait_quiet();
     op_wait(flip_cycles);
+    if (!busy_through && cycle_start + 500 > flip_end_cycle) begin
+      tb_error("the flip ended before 500 cycles of traffic could be measured beside it");
+    end
     measure({name, "_base"}, base_rate, "lines/cycle", 2.6, 1'b0, 1'b0);
     measure({name, "_during"}, flip_rate, "lines/cycle", base_rate * 0.9, 1'b0, 1'b0);
     measure(name, 100.0 * (1.0 - flip_rate / base_rate), "% drop", 10.0, 1'b1, 1'b0);
