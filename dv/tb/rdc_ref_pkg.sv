@@ -1192,7 +1192,8 @@ package rdc_ref_pkg;
     if (a.opcode > REF_RD_OWN_NODATA) fail($sformatf("read lane opcode %0d", a.opcode));
     if (bias == REF_BIAS_DEVICE)
       fail($sformatf("read-type request for device-bias %s", line_str(a.line)));
-    if (bias == REF_BIAS_TO_DEVICE && a.opcode == REF_RD_SHARED && now() > op_start_t + REF_OLD_STATE)
+    if (bias == REF_BIAS_TO_DEVICE && a.opcode == REF_RD_SHARED &&
+        now() > op_start_t + REF_OLD_STATE)
       fail($sformatf("RdShared for %s during a host-to-device flip", line_str(a.line)));
     if (ls.cur != null)
       fail($sformatf("second read-type request for %s (tags 0x%02h, 0x%02h)", line_str(a.line),

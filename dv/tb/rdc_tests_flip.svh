@@ -18,8 +18,9 @@
 
   a_no_host_request_device_region :
   assert property (@(posedge clk) disable iff (!rst_n) !op_watch_hit)
-  else tb_error($sformatf("request %0d for line 0x%0h of device-bias region %0d on the host channel",
-                          req_rd_opcode, req_rd_addr, op_watch_region));
+  else
+    tb_error($sformatf("request %0d for line 0x%0h of device-bias region %0d on the host channel",
+                       req_rd_opcode, req_rd_addr, op_watch_region));
 
   // Address helpers
   function automatic tb_laddr_t region_line(int region, int index);
@@ -116,14 +117,14 @@
              pick(op == OP_FLUSH_CODE, "flush", "invalidate"), log2_bytes, base);
   endtask
 
-  // Poll STATUS until the operation ends; a finished host-to-device flip makes the region device-bias
+  // Poll STATUS until the operation ends; a host-to-device flip then makes its region device-bias
   task automatic op_wait(output longint cycles, input int limit = FLIP_TIMEOUT,
                          input bit quiet = 1'b0);
     logic [31:0] status;
     longint start_cycle;
     start_cycle = cycle;
     cycles = -1;
-    while (cycle - start_cycle < limit) begin
+    while (cycle - start_cycle < longint'(limit)) begin
       reg_read(REG_STATUS, status);
       if (!status[STATUS_BUSY]) begin
         cycles = cycle - start_cycle;
@@ -218,7 +219,9 @@
       read_line(index % 4, s_lines[index], data);
     end
     foreach (host_only[index]) u_host.give_host_copy(line_of(host_only[index]));
-    for (int index = 0; index < 64; index++) region_rw.push_back(region_addr(region, 10000 + index));
+    for (int index = 0; index < 64; index++) begin
+      region_rw.push_back(region_addr(region, 10000 + index));
+    end
 
     // A dirty line of the region leaves on a stalled evict lane
     victim = region_addr(region, 12000);
@@ -242,10 +245,11 @@
       pending_ports.push_back(index % 4);
       if (index < 8) pending_handles.push_back(read_req(index % 4, 40 + index, line));
       else if (index < 10)
-        pending_handles.push_back(write_req(index % 4, 40 + index, line, value_pattern(3200 + index)));
+        pending_handles.push_back(write_req(index % 4, 40 + index, line,
+                                            value_pattern(3200 + index)));
       else
-        pending_handles.push_back(write_req(index % 4, 40 + index, line, value_pattern(3200 + index),
-                                            random_strobe()));
+        pending_handles.push_back(write_req(index % 4, 40 + index, line,
+                                            value_pattern(3200 + index), random_strobe()));
     end
     while (u_host.request_log.size() < requests_before + 12) @(posedge clk);
 
@@ -295,12 +299,14 @@
     join
     foreach (pending_handles[index]) wait_txn(pending_ports[index], pending_handles[index]);
     wait_quiet(100000);
-    $display("flip_to_device: flip took %0d cycles, %0d host requests since the commit", flip_cycles,
-             u_host.request_log.size() - request_index);
+    $display("flip_to_device: flip took %0d cycles, %0d host requests since the commit",
+             flip_cycles, u_host.request_log.size() - request_index);
 
     // The host keeps no copy and sees every line it did not grant taken with an ownership request
     for (int index = request_index; index < u_host.request_log.size(); index++) begin
-      if (u_host.request_log[index].opcode != REQ_RD_SHARED) asked[u_host.request_log[index].line] = 1'b1;
+      if (u_host.request_log[index].opcode != REQ_RD_SHARED) begin
+        asked[u_host.request_log[index].line] = 1'b1;
+      end
     end
     missing = 0;
     copies = 0;
@@ -329,16 +335,24 @@
     // After the flip every miss to the region goes to device memory
     requests_before = u_host.request_log.size();
     dm_index = u_dmem.log_q.size();
-    foreach (e_lines[index]) expect_line(index % 4, e_lines[index], sb_value(line_of(e_lines[index])),
-                                         "E line after the flip");
-    foreach (m_lines[index]) expect_line(index % 4, m_lines[index], sb_value(line_of(m_lines[index])),
-                                         "M line after the flip");
-    foreach (s_lines[index]) expect_line(index % 4, s_lines[index], sb_value(line_of(s_lines[index])),
-                                         "S line after the flip");
+    foreach (e_lines[index]) begin
+      expect_line(index % 4, e_lines[index], sb_value(line_of(e_lines[index])),
+                  "E line after the flip");
+    end
+    foreach (m_lines[index]) begin
+      expect_line(index % 4, m_lines[index], sb_value(line_of(m_lines[index])),
+                  "M line after the flip");
+    end
+    foreach (s_lines[index]) begin
+      expect_line(index % 4, s_lines[index], sb_value(line_of(s_lines[index])),
+                  "S line after the flip");
+    end
     foreach (host_only[index]) expect_line(index % 4, host_only[index], sb_value(line_of(
                                            host_only[index])), "host-held line after the flip");
-    foreach (pending[index]) expect_line(index % 4, pending[index], sb_value(line_of(pending[index])),
-                                         "line missed across the commit");
+    foreach (pending[index]) begin
+      expect_line(index % 4, pending[index], sb_value(line_of(pending[index])),
+                  "line missed across the commit");
+    end
     expect_line(2, victim, value_pattern(3100), "victim evicted across the flip");
     foreach (region_rw[index]) void'(read_req(index % 4, 80, region_rw[index]));
     wait_quiet();
@@ -482,10 +496,14 @@
     // Host-bias afterwards: misses go to the host and dirty lines leave with DirtyEvict
     request_index = u_host.request_log.size();
     dm_index = u_dmem.log_q.size();
-    foreach (clean_lines[index]) expect_line((index + 2) % 4, clean_lines[index], sb_value(line_of(
-                                             clean_lines[index])), "clean line after the flip");
-    foreach (dirty_lines[index]) expect_line((index + 2) % 4, dirty_lines[index], sb_value(
-                                             line_of(dirty_lines[index])), "dirty line after the flip");
+    foreach (clean_lines[index]) begin
+      expect_line((index + 2) % 4, clean_lines[index], sb_value(line_of(clean_lines[index])),
+                  "clean line after the flip");
+    end
+    foreach (dirty_lines[index]) begin
+      expect_line((index + 2) % 4, dirty_lines[index], sb_value(line_of(dirty_lines[index])),
+                  "dirty line after the flip");
+    end
     for (int index = 0; index < u_dmem.log_q.size() - dm_index; index++) begin
       if (region_of_line(u_dmem.log_q[dm_index+index].line) == region) begin
         tb_error($sformatf("device-memory transfer of line 0x%0h after the flip to host",
@@ -581,7 +599,9 @@
     range_start(retried, 6, OP_FLUSH_CODE);
     op_wait(flip_cycles);
     reg_read(REG_STATUS, value);
-    if (value[STATUS_OP_FAIL] !== 1'b0) tb_error("STATUS.OP_FAIL not cleared by the next operation");
+    if (value[STATUS_OP_FAIL] !== 1'b0) begin
+      tb_error("STATUS.OP_FAIL not cleared by the next operation");
+    end
     reg_write(REG_IRQ_STATUS, 32'h10);
     wait_quiet();
   endtask
@@ -620,8 +640,8 @@
         log2_bytes = 6;
         base = make_addr(2000, 50, 1);
         dirty_in.push_back(base);
-        dirty_out.push_back(base - LINE_BYTES);
-        dirty_out.push_back(base + LINE_BYTES);
+        dirty_out.push_back(base - tb_addr_t'(LINE_BYTES));
+        dirty_out.push_back(base + tb_addr_t'(LINE_BYTES));
       end
       1: begin
         log2_bytes = 12;
@@ -635,7 +655,7 @@
         clean_in.push_back(base + 30 * LINE_BYTES);
         missing_in.push_back(base + 40 * LINE_BYTES);
         missing_in.push_back(base + 41 * LINE_BYTES);
-        dirty_out.push_back(base - LINE_BYTES);
+        dirty_out.push_back(base - tb_addr_t'(LINE_BYTES));
         dirty_out.push_back(base + 64 * LINE_BYTES);
       end
       2: begin
@@ -671,8 +691,10 @@
              round, log2_bytes, base);
 
     // Load the lines
-    foreach (dirty_in[index]) write_line(index % 4, dirty_in[index], value_pattern(
-                                         6000 + 100 * round + index), index % 2 ? random_strobe() : '1);
+    foreach (dirty_in[index]) begin
+      write_line(index % 4, dirty_in[index], value_pattern(6000 + 100 * round + index),
+                 (index % 2 != 0) ? random_strobe() : '1);
+    end
     foreach (dirty_out[index]) write_line(index % 4, dirty_out[index], value_pattern(
                                           6050 + 100 * round + index));
     foreach (clean_in[index]) read_line(index % 4, clean_in[index], data);
@@ -721,8 +743,9 @@
     foreach (clean_in[index]) begin
       tb_laddr_t line;
       line = line_of(clean_in[index]);
-      expect_count($sformatf("CleanEvicts of clean line 0x%0h", line), evicts_since(
-                   line, evict_index, int'(EV_CLEAN)), (invalidate && !is_device_bias(line)) ? 1 : 0);
+      expect_count($sformatf("CleanEvicts of clean line 0x%0h", line),
+                   evicts_since(line, evict_index, int'(EV_CLEAN)),
+                   (invalidate && !is_device_bias(line)) ? 1 : 0);
       expect_count("device-memory writes of a clean line", dm_since(line, dm_index, 1'b1), 0);
     end
     foreach (shared_in[index]) begin
@@ -735,7 +758,8 @@
       line = line_of(dirty_in[index]);
       requests_before = requests_since(line, 0);
       dm_reads_before = dm_since(line, 0, 1'b0);
-      expect_line((index + 1) % 4, dirty_in[index], sb_value(line), "dirty line after the operation");
+      expect_line((index + 1) % 4, dirty_in[index], sb_value(line),
+                  "dirty line after the operation");
       expect_count($sformatf("fetches of written-back line 0x%0h", line), requests_since(line, 0) +
                    dm_since(line, 0, 1'b0) - requests_before - dm_reads_before, 1);
     end
@@ -744,7 +768,8 @@
       line = line_of(clean_in[index]);
       requests_before = requests_since(line, 0);
       dm_reads_before = dm_since(line, 0, 1'b0);
-      expect_line((index + 1) % 4, clean_in[index], sb_value(line), "clean line after the operation");
+      expect_line((index + 1) % 4, clean_in[index], sb_value(line),
+                  "clean line after the operation");
       expect_count($sformatf("fetches of clean line 0x%0h", line), requests_since(line, 0) +
                    dm_since(line, 0, 1'b0) - requests_before - dm_reads_before, invalidate ? 1 : 0);
     end
@@ -851,7 +876,8 @@
     u_host.hold_responses = 1'b0;
     wait_txn(1, handle);
     wait_quiet();
-    expect_count("evicts when the pending fill completes", u_host.evict_log.size() - evict_index, 0);
+    expect_count("evicts when the pending fill completes", u_host.evict_log.size() - evict_index,
+                 0);
     lines.push_back(pending_line);
 
     // Lines in removed ways stay readable
@@ -1071,7 +1097,9 @@
 
     // Requests accepted in the cycle of the COMMIT write and the cycle after
     // keep the old partition; from the second cycle after they take the new one
-    for (int index = 0; index < 3; index++) read_line(3, make_addr(5200 + index, 32 + index, 1), data);
+    for (int index = 0; index < 3; index++) begin
+      read_line(3, make_addr(5200 + index, 32 + index, 1), data);
+    end
     set_part(3, 0);
     commit();
     set_part(3, 2);
@@ -1095,10 +1123,10 @@
              commit_done, txn_ar_cycle(3, timed[0]), txn_ar_cycle(3, timed[1]),
              txn_ar_cycle(3, timed[2]));
     for (int index = 0; index < 3; index++) begin
-      if (txn_ar_cycle(3, timed[index]) != commit_done + index) begin
+      if (txn_ar_cycle(3, timed[index]) != commit_done + longint'(index)) begin
         tb_error("testbench could not place the ARs in the cycles around the COMMIT write");
       end
-      expect_count($sformatf("evicts of the way-0 line for the AR %0d cycles after the COMMIT write",
+      expect_count($sformatf("evicts of the way-0 line for the AR %0d cycles after the COMMIT",
                              index), evicts_since(line_of(make_addr(5200 + index, 32 + index, 1)),
                                                   evict_index), index == 2 ? 1 : 0);
     end
@@ -1246,8 +1274,8 @@
       end
       for (int burst = 0; burst < 256; burst++) begin
         while (port_outstanding(burst % 4) >= 8) @(posedge clk);
-        void'(write_burst_req(burst % 4, burst % 16, region_addr(region, 16 * burst), 15, burst_data,
-                              burst_strobe));
+        void'(write_burst_req(burst % 4, burst % 16, region_addr(region, 16 * burst), 15,
+                              burst_data, burst_strobe));
       end
       wait_quiet();
     end
