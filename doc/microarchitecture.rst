@@ -25,8 +25,9 @@ Units
        port/bank matching and the result crossbar
    * - Tag pipeline
      - ``rdc_tag_bank`` x4
-     - One operation per cycle: port requests, fills, snoops. Hit, miss,
-       merge and park decisions, victim choice under the way mask
+     - One operation per cycle: port requests, fills, snoops, walk ops. Hit,
+       miss, merge, hold and park decisions, victim choice under the way
+       mask, the bank walker of flips and range operations
    * - Data array
      - ``rdc_data_bank`` x4
      - 32 data macros per bank, way ``w`` in macro pair ``2w``, ``2w+1``
@@ -34,7 +35,7 @@ Units
      - ``rdc_mshr_slice`` x4, ``rdc_host_req``, ``rdc_dmem_master``
      - 32 MSHRs per bank with merge lists, fill buffer, host and
        device-memory requests, GO and data handling, poison, GO-Retry,
-       deliveries to the ports
+       walker misses, deliveries to the ports
    * - Speculation tracker
      - ``rdc_spec``
      - 64 spec IDs per port, epoch check, commit and squash sideband
@@ -47,7 +48,7 @@ Units
      - Four victims per bank, evict lane and device-memory writes
    * - Ownership unit
      - ``rdc_own``
-     - Region bias table and the HDM window
+     - Region bias table, HDM window, flip and range-operation sequencer
    * - Register block
      - ``rdc_regs``
      - APB4, shadow and live registers, commit, errors, counters
@@ -98,10 +99,11 @@ Cycle names follow a read hit. Every bank runs the same stages.
      - AR handshake at the port
    * - C1
      - 4x4 match in ``rdc_dispatch``; the bank's input arbiter picks a fill,
-       a snoop or the matched port request and drives the tag SRAM address
+       a snoop, the matched port request or a walk op and drives the tag
+       SRAM address
    * - C2
-     - Tag row out of the SRAM, 16-way compare, MSHR CAM, writeback-buffer
-       CAM, bias lookup
+     - Tag row out of the SRAM, 16-way compare, 16-way range compare of the
+       walk, MSHR CAM, writeback-buffer CAM, bias lookup, hold check
    * - C3
      - Decision (hit, miss with allocation and victim, merge, park), victim
        choice, data SRAM address, commands to the miss tracker and the
@@ -169,6 +171,9 @@ in the ports' slots, so it can never fill.
    * - ``WAIT_WBB_ANY``
      - Dirty victim and no free writeback entry
      - Some entry of the bank freed
+   * - ``WAIT_HOLD``
+     - Region held by a flip (see `Holds`_)
+     - A set of the bank done, or a phase change
 
 The bank decides a park in C3 from state it looked up in C2 and returns it in
 C5. To avoid a lost wake-up, the port also checks the wake events of the
@@ -196,6 +201,12 @@ Dirty host-bias lines go to the writeback buffer for DirtyEvict, clean E
 host-bias lines for CleanEvict, dirty device-bias lines for a device-memory
 write, and clean S or clean device-bias lines are dropped.
 
+In a region that is TO_DEVICE, a miss sends RdOwn (RdOwnNoData for a
+full-line write) with ``to_device`` set, so that the slice installs the line
+device-bias. A request whose line has a walker miss parks with ``WAIT_MSHR``
+on it, because a walker miss has no requester to merge behind. A tag-only
+fill (the end of a walker upgrade) writes the tag entry and leaves the data.
+
 Host GO and data are registered in ``rdc_host_req`` and again in the slice
 before they change an MSHR. Host data is written into the MSHR's host-data
 row of the fill buffer with one write and never waits. The first waiting requester receives it straight
@@ -210,6 +221,205 @@ epoch it was decided under, and ``rdc_spec`` compares it with the MSHR's
 current epoch when it records the spec ID. If the attempt has moved on the
 ID is squashed at once, and if GO arrived in the meantime it is committed at
 once.
+
+A miss of a port request to a region in ``TO_DEVICE`` arrives with
+``to_device`` set. It runs as a host miss, and its fill installs the line
+device-bias.
+
+Walker misses
+~~~~~~~~~~~~~
+
+The host-to-device walk allocates MSHRs of its own, marked ``walk``. A walker
+miss has no requester, so it never delivers, never takes a spec ID, and
+emits no commit or squash. It sends RdOwnNoData and expects no data. When its
+attempt ends with GO-E or GO-M and it is not poisoned, an upgrade of an S
+line issues a tag-only fill, which writes the tag entry of its way as E and
+device-bias and leaves the data in place. A walker miss for a line that the
+device does not hold installs nothing and frees at once. Poison and GO-Retry
+work as for port misses. A SnpInv that poisons an upgrade also takes the S
+line, so the resend installs nothing. Only an upgrade walker miss reserves a
+way. The tag pipeline parks a port request that hits a walker miss instead of
+merging it, and it sees such a miss through ``walk`` in the MSHR lookup.
+
+Each slice and each writeback buffer keeps the walk of its bank within
+``WALK_QUOTA``. The slice gives each valid walker miss one of four slots,
+which frees with the MSHR, and the writeback buffer flags each entry that a
+walk created. The outputs below are registered and count exactly the MSHRs
+and entries that are valid in the cycle they are seen, including an
+allocation made in the cycle before. Because ``o_walk_avail`` only tells
+whether one more fits, the tag bank must not allocate a second walker miss
+or walk entry until the flag it samples already reflects the first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Output
+     - Unit
+     - Asserted when
+   * - ``o_walk_avail``
+     - slice
+     - An MSHR is free and fewer walker misses are valid than the quota
+       allows (0 counts as 1, values above 4 as 4)
+   * - ``o_snap_busy``
+     - slice
+     - Some MSHR still carries a snapshot mark
+   * - ``o_match_busy``
+     - slice
+     - Some valid MSHR has a line inside the operation's base and mask
+   * - ``o_walk_avail``
+     - writeback buffer
+     - An entry is free and fewer walk-created entries are valid than the
+       quota allows
+   * - ``o_match_busy``
+     - writeback buffer
+     - Some valid entry has a line inside the operation's base and mask
+   * - ``o_walk_busy``
+     - writeback buffer
+     - Some walk-created entry is still valid
+
+While ``snap`` is 1 the slice marks every valid MSHR whose line is inside the
+operation, and also an MSHR allocated in that cycle. A mark clears only when
+its MSHR frees, so misses allocated after the snapshot never hold up the
+walk. A writeback entry for device memory frees only on its write response,
+including the one of its last try after a write has failed.
+
+Bank walker
+-----------
+
+Each tag bank has its own walker, ``rdc_tag_bank_walk``, which carries out
+the walk phase of flips and range operations. It runs from the
+``i_walk.start`` pulse until its bank is finished, then raises
+``o_walk_done`` until the next start. The walker issues walk ops into the
+bank's pipeline. A walk op reads its set like any other op and is decided in
+C3, with the same bypasses of older tag writes, allocations and victim
+hand-offs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - Operation
+     - Walk
+     - Ways or lines acted on
+   * - ``WALK_TO_HOST``
+     - Sets 0 to 255, urgent sets first
+     - Every valid way in range
+   * - ``WALK_INVAL``
+     - Sets 0 to 255
+     - Every valid way in range
+   * - ``WALK_FLUSH``
+     - Sets 0 to 255
+     - Every M way in range
+   * - ``WALK_TO_DEVICE``
+     - The region's 8,192 lines of the bank, in address order
+     - See the line walk table
+
+Only one walk op is in flight. The next one is issued once the outcome of
+the last has been registered in C4, so a walk op takes at least four cycles.
+This costs little, because a walk is limited by its quota of misses and
+writeback entries, not by the pipeline.
+
+Slots
+~~~~~
+
+A walk op takes a slot that no fill, snoop or port request wants. Once the
+walker has waited 15 cycles it drops ``o_req_ready`` and takes the 16th
+cycle, so it gets at least one slot in 16. Fills and snoops keep their
+priority, and a slot taken by a tag write is lost to everyone.
+
+Set walk
+~~~~~~~~
+
+The range compare of all 16 ways runs in C2 against the tag row read from
+the SRAM and is registered. In C3 the ways written by the ops in C4 and C5 are
+corrected. A valid entry written by an op always holds that op's own line,
+and the range match of that line travels with the op. Reserved ways are
+removed, and the lowest remaining way is taken. It leaves like a victim, by
+its own bias:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line
+     - Walk action
+   * - M, host-bias
+     - Invalidate, DirtyEvict with data read in C4
+   * - M, device-bias
+     - Invalidate, device-memory write with data read in C4
+   * - E, host-bias
+     - Invalidate and CleanEvict (invalidate and device-to-host walks)
+   * - Other
+     - Invalidate, nothing sent
+
+The writeback entry must be free and within the walk quota. If it is not,
+the op changes nothing. A set stays current, and is walked again, until a
+walk op finds no way in range left. Its done bit is then set. A set that is
+already done is skipped.
+
+Line walk
+~~~~~~~~~
+
+Each op looks up one line, ``base`` with line bits [14:2] stepping and the
+bank bits equal to the bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lookup
+     - Action
+     - Next
+   * - Tag hit, E or M
+     - Set the entry's device bit (tag write) if clear
+     - Next line
+   * - MSHR hit (own commands in C4 and C5 included)
+     - None
+     - Next line
+   * - Writeback-buffer hit or victim in flight
+     - None
+     - Same line again
+   * - Tag hit S
+     - Walker miss: upgrade, RdOwnNoData, the S way
+     - Next line
+   * - Miss
+     - Walker miss: RdOwnNoData, no victim, no way reserved
+     - Next line
+
+A walker miss needs a free MSHR within the walk quota. If there is none, the
+same line is walked again.
+
+Quota
+~~~~~
+
+A walk op allocates a walker miss only when ``i_walk_mshr_avail`` is set, and
+a walker writeback entry only when ``i_walk_wbb_avail`` is set. These may be
+a cycle stale, so the op also requires that no walker command of its own
+bank is in C4 or C5, where the units have not yet counted it.
+
+Holds
+~~~~~
+
+In C2 the bank checks the bias of the request's region, the phase and the
+done bit of the set. A port request is held, hits included, in these cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region state
+     - Held when
+   * - TO_HOST
+     - The phase is not PHASE_WALK, or the set's done bit is clear
+   * - TO_DEVICE
+     - The phase is PHASE_SNAP or PHASE_DRAIN
+
+A held request parks with ``WAIT_HOLD``. A TO_HOST request in a done set is
+served as HOST. A TO_HOST request held in the walk phase puts its set on an
+urgent list of four sets, which the walker takes ahead of the set order. The
+bank pulses ``o_wake_hold`` in the cycle after a set of a device-to-host walk
+becomes done and in the cycle after ``i_walk.phase`` changes. Both come no
+earlier than the change that the request missed, so the port's wake history
+covers the race. The done bits are cleared in the snapshot phase and at the
+start pulse.
 
 Snoops
 ------
@@ -233,6 +443,64 @@ evict of the same line into its output registers. ``rdc_snoop`` exports the
 lines of its busy trackers and of the snoop being accepted for this compare,
 and only the request that the round-robin pick offers is compared, so the
 check costs eight line compares per lane.
+
+Ownership unit
+--------------
+
+``rdc_own`` keeps the 256-entry bias table in flops and looks up the region of
+every bank's C2 line and of the snoop being checked. It also runs flips and
+range operations. The operation is broadcast to every bank, miss tracker
+slice and writeback buffer as one registered ``walk_ctl_t``: the walk kind,
+the phase, the snapshot window, the walk start, and a base and a mask as line
+addresses (a mask bit of 1 is compared). A flip compares line bits [45:15]
+with its region's first line, and a range operation compares line bits
+[45:log2-6] with its base.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 44
+
+   * - Phase
+     - Entered
+     - Left when
+   * - ``PHASE_SNAP``
+     - In the cycle after the start. ``snap`` is 1 for its first 4 cycles.
+     - After the window, no bank reports ``snap_busy``.
+   * - ``PHASE_WALK``
+     - With ``start`` at 1 for one cycle.
+     - Every bank reports ``walk_done``. The level is not sampled in the
+       start cycle, because it still shows the previous walk.
+   * - ``PHASE_DRAIN``
+     - After the walk.
+     - ``WALK_TO_DEVICE``: no MSHR and no writeback entry matches.
+       ``WALK_TO_HOST``: no writeback entry matches. Flush and invalidate:
+       no walk-created writeback entry is left.
+
+At the end the flipped region takes HOST or DEVICE, ``o_op_done`` pulses and
+the phase returns to ``PHASE_IDLE``. The transitional state is written at the
+start, in the commit cycle, on top of the commit's copy of the shadow table. A
+flip is compared with the region's shadow entry, which is the bias that the
+commit gives it, and a flip to that same bias writes nothing. Such a flip, and
+a range operation 0 or 3, only pulses ``o_op_done`` in the next cycle.
+``o_busy`` stays 1 through the cycle of the done pulse, so ``rdc_regs`` has
+set ``OP_DONE`` before ``STATUS.BUSY`` reads 0. ``o_op_fail`` is set at the
+end when a device-memory write was dropped between the start and the end,
+and cleared at the next start.
+
+Register block and commit
+-------------------------
+
+``rdc_regs`` registers the COMMIT write. In the next cycle it decides the
+refusal from registers only, and when the commit is accepted it enables every
+live register and the bias table, and pulses ``o_op_start`` with the
+operation. The extra cycle keeps the APB inputs away from those several
+hundred enables. No other write can complete in that cycle, because an APB
+transfer takes two. A read captures its data in its setup phase, which can be
+that same cycle, so the read images of ``STATUS.BUSY``, ``STATUS.OP_FAIL``,
+``REFUSED``, the ``START`` bits and the bias words show the outcome of the
+commit there instead of the registers it has not yet written. A flip's
+command carries its region's first line under the shadow window base,
+because the live base changes at the same commit.
 
 Reset
 -----
