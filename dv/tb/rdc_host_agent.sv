@@ -339,6 +339,10 @@ module rdc_host_agent
     return view_of(line) == VIEW_OWNED;
   endfunction
 
+  function automatic bit attempt_open(tb_laddr_t line);
+    return line_tag.exists(line);
+  endfunction
+
   function automatic bit device_may_hold(tb_laddr_t line);
     return view_of(line) != VIEW_I;
   endfunction

@@ -182,6 +182,7 @@
     tb_addr_t victim;
     tb_line_t data;
     bit owned_at_commit[tb_laddr_t];
+    bit open_at_commit[tb_laddr_t];
     bit asked[tb_laddr_t];
     int pending_handles[$];
     int pending_ports[$];
@@ -267,6 +268,7 @@
           tb_laddr_t line;
           line = region_line(region, index);
           if (u_host.device_owns(line)) owned_at_commit[line] = 1'b1;
+          if (u_host.attempt_open(line)) open_at_commit[line] = 1'b1;
         end
         request_index = u_host.request_log.size();
         evict_index = u_host.evict_log.size();
@@ -302,7 +304,8 @@
     $display("flip_to_device: flip took %0d cycles, %0d host requests since the commit",
              flip_cycles, u_host.request_log.size() - request_index);
 
-    // The host keeps no copy and sees every line it did not grant taken with an ownership request
+    // The host keeps no copy and sees every line it had not granted taken with an ownership
+    // request; a miss open at the commit is drained first and its grant may need none
     for (int index = request_index; index < u_host.request_log.size(); index++) begin
       if (u_host.request_log[index].opcode != REQ_RD_SHARED) begin
         asked[u_host.request_log[index].line] = 1'b1;
@@ -314,7 +317,8 @@
     for (int index = 0; index < REGION_LINES; index++) begin
       tb_laddr_t line;
       line = region_line(region, index);
-      if (!owned_at_commit.exists(line) && !asked.exists(line)) begin
+      if (!owned_at_commit.exists(line) && !open_at_commit.exists(line) && !asked.exists(line))
+      begin
         if (missing < 4) $display("flip_to_device: no ownership request for line 0x%0h", line);
         missing++;
       end
@@ -398,6 +402,7 @@
     int dm_index;
     int evict_index;
     int request_index;
+    int commit_request_index;
     longint flip_cycles;
     longint commit_cycle;
     int held;
@@ -438,6 +443,7 @@
         repeat (40) @(posedge clk);
         flip_start(region, 1'b0);
         commit_cycle = cycle;
+        commit_request_index = u_host.request_log.size();
         foreach (dirty_lines[index]) begin
           int port;
           port = index % 4;
@@ -510,9 +516,13 @@
                            u_dmem.log_q[dm_index+index].line));
       end
     end
-    if (requests_since(line_of(clean_lines[0]), request_index) +
-        requests_since(line_of(clean_lines[1]), request_index) == 0) begin
-      tb_error("reads after the flip to host did not reach the host");
+    foreach (clean_lines[index]) begin
+      expect_count("host requests for a clean line since the flip's commit", requests_since(
+                   line_of(clean_lines[index]), commit_request_index), 1);
+    end
+    foreach (dirty_lines[index]) begin
+      expect_count("host requests for a dirty line since the flip's commit", requests_since(
+                   line_of(dirty_lines[index]), commit_request_index), 1);
     end
     evict_index = u_host.evict_log.size();
     write_line(0, fresh_lines[1], value_pattern(4400));
@@ -1051,9 +1061,9 @@
     reg_expect(REG_COMMIT, 32'h0);
     expect_error_flags(32'h0, "COMMIT written 0");
 
-    // Unmapped addresses read 0, ignore writes and answer PSLVERR
+    // Unmapped and unaligned addresses read 0, ignore writes and answer PSLVERR
     unmapped = '{12'h054, 12'h058, 12'h05c, 12'h06c, 12'h078, 12'h07c, 12'h0a8, 12'h0fc, 12'h140,
-                 12'h200, 12'h800, 12'hffc};
+                 12'h200, 12'h800, 12'hffc, 12'h001, 12'h002, 12'h103, 12'h01b};
     foreach (unmapped[index]) begin
       u_apb.transfer(1'b1, unmapped[index], 32'hffff_ffff, 4'hf, value, slave_error);
       if (slave_error !== 1'b1) tb_error($sformatf("write to 0x%0h not answered PSLVERR",
