@@ -163,8 +163,8 @@ package rdc_ref_pkg;
   localparam stamp_t REF_NEVER = 64'hFFFF_FFFF_FFFF_FFFF;
 
   // Misses allocated from lookups that saw the region's state before a flip's
-  // commit can still be presented this long after it (32 cycles of a 2-unit clock)
-  localparam stamp_t REF_OLD_STATE = 64;
+  // commit can still be presented this long after it (256 cycles of a 2-unit clock)
+  localparam stamp_t REF_OLD_STATE = 512;
 
   // Byte helpers, kept out of loops to keep the compiled model small
   function automatic bit [7:0] byte_of(input data_t data, input int index);

@@ -1965,6 +1965,7 @@
       "regs_all": test_regs_all();
       "measure_flip_impact_to_device": measure_flip_impact(1'b1);
       "measure_flip_impact_to_host": measure_flip_impact(1'b0);
+      "reconfig_random": test_reconfig_random();
       default: tb_error($sformatf("no test named %s", name));
     endcase
   endtask

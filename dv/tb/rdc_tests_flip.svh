@@ -1340,3 +1340,119 @@
     measure(name, 100.0 * (1.0 - flip_rate / base_rate), "% drop", 10.0, 1'b1, 1'b0);
     if (flip_cycles < 0) tb_error("the flip never ended");
   endtask
+
+  // Random flips, range operations and mask changes under random traffic
+
+  task automatic test_reconfig_random();
+    int regions[4];
+    bit device[4];
+    tb_addr_t pool[$];
+    int owner[$];
+    tb_laddr_t core_lines[$];
+    int operations;
+    int to_device_flips;
+    longint op_cycles;
+    start(1500000);
+    if (!$value$plusargs("OPS=%d", operations)) operations = 10;
+    regions = '{1, 2, 3, 4};
+    device = '{1'b1, 1'b1, 1'b0, 1'b0};
+    op_setup(1 + int'(trand(4)));
+    set_region_bias(regions[0], 1'b1);
+    set_region_bias(regions[1], 1'b1);
+
+    // Four-line blocks in the four window regions and outside the window, 18 per set
+    for (int set = 0; set < 6; set++) begin
+      for (int tag = 0; tag < 18; tag++) begin
+        int block_owner;
+        bit outside;
+        outside = tag >= 12;
+        block_owner = int'(trand(100));
+        if (block_owner < 70) block_owner = block_owner % 4;
+        else if (block_owner < 85 && outside) block_owner = 4;
+        else block_owner = 5;
+        for (int bank = 0; bank < 4; bank++) begin
+          tb_addr_t address;
+          if (outside) address = make_addr(16 + 3 * (tag - 12), 40 + 9 * set, bank);
+          else address = region_addr(regions[tag%4], 1024 * (tag / 4) + 4 * (40 + 9 * set) + bank);
+          pool.push_back(address);
+          owner.push_back(block_owner);
+          if (block_owner == 4) core_lines.push_back(line_of(address));
+        end
+      end
+    end
+    u_host.set_core_lines(core_lines);
+    u_host.core_per_mille = 5 + int'(trand(20));
+    u_host.gap_snoop_percent = int'(trand(20));
+    u_host.retry_percent = int'(trand(6));
+    u_host.shared_percent = int'(trand(30));
+    set_host_latency(2, 10 + int'(trand(30)), int'(trand(10)), int'(trand(100)));
+    set_backpressure(70 + int'(trand(31)));
+    u_dmem.min_latency = 2;
+    u_dmem.max_latency = 10 + int'(trand(40));
+    $display("reconfig_random: %0d operations, %0d lines", operations, pool.size());
+
+    // Run the ports while the operations go by
+    traffic_stop = 1'b0;
+    to_device_flips = 0;
+    fork
+      port_traffic(0, 1000000, pool, owner, 35, 20, 2, 12);
+      port_traffic(1, 1000000, pool, owner, 35, 20, 2, 12);
+      port_traffic(2, 1000000, pool, owner, 35, 20, 2, 12);
+      port_traffic(3, 1000000, pool, owner, 35, 20, 2, 12);
+      begin
+        for (int step = 0; step < operations; step++) begin
+          int roll;
+          repeat (200 + trand(600)) @(posedge clk);
+          roll = int'(trand(100));
+          if (roll < 35) begin
+            int pick;
+            pick = int'(trand(4));
+            if (!device[pick] && to_device_flips >= 2) pick = device[0] ? 0 : 1;
+            if (!device[pick]) to_device_flips++;
+            flip_start(regions[pick], !device[pick]);
+            device[pick] = !device[pick];
+            op_wait(op_cycles);
+          end else if (roll < 75) begin
+            int sizes[5];
+            int log2_bytes;
+            tb_addr_t base;
+            sizes = '{6, 12, 16, 21, 29};
+            log2_bytes = sizes[trand(5)];
+            base = pool[trand(pool.size())];
+            base = base & ~((tb_addr_t'(1) << log2_bytes) - 1);
+            range_start(base, log2_bytes, tchance(50) ? OP_FLUSH_CODE : OP_INVAL_CODE);
+            op_wait(op_cycles);
+          end else begin
+            reg_write(REG_PORT_PART, {16'd0, 4'(trand(8)), 4'(trand(8)), 4'(trand(8)),
+                                      4'(trand(8))});
+            for (int part = 0; part < 8; part++) begin
+              reg_write(REG_WAY_MASK0 + 12'(4 * part), {16'd0, 16'(trand(32'hffff)) |
+                                                        (16'd1 << trand(16))});
+            end
+            commit();
+            expect_error_flags(32'h0, "commit of new masks");
+          end
+          reg_write(REG_IRQ_STATUS, 32'h10);
+        end
+        traffic_stop = 1'b1;
+      end
+    join
+    u_host.core_per_mille = 0;
+    wait_quiet(200000);
+
+    // Flush everything; every dirty line has then reached its home exactly once
+    reg_write(REG_PORT_PART, 32'h0);
+    for (int part = 0; part < 8; part++) reg_write(REG_WAY_MASK0 + 12'(4 * part), 32'hffff);
+    commit();
+    range_start('0, 52, OP_FLUSH_CODE);
+    op_wait(op_cycles);
+    wait_quiet();
+    ref_model.check_end(1'b1);
+    ref_sync();
+    check_model_counters();
+
+    // Read every line back
+    set_backpressure(100);
+    foreach (pool[index]) void'(read_req(index % 4, 0, pool[index]));
+    wait_quiet();
+  endtask
