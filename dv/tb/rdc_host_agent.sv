@@ -339,6 +339,15 @@ module rdc_host_agent
     return view_of(line) == VIEW_OWNED;
   endfunction
 
+  // Region of a running host-to-device flip. A line its walk has made
+  // device-bias can leave the cache without a message and miss again with
+  // RdOwn or RdOwnNoData, so the host accepts those for a line it granted.
+  int to_device_region = -1;
+
+  function automatic bit in_to_device_region(tb_laddr_t line);
+    return to_device_region >= 0 && in_hdm_window(line) && int'(line[22:15]) == to_device_region;
+  endfunction
+
   function automatic bit attempt_open(tb_laddr_t line);
     return line_tag.exists(line);
   endfunction
@@ -440,7 +449,8 @@ module rdc_host_agent
                ));
       return;
     end
-    if (view_of(line) == VIEW_OWNED) begin
+    if (view_of(line) == VIEW_OWNED && !(opcode != REQ_RD_SHARED && in_to_device_region(line)))
+    begin
       tb_error($sformatf(
                "request %0d for line 0x%0h, which the device holds in E or M", opcode, line));
     end

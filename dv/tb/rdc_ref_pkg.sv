@@ -394,6 +394,7 @@ package rdc_ref_pkg;
     extern function void flip_ev_check(input line_rec ls, input int opcode);
     extern function void flip_dm_check(input line_rec ls);
     extern function bit walk_grant(input attempt_rec a);
+    extern function bit host_filled(input line_rec ls);
     extern function void flip_go(input attempt_rec a);
     extern function void op_status_read(input logic [31:0] data);
     extern function void op_irq_read(input logic [31:0] data);
@@ -470,6 +471,7 @@ package rdc_ref_pkg;
 
     // Bias of the cached copy and writebacks in flight
     bit         dev_line;
+    bit         bias_unsure;
     int         wb_inflight;
   endclass
 
@@ -582,6 +584,7 @@ package rdc_ref_pkg;
       ls.dm_writes = 0;
       ls.dm_fails = 0;
       ls.dev_line = 0;
+      ls.bias_unsure = 0;
       ls.wb_inflight = 0;
     end
 
@@ -951,7 +954,8 @@ package rdc_ref_pkg;
       if (s.valid)
         fail($sformatf("port %0d reused speculation ID %0d before its event", port,
                        ruser[5:0]));
-      if (bias_of(line) == REF_BIAS_DEVICE)
+      // A beat of a host fill from before a flip to device can still leave after it
+      if (bias_of(line) == REF_BIAS_DEVICE && !host_filled(ls))
         fail($sformatf("speculative beat for device-bias %s on port %0d", line_str(line),
                        port));
       s.valid = 1;
@@ -1577,6 +1581,7 @@ package rdc_ref_pkg;
       return;
     end
     ls.dev_line = 1;
+    ls.bias_unsure = 0;
     if (!ls.base_known && !$isunknown(data)) begin
       ls.base_known = 1;
       ls.base_data = data;
@@ -2097,7 +2102,10 @@ package rdc_ref_pkg;
     // A flip decides the bias of every copy in its region
     if (op_kind == OP_FLIP) begin
       foreach (lines[l]) begin
-        if (in_op_range(l)) lines[l].dev_line = flip_target;
+        if (in_op_range(l)) begin
+          lines[l].dev_line = flip_target;
+          lines[l].bias_unsure = 0;
+        end
       end
     end
     op_owed.delete();
@@ -2120,14 +2128,14 @@ package rdc_ref_pkg;
   endfunction
 
   function void rdc_ref::flip_ev_check(input line_rec ls, input int opcode);
-    if (ls.dev_line && !ls.owe_clean)
+    if (ls.dev_line && !ls.owe_clean && !ls.bias_unsure)
       fail($sformatf("%s of %s, a device-bias line", opcode == REF_DIRTY_EVICT ? "DirtyEvict" :
                      "CleanEvict", line_str(ls.line)));
   endfunction
 
   function void rdc_ref::flip_dm_check(input line_rec ls);
     bit [1:0] bias = bias_of(ls.line);
-    if (!ls.dev_line && bias != REF_BIAS_TO_DEVICE && bias != REF_BIAS_DEVICE)
+    if (!ls.dev_line && !ls.bias_unsure && bias != REF_BIAS_TO_DEVICE && bias != REF_BIAS_DEVICE)
       fail($sformatf("device-memory write of %s, a host-bias line", line_str(ls.line)));
   endfunction
 
@@ -2138,9 +2146,22 @@ package rdc_ref_pkg;
         ls.wr_inflight == 0;
   endfunction
 
+  // A fill requested during a host-to-device flip is device-bias, except one
+  // from a lookup that saw the old state: RdShared, or any request presented
+  // soon after the commit, whose bias the model cannot tell
+  function bit rdc_ref::host_filled(input line_rec ls);
+    foreach (ls.attempts[i]) begin
+      if (ls.attempts[i].data_seen && ls.attempts[i].region_bias == REF_BIAS_TO_DEVICE) return 1;
+    end
+    return 0;
+  endfunction
+
   function void rdc_ref::flip_go(input attempt_rec a);
     line_rec ls = get_line(a.line);
-    ls.dev_line = a.region_bias == REF_BIAS_TO_DEVICE;
+    bit to_device = a.region_bias == REF_BIAS_TO_DEVICE && a.opcode != REF_RD_SHARED;
+    bit early = a.req_t <= op_start_t + REF_OLD_STATE;
+    ls.dev_line = to_device && !early;
+    ls.bias_unsure = to_device && early;
   endfunction
 
   function void rdc_ref::op_status_read(input logic [31:0] data);

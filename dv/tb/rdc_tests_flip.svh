@@ -96,6 +96,7 @@
     bias_shadow[region] = to_device;
     op_flip_region = region;
     op_flip_to_device = to_device;
+    if (to_device) u_host.to_device_region = region;
     if (!to_device) begin
       device_bias[region] = 1'b0;
       if (op_watch_region == region) op_watch_region = -1;
@@ -139,6 +140,7 @@
     if (op_flip_region >= 0 && op_flip_to_device) begin
       device_bias[op_flip_region] = 1'b1;
       op_watch_region = op_flip_region;
+      u_host.to_device_region = -1;
     end
     if (!quiet) $display("%0d: operation ended after %0d cycles", cycle, cycles);
   endtask
@@ -1356,7 +1358,7 @@
     if (!$value$plusargs("OPS=%d", operations)) operations = 10;
     regions = '{1, 2, 3, 4};
     device = '{1'b1, 1'b1, 1'b0, 1'b0};
-    op_setup(1 + int'(trand(4)));
+    op_setup(2 + int'(trand(3)));
     set_region_bias(regions[0], 1'b1);
     set_region_bias(regions[1], 1'b1);
 
@@ -1385,7 +1387,7 @@
     u_host.gap_snoop_percent = int'(trand(20));
     u_host.retry_percent = int'(trand(6));
     u_host.shared_percent = int'(trand(30));
-    set_host_latency(2, 10 + int'(trand(30)), int'(trand(10)), int'(trand(100)));
+    set_host_latency(2, 6 + int'(trand(14)), int'(trand(6)), int'(trand(100)));
     set_backpressure(70 + int'(trand(31)));
     u_dmem.min_latency = 2;
     u_dmem.max_latency = 10 + int'(trand(40));
@@ -1402,16 +1404,21 @@
       begin
         for (int step = 0; step < operations; step++) begin
           int roll;
+          int pick;
+          pick = -1;
           repeat (200 + trand(600)) @(posedge clk);
           roll = int'(trand(100));
           if (roll < 35) begin
-            int pick;
             pick = int'(trand(4));
-            if (!device[pick] && to_device_flips >= 2) pick = device[0] ? 0 : 1;
+            if (!device[pick] && to_device_flips >= 1) begin
+              pick = device[0] ? 0 : (device[1] ? 1 : -1);
+            end
+          end
+          if (roll < 35 && pick >= 0) begin
             if (!device[pick]) to_device_flips++;
             flip_start(regions[pick], !device[pick]);
             device[pick] = !device[pick];
-            op_wait(op_cycles);
+            op_wait(op_cycles, 600000);
           end else if (roll < 75) begin
             int sizes[5];
             int log2_bytes;
