@@ -367,6 +367,56 @@ module rdc_host_agent
     end
   endfunction
 
+  // Make the GO of the line's open attempt due after a delay. Returns 0 when the
+  // line has no attempt awaiting GO.
+  function automatic bit release_go(tb_laddr_t line, int delay);
+    if (!line_tag.exists(line) || attempts[line_tag[line]].go_sent) return 1'b0;
+    attempts[line_tag[line]].go_due = cycle + longint'(delay);
+    return 1'b1;
+  endfunction
+
+  // Make the data of the line's open attempt due after a delay
+  function automatic bit release_data(tb_laddr_t line, int delay);
+    if (!line_tag.exists(line) || attempts[line_tag[line]].data_sent) return 1'b0;
+    attempts[line_tag[line]].data_due = cycle + longint'(delay);
+    return 1'b1;
+  endfunction
+
+  // Answer the line's open attempt with GO-Retry after a delay, once its data
+  // has gone if it was to carry any
+  function automatic bit retry_go(tb_laddr_t line, int delay);
+    if (!line_tag.exists(line) || attempts[line_tag[line]].go_sent) return 1'b0;
+    attempts[line_tag[line]].retry  = 1'b1;
+    attempts[line_tag[line]].go_due = cycle + longint'(delay);
+    return 1'b1;
+  endfunction
+
+  // Queue a snoop due at a given cycle. With hold set, the GO of the line's open
+  // attempt waits until the snoop is accepted. A second snoop of a line that
+  // already has one queued or in flight is allowed.
+  function automatic void snoop_due(logic [1:0] opcode, tb_laddr_t line, longint due_cycle,
+                                    bit hold);
+    int hold_tag;
+    hold_tag = -1;
+    if (hold && line_tag.exists(line) && !attempts[line_tag[line]].go_sent) begin
+      hold_tag = line_tag[line];
+    end
+    queue_snoop(opcode, line, CORE_NONE, '0, '0, due_cycle, -1, hold_tag);
+  endfunction
+
+  // A host core write of a whole line, snooping the device with SnpInv at a
+  // given cycle. With hold set, the GO of the line's open attempt waits until
+  // the snoop is accepted.
+  function automatic void core_write_due(tb_laddr_t line, tb_line_t data, longint due_cycle,
+                                         bit hold);
+    int hold_tag;
+    hold_tag = -1;
+    if (hold && line_tag.exists(line) && !attempts[line_tag[line]].go_sent) begin
+      hold_tag = line_tag[line];
+    end
+    queue_snoop(SNP_INV, line, CORE_WRITE, data, '1, due_cycle, -1, hold_tag);
+  endfunction
+
   // True once the line's open attempt has had its data sent
   function automatic bit data_went(tb_laddr_t line);
     return line_tag.exists(line) && attempts[line_tag[line]].data_sent;

@@ -1929,6 +1929,7 @@
   endtask
 
   `include "rdc_tests_flip.svh"
+  `include "rdc_tests_race.svh"
 
   // Select a test by name
   task automatic run_test(string name);
@@ -1966,6 +1967,28 @@
       "measure_flip_impact_to_device": measure_flip_impact(1'b1);
       "measure_flip_impact_to_host": measure_flip_impact(1'b0);
       "reconfig_random": test_reconfig_random();
+      "snpinv_same_cycle_go": race_snpinv_at_go(1'b1);
+      "snpinv_before_go": race_snpinv_at_go(1'b0);
+      "snoop_wbb_stalled": test_snoop_wbb_stalled();
+      "merged_first_committed": test_merged_first_committed();
+      "spec_hit_poisoned": test_spec_hit_poisoned();
+      "merge_offsets": test_merge_offsets();
+      "snpinv_victim_handoff": test_snpinv_victim_handoff();
+      "retry_after_spec": test_retry_after_spec();
+      "spec_ids_exhausted": test_spec_ids_exhausted();
+      "snoop_table": test_snoop_table();
+      "model_c2": test_model_c2();
+      "model_c3": test_model_c3();
+      "model_c4": test_model_c4();
+      "model_c5": test_model_c5();
+      "model_c6": test_model_c6();
+      "model_c7": test_model_c7();
+      "race_random": test_race_random();
+      "race_random_long": test_race_random(1'b1);
+      "measure_squash_replay_hot": test_measure_squash_replay_hot();
+      "measure_merged_first_beat": test_measure_merged_first_beat();
+      "snoop_around_go_data": test_snoop_around_go_data();
+      "spec_event_order": test_spec_event_order();
       default: tb_error($sformatf("no test named %s", name));
     endcase
   endtask
