@@ -1343,6 +1343,23 @@
     if (flip_cycles < 0) tb_error("the flip never ended");
   endtask
 
+  // After a flip to device the host keeps no copy of the region
+  task automatic expect_no_host_copy(int region);
+    int copies;
+    copies = 0;
+    for (int index = 0; index < REGION_LINES; index++) begin
+      if (u_host.host_has_copy(region_line(region, index))) begin
+        if (copies < 4) begin
+          $display("%0d: host still holds line 0x%0h after the flip of region %0d", cycle,
+                   region_line(region, index), region);
+        end
+        copies++;
+      end
+    end
+    expect_count($sformatf("lines of region %0d the host holds after its flip to device", region),
+                 copies, 0);
+  endtask
+
   // Random flips, range operations and mask changes under random traffic
 
   task automatic test_reconfig_random();
@@ -1419,6 +1436,7 @@
             flip_start(regions[pick], !device[pick]);
             device[pick] = !device[pick];
             op_wait(op_cycles, 600000);
+            if (device[pick]) expect_no_host_copy(regions[pick]);
           end else if (roll < 75) begin
             int sizes[5];
             int log2_bytes;
