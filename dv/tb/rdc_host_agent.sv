@@ -348,6 +348,10 @@ module rdc_host_agent
     return to_device_region >= 0 && in_hdm_window(line) && int'(line[22:15]) == to_device_region;
   endfunction
 
+  function automatic bit core_pending(tb_laddr_t line);
+    return core_busy.exists(line);
+  endfunction
+
   function automatic bit attempt_open(tb_laddr_t line);
     return line_tag.exists(line);
   endfunction

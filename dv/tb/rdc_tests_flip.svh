@@ -180,6 +180,7 @@
     tb_addr_t host_only[$];
     tb_addr_t pending[$];
     tb_addr_t region_rw[$];
+    tb_addr_t snooped[$];
     tb_line_t m_values[$];
     tb_addr_t victim;
     tb_line_t data;
@@ -211,6 +212,9 @@
       s_lines.push_back(region_addr(region, 4000 + 11 * index));
       host_only.push_back(region_addr(region, 6000 + 13 * index));
       m_values.push_back(value_pattern(3000 + index));
+    end
+    for (int index = 0; index < 4; index++) begin
+      snooped.push_back(region_addr(region, 14000 + 5 * index));
     end
     foreach (e_lines[index]) read_line(index % 4, e_lines[index], data);
     foreach (m_lines[index]) begin
@@ -296,6 +300,19 @@
             end
           end
           repeat (500) @(posedge clk);
+        end
+
+        // A host core shares lines the flip has filled; a port then writes them
+        foreach (snooped[index]) begin
+          tb_laddr_t line;
+          line = line_of(snooped[index]);
+          read_line(index % 4, snooped[index], data);
+          if (!u_host.core_read(line, 1'b0)) tb_error("host core read of a region line not queued");
+          while (u_host.core_pending(line)) @(posedge clk);
+          write_line(index % 4, snooped[index], value_pattern(3300 + index));
+          if (u_host.host_has_copy(line)) begin
+            tb_error($sformatf("host still shares line 0x%0h after a write during the flip", line));
+          end
         end
         op_wait(flip_cycles);
         traffic_stop = 1'b1;
