@@ -677,8 +677,11 @@ module rdc_host_agent
       tb_error($sformatf("snoop response opcode %0d is not defined", opcode));
     end
 
-    // Work out the legal answers
-    if (snoop.evicted) begin
+    // Work out the legal answers. A line of a region flipping to device may
+    // have been dropped as a clean device-bias line, so RspI is always legal.
+    if (opcode == RSP_I && in_to_device_region(snoop.line)) begin
+      legal = 1'b1;
+    end else if (snoop.evicted) begin
       legal = (snoop.opcode == SNP_CUR) || (opcode == RSP_I);
     end else if (snoop.pending) begin
       legal = (opcode == RSP_I) || (opcode == RSP_S && snoop.opcode != SNP_INV &&
