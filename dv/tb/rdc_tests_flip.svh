@@ -1124,8 +1124,8 @@
     wait_quiet();
     expect_count("evicts after the commit", u_host.evict_log.size() - evict_index, 5);
 
-    // Requests accepted in the cycle of the COMMIT write and the cycle after
-    // keep the old partition; from the second cycle after they take the new one
+    // Requests accepted in the cycle of the COMMIT write keep the old
+    // partition; from the cycle after it they take the new one
     for (int index = 0; index < 3; index++) begin
       read_line(3, make_addr(5200 + index, 32 + index, 1), data);
     end
@@ -1157,7 +1157,7 @@
       end
       expect_count($sformatf("evicts of the way-0 line for the AR %0d cycles after the COMMIT",
                              index), evicts_since(line_of(make_addr(5200 + index, 32 + index, 1)),
-                                                  evict_index), index == 2 ? 1 : 0);
+                                                  evict_index), index >= 1 ? 1 : 0);
     end
     set_part(3, 0);
     reg_write(REG_WAY_MASK0 + 12'd8, 32'h0000_ffff);
