@@ -326,6 +326,51 @@ module rdc_host_agent
     return 1'b1;
   endfunction
 
+  // Host-held copies, for building flips and range operations around them
+  function automatic void give_host_copy(tb_laddr_t line);
+    core_shared[line] = 1'b1;
+  endfunction
+
+  function automatic bit host_has_copy(tb_laddr_t line);
+    return core_shared.exists(line) && core_shared[line];
+  endfunction
+
+  function automatic bit device_owns(tb_laddr_t line);
+    return view_of(line) == VIEW_OWNED;
+  endfunction
+
+  // Region of a running host-to-device flip. A line its walk has made
+  // device-bias can leave the cache without a message and miss again with
+  // RdOwn or RdOwnNoData, so the host accepts those for a line it granted.
+  int to_device_region = -1;
+
+  function automatic bit in_to_device_region(tb_laddr_t line);
+    return to_device_region >= 0 && in_hdm_window(line) && int'(line[22:15]) == to_device_region;
+  endfunction
+
+  function automatic bit core_pending(tb_laddr_t line);
+    return core_busy.exists(line);
+  endfunction
+
+  function automatic bit attempt_open(tb_laddr_t line);
+    return line_tag.exists(line);
+  endfunction
+
+  function automatic bit device_may_hold(tb_laddr_t line);
+    return view_of(line) != VIEW_I;
+  endfunction
+
+  // The device hands a region back to the host; its device-bias lines were
+  // never the host's, so the host forgets every grant of the region
+  function automatic void forget_lines(tb_laddr_t first, int count);
+    for (int index = 0; index < count; index++) begin
+      tb_laddr_t line;
+      line = first + tb_laddr_t'(index);
+      if (view.exists(line)) view.delete(line);
+      if (expect_clean_evict.exists(line)) expect_clean_evict.delete(line);
+    end
+  endfunction
+
   // Make the GO of the line's open attempt due after a delay. Returns 0 when the
   // line has no attempt awaiting GO.
   function automatic bit release_go(tb_laddr_t line, int delay);
@@ -458,7 +503,8 @@ module rdc_host_agent
                ));
       return;
     end
-    if (view_of(line) == VIEW_OWNED) begin
+    if (view_of(line) == VIEW_OWNED && !(opcode != REQ_RD_SHARED && in_to_device_region(line)))
+    begin
       tb_error($sformatf(
                "request %0d for line 0x%0h, which the device holds in E or M", opcode, line));
     end
@@ -631,8 +677,11 @@ module rdc_host_agent
       tb_error($sformatf("snoop response opcode %0d is not defined", opcode));
     end
 
-    // Work out the legal answers
-    if (snoop.evicted) begin
+    // Work out the legal answers. A line of a region flipping to device may
+    // have been dropped as a clean device-bias line, so RspI is always legal.
+    if (opcode == RSP_I && in_to_device_region(snoop.line)) begin
+      legal = 1'b1;
+    end else if (snoop.evicted) begin
       legal = (snoop.opcode == SNP_CUR) || (opcode == RSP_I);
     end else if (snoop.pending) begin
       legal = (opcode == RSP_I) || (opcode == RSP_S && snoop.opcode != SNP_INV &&

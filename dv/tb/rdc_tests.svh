@@ -1928,6 +1928,7 @@
     end
   endtask
 
+  `include "rdc_tests_flip.svh"
   `include "rdc_tests_race.svh"
 
   // Select a test by name
@@ -1956,6 +1957,16 @@
       "measure_hit_throughput": test_measure_hit_throughput();
       "measure_miss_bw_clean": measure_miss_bandwidth(1'b0);
       "measure_miss_bw_dirty": measure_miss_bandwidth(1'b1);
+      "flip_to_device": test_flip_to_device();
+      "flip_to_host": test_flip_to_host();
+      "flip_dm_write_error": test_flip_dm_write_error();
+      "range_flush": test_range_op(1'b0);
+      "range_invalidate": test_range_op(1'b1);
+      "way_mask_change": test_way_mask_change();
+      "regs_all": test_regs_all();
+      "measure_flip_impact_to_device": measure_flip_impact(1'b1);
+      "measure_flip_impact_to_host": measure_flip_impact(1'b0);
+      "reconfig_random": test_reconfig_random();
       "snpinv_same_cycle_go": race_snpinv_at_go(1'b1);
       "snpinv_before_go": race_snpinv_at_go(1'b0);
       "snoop_wbb_stalled": test_snoop_wbb_stalled();
