@@ -95,6 +95,7 @@ module rdc_host_agent
     bit expect_clean;
     bit evicted;
     bit evicted_dirty;
+    bit to_device_flip;
     int grants_before;
     longint accept_cycle;
   } snoop_t;
@@ -297,6 +298,7 @@ module rdc_host_agent
     snoop.evicted = 1'b0;
     snoop.evicted_dirty = 1'b0;
     snoop.grants_before = 0;
+    snoop.to_device_flip = 1'b0;
     snoop.accept_cycle = 0;
     core_busy[line] = 1'b1;
     snoop_tx_q.push_back(snoop);
@@ -436,7 +438,7 @@ module rdc_host_agent
                ));
       return;
     end
-    if (view_of(line) == VIEW_OWNED) begin
+    if (view_of(line) == VIEW_OWNED && !in_to_device_flip(line)) begin
       tb_error($sformatf(
                "request %0d for line 0x%0h, which the device holds in E or M", opcode, line));
     end
@@ -557,6 +559,7 @@ module rdc_host_agent
     snoop.pending = line_pending(line);
     snoop.expect_clean = expect_clean_evict.exists(line);
     snoop.grants_before = grants_of(line);
+    snoop.to_device_flip = in_to_device_flip(line);
     snoop_count++;
     if (verbose)
       $display(
@@ -612,6 +615,8 @@ module rdc_host_agent
     // Work out the legal answers
     if (snoop.evicted) begin
       legal = (snoop.opcode == SNP_CUR) || (opcode == RSP_I);
+    end else if (snoop.to_device_flip && opcode == RSP_I) begin
+      legal = 1'b1;
     end else if (snoop.pending) begin
       legal = (opcode == RSP_I) || (opcode == RSP_S && snoop.opcode != SNP_INV &&
                                     snoop.view_before == VIEW_S);

@@ -151,6 +151,11 @@ package rdc_tb_pkg;
   tb_addr_t hdm_base;
   bit device_bias[BIAS_ENTRIES];
 
+  // Regions in a host-to-device flip. The walk's RdOwnNoData installs
+  // nothing, so a later miss of the flip asks again for a line the host
+  // already granted.
+  bit to_device_flip[BIAS_ENTRIES];
+
   // Serve the device-memory window from device memory on both homes. Tests
   // that flip regions set it, because a line keeps its value across a flip.
   bit hdm_alias;
@@ -271,6 +276,12 @@ package rdc_tb_pkg;
     tb_addr_t address;
     address = addr_of(line);
     return in_hdm_window(line) && device_bias[address[HDM_WINDOW_LSB-1:REGION_LSB]];
+  endfunction
+
+  function automatic bit in_to_device_flip(tb_laddr_t line);
+    tb_addr_t address;
+    address = addr_of(line);
+    return in_hdm_window(line) && to_device_flip[address[HDM_WINDOW_LSB-1:REGION_LSB]];
   endfunction
 
   // Home memory access

@@ -1929,6 +1929,7 @@
   endtask
 
   `include "rdc_tests_flip.svh"
+  `include "rdc_tests_reconf.svh"
 
   // Select a test by name
   task automatic run_test(string name);
@@ -1965,6 +1966,7 @@
       "regs_all": test_regs_all();
       "measure_flip_impact_to_device": measure_flip_impact(1'b1);
       "measure_flip_impact_to_host": measure_flip_impact(1'b0);
+      "reconf_random": test_reconf_random();
       default: tb_error($sformatf("no test named %s", name));
     endcase
   endtask
