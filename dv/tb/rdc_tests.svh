@@ -1967,6 +1967,7 @@
       "measure_flip_impact_to_device": measure_flip_impact(1'b1);
       "measure_flip_impact_to_host": measure_flip_impact(1'b0);
       "reconf_random": test_reconf_random();
+      "reconf_case_1": test_reconf_case_1();
       default: tb_error($sformatf("no test named %s", name));
     endcase
   endtask

@@ -84,7 +84,7 @@
       if (rsp_go_valid) $display("%0d trace: GO %0d tag %0d", cycle, rsp_go_kind, rsp_go_tag);
       if (rsp_data_valid) $display("%0d trace: data tag %0d", cycle, rsp_data_tag);
       if (snp_valid && snp_ready) begin
-        $display("%0d trace: snoop %0d line 0x%0h", cycle, snp_opcode, snp_addr);
+        $display("%0d trace: snoop %0d line 0x%0h id %0d", cycle, snp_opcode, snp_addr, snp_id);
       end
       if (snprsp_valid && snprsp_ready) begin
         $display("%0d trace: snoop response %0d id %0d", cycle, snprsp_opcode, snprsp_id);
@@ -321,6 +321,21 @@
     $display("%0d: %s committed", cycle, what);
     if (changes && tchance(60)) reconf_refused_commit();
     reconf_wait(region, what, start_cycle);
+
+    // The host keeps no copy of a line of a region it handed over
+    if (changes && to_device) begin
+      int copies;
+      copies = 0;
+      foreach (reconf_pool[index]) begin
+        tb_laddr_t line;
+        line = line_of(reconf_pool[index]);
+        if (reconf_region_of(reconf_pool[index]) == region && u_host.host_has_copy(line)) begin
+          if (copies < 4) $display("%s: the host still holds line 0x%0h", what, line);
+          copies++;
+        end
+      end
+      expect_count("lines of the region the host still holds after the flip", copies, 0);
+    end
     reconf_state[region] = to_device ? BIAS_CODE_DEVICE : BIAS_CODE_HOST;
     device_bias[region] = to_device;
     to_device_flip[region] = 1'b0;
@@ -548,4 +563,65 @@
     start_cycle = cycle;
     expect_started("whole-space invalidate");
     reconf_wait(-1, "final whole-space invalidate", start_cycle);
+  endtask
+
+  // A line filled by a miss during a host-to-device flip, shared with the
+  // host by SnpData, then written in full while the flip still runs
+  task automatic test_reconf_case_1();
+    tb_addr_t line;
+    tb_line_t data;
+    int handle;
+    int requests_before;
+    int snoops_before;
+    int requests_during;
+    longint start_cycle;
+    bit seen;
+    start(400000);
+    op_setup(RECONF_QUOTA);
+    reg_write(REG_IRQ_EN, 32'h10);
+    set_host_latency(2, 4, 1, 50);
+    line = region_addr(2, 30001);
+
+    // Flip region 2 to device; the walk reaches the line late
+    reg_write(REG_FLIP_CMD, {1'b1, 22'd0, 1'b1, 8'd2});
+    commit();
+    start_cycle = cycle;
+    to_device_flip[2] = 1'b1;
+    bias_shadow[2] = 1'b1;
+    expect_started("flip");
+
+    // A read miss fetches the line with RdOwn
+    requests_before = u_host.request_log.size();
+    read_line(0, line, data);
+    expect_count("RdOwn for the read miss of the flipping region",
+                 requests_since(line_of(line), requests_before, int'(REQ_RD_OWN)), 1);
+
+    // A host core reads it: SnpData, and the host keeps a shared copy
+    snoops_before = count_snoop_responses(line);
+    if (!u_host.core_read(line_of(line), 1'b0)) tb_error("host core read not queued");
+    wait_snoop_answered(line, snoops_before, 200, seen);
+    if (!seen) tb_error("SnpData never answered");
+    $display("%0d: SnpData answered %0d, host copy %0b", cycle, last_snoop_response(line),
+             u_host.host_has_copy(line_of(line)));
+
+    // A full-line write must take ownership back before its B
+    requests_before = u_host.request_log.size();
+    handle = write_req(1, 2, line, value_pattern(9100));
+    wait_txn(1, handle);
+    requests_during = requests_since(line_of(line), requests_before);
+    $display("%0d: full-line write done, %0d host requests for the line meanwhile", cycle,
+             requests_during);
+    if (u_host.host_has_copy(line_of(line)) && requests_during == 0) begin
+      tb_error("full-line write to a line the host shares completed without an ownership request");
+    end
+
+    // The flip ends with no host copy left
+    reconf_wait(2, "flip of region 2 to device", start_cycle);
+    to_device_flip[2] = 1'b0;
+    device_bias[2] = 1'b1;
+    if (u_host.host_has_copy(line_of(line))) begin
+      tb_error("the host still holds a line of the region after the flip to device");
+    end
+    expect_line(2, line, value_pattern(9100), "line written during the flip");
+    wait_quiet();
   endtask
