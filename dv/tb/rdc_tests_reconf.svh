@@ -28,12 +28,20 @@
   always @(posedge clk) begin
     if (rst_n && reconf_watch) begin
       if (req_rd_valid && is_device_bias(req_rd_addr)) begin
-        tb_error($sformatf("%0d: request %0d for line 0x%0h of a device-bias region on the host channel",
-                           cycle, req_rd_opcode, req_rd_addr));
+        tb_error($sformatf(
+                 "%0d: request %0d for line 0x%0h of a device-bias region on the host channel",
+                 cycle,
+                 req_rd_opcode,
+                 req_rd_addr
+                 ));
       end
       if (req_ev_valid && is_device_bias(req_ev_addr)) begin
-        tb_error($sformatf("%0d: evict %0d for line 0x%0h of a device-bias region on the host channel",
-                           cycle, req_ev_opcode, req_ev_addr));
+        tb_error($sformatf(
+                 "%0d: evict %0d for line 0x%0h of a device-bias region on the host channel",
+                 cycle,
+                 req_ev_opcode,
+                 req_ev_addr
+                 ));
       end
     end
   end
@@ -202,7 +210,9 @@
       if (reconf_stop) break;
       line = line_of(reconf_pool[trand(reconf_pool.size())]);
       if (!reconf_snoop_allowed(line)) continue;
-      case (trand(3))
+      case (trand(
+          3
+      ))
         0: void'(u_host.send_snoop(SNP_INV, line));
         1: void'(u_host.send_snoop(SNP_DATA, line));
         default: void'(u_host.send_snoop(SNP_CUR, line));
@@ -215,7 +225,9 @@
     logic [31:0] parts;
     for (int part = 0; part < 8; part++) begin
       logic [15:0] mask;
-      case (trand(4))
+      case (trand(
+          4
+      ))
         0: mask = 16'd1 << trand(16);
         1: mask = (16'd1 << trand(16)) | (16'd1 << trand(16));
         2: mask = 16'hffff;
@@ -241,7 +253,8 @@
     endcase
     commit();
     reg_read(REG_ERR_STATUS, flags);
-    if (!flags[ERR_REFUSED]) tb_error($sformatf("%0d: commit during an operation not refused", cycle));
+    if (!flags[ERR_REFUSED])
+      tb_error($sformatf("%0d: commit during an operation not refused", cycle));
     if (kind == 1) begin
       reg_read(REG_FLIP_CMD, value);
       if (!value[31]) tb_error("FLIP_CMD.START cleared by a refused commit");
@@ -266,7 +279,9 @@
         return;
       end
       repeat (8 + trand(40)) @(posedge clk);
-      case (trand(4))
+      case (trand(
+          4
+      ))
         0: begin
           reg_read(REG_IRQ_STATUS, value);
           ended = value[IRQ_OP_DONE];
@@ -300,8 +315,19 @@
     bit changes;
     string what;
     changes = reconf_state[region] != (to_device ? BIAS_CODE_DEVICE : BIAS_CODE_HOST);
-    what = $sformatf("flip of region %0d to %s%s%s", region, pick(to_device, "device", "host"),
-                     pick(quiet, " (quiet)", ""), pick(changes, "", " (no change)"));
+    what = $sformatf(
+        "flip of region %0d to %s%s%s",
+        region,
+        pick(
+            to_device, "device", "host"
+        ),
+        pick(
+            quiet, " (quiet)", ""
+        ),
+        pick(
+            changes, "", " (no change)"
+        )
+    );
     reconf_quiet[region] = quiet;
     if (quiet) repeat (50) @(posedge clk);
     if (tchance(30)) reconf_masks();
@@ -320,7 +346,11 @@
     end
     $display("%0d: %s committed", cycle, what);
     if (changes && tchance(60)) reconf_refused_commit();
+
+    // Thin the traffic through the long host-to-device walk to bound the run time
+    if (changes && to_device) reconf_idle = 40;
     reconf_wait(region, what, start_cycle);
+    reconf_idle = 12;
 
     // The host keeps no copy of a line of a region it handed over
     if (changes && to_device) begin
@@ -360,8 +390,14 @@
     else log2_bytes = 52;
     op = tchance(50) ? OP_FLUSH_CODE : OP_INVAL_CODE;
     if (tchance(30)) reconf_masks();
-    what = $sformatf("range %s of 2^%0d bytes at 0x%0h", pick(op == OP_FLUSH_CODE, "flush",
-                     "invalidate"), log2_bytes, base);
+    what = $sformatf(
+        "range %s of 2^%0d bytes at 0x%0h",
+        pick(
+            op == OP_FLUSH_CODE, "flush", "invalidate"
+        ),
+        log2_bytes,
+        base
+    );
     reg_write(REG_RANGE_BASE_LO, {base[31:6], 6'd0});
     reg_write(REG_RANGE_BASE_HI, {12'd0, base[51:32]});
     reg_write(REG_RANGE_CMD, {1'b1, 21'd0, 2'(op), 2'd0, 6'(log2_bytes)});
@@ -394,8 +430,11 @@
       roll = int'(trand(100));
       if (step == to_device_step) begin
         int candidates[$];
-        for (int region = RECONF_REGION_FIRST; region < RECONF_REGION_FIRST + RECONF_REGIONS;
-             region++) begin
+        for (
+            int region = RECONF_REGION_FIRST;
+            region < RECONF_REGION_FIRST + RECONF_REGIONS;
+            region++
+        ) begin
           if (reconf_state[region] == BIAS_CODE_HOST) candidates.push_back(region);
         end
         reconf_flip(candidates[trand(candidates.size())], 1'b1, tchance(30));
@@ -436,8 +475,9 @@
       reconf_state[region] = BIAS_CODE_HOST;
       reconf_quiet[region] = 1'b0;
     end
-    for (int region = RECONF_REGION_FIRST; region < RECONF_REGION_FIRST + RECONF_REGIONS;
-         region++) begin
+    for (
+        int region = RECONF_REGION_FIRST; region < RECONF_REGION_FIRST + RECONF_REGIONS; region++
+    ) begin
       if (region >= RECONF_REGION_FIRST + RECONF_REGIONS / 2) begin
         set_region_bias(region, 1'b1);
         reconf_state[region] = BIAS_CODE_DEVICE;
@@ -483,8 +523,8 @@
     for (int port = 0; port < NUM_PORTS; port++) begin
       reg_read(REG_HIT_P0 + 12'(4 * port), hits);
       reg_read(REG_MISS_P0 + 12'(4 * port), misses);
-      expect_count($sformatf("port %0d hits and misses", port), int'(hits + misses),
-                   int'(port_stat(port, "lines") - lines_before[port]));
+      expect_count($sformatf("port %0d hits and misses", port), int'(hits + misses), int'(port_stat(
+                   port, "lines") - lines_before[port]));
     end
     check_model_counters();
 
@@ -499,12 +539,14 @@
     held = 0;
     foreach (reconf_pool[index]) begin
       tb_laddr_t line;
-      tb_line_t home;
+      tb_line_t  home;
       line = line_of(reconf_pool[index]);
       home = home_read(line);
-      if (home !== sb_value(line) || (ref_model.lines.exists(line) &&
-                                     ref_model.lines[line].home_known &&
-                                     ref_model.lines[line].home_data != home)) begin
+      if (home !== sb_value(
+              line
+          ) || (ref_model.lines.exists(
+              line
+          ) && ref_model.lines[line].home_known && ref_model.lines[line].home_data != home)) begin
         if (mismatches < 4) begin
           $display("line 0x%0h: home %0h, scoreboard %0h", line, home, sb_value(line));
         end
@@ -539,8 +581,8 @@
       line = line_of(reconf_pool[index]);
       if (!fetches.exists(line) || fetches[line] != 1) begin
         if (mismatches < 4) begin
-          $display("line 0x%0h fetched %0d times after the invalidate", line,
-                   fetches.exists(line) ? fetches[line] : 0);
+          $display("line 0x%0h fetched %0d times after the invalidate", line, fetches.exists(line
+                   ) ? fetches[line] : 0);
         end
         mismatches++;
       end
@@ -548,8 +590,8 @@
     expect_count("lines not fetched exactly once after the whole-space invalidate", mismatches, 0);
     check_model_counters();
     $display("reconf_random: %0d squashes, %0d GO-Retry, %0d poisoned, %0d snoops, %0d evicts",
-             port_stat(0, "squashes") + port_stat(1, "squashes") + port_stat(2, "squashes") +
-             port_stat(3, "squashes"), u_host.go_count[GO_RETRY], u_host.poison_count,
+             port_stat(0, "squashes") + port_stat(1, "squashes") + port_stat(2, "squashes"
+             ) + port_stat(3, "squashes"), u_host.go_count[GO_RETRY], u_host.poison_count,
              u_host.snoop_count, u_host.evict_log.size());
   endtask
 
@@ -593,8 +635,8 @@
     // A read miss fetches the line with RdOwn
     requests_before = u_host.request_log.size();
     read_line(0, line, data);
-    expect_count("RdOwn for the read miss of the flipping region",
-                 requests_since(line_of(line), requests_before, int'(REQ_RD_OWN)), 1);
+    expect_count("RdOwn for the read miss of the flipping region", requests_since(
+                 line_of(line), requests_before, int'(REQ_RD_OWN)), 1);
 
     // A host core reads it: SnpData, and the host keeps a shared copy
     snoops_before = count_snoop_responses(line);
