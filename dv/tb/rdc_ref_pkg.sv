@@ -2138,9 +2138,12 @@ package rdc_ref_pkg;
         ls.wr_inflight == 0;
   endfunction
 
+  // A RdShared to a TO_DEVICE region comes from a lookup that saw the old
+  // state; phase 1 drains it before the walk, so its fill is host-bias and
+  // can leave with CleanEvict until the walk marks it
   function void rdc_ref::flip_go(input attempt_rec a);
     line_rec ls = get_line(a.line);
-    ls.dev_line = a.region_bias == REF_BIAS_TO_DEVICE;
+    ls.dev_line = a.region_bias == REF_BIAS_TO_DEVICE && a.opcode != REF_RD_SHARED;
   endfunction
 
   function void rdc_ref::op_status_read(input logic [31:0] data);
