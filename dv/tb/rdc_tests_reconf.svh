@@ -240,6 +240,29 @@
     reg_write(REG_PORT_PART, parts);
   endtask
 
+  // The first access after the COMMIT write sees BUSY and the transitional bias code
+  task automatic reconf_first_access(int region);
+    logic [31:0] value;
+    if (region >= 0 && tchance(50)) begin
+      reg_read(REG_BIAS0 + 12'(4 * (region / 16)), value);
+      if (value[2*(region%16)+:2] !== reconf_state[region]) begin
+        tb_error($sformatf(
+                 "%0d: bias of region %0d read %0d right after the flip's commit, expected %0d",
+                 cycle,
+                 region,
+                 value[2*(region%16)+:2],
+                 reconf_state[region]
+                 ));
+      end
+    end else begin
+      reg_read(REG_STATUS, value);
+      if (!value[STATUS_BUSY]) begin
+        tb_error($sformatf(
+                 "%0d: STATUS.BUSY clear in the first access after the COMMIT write", cycle));
+      end
+    end
+  endtask
+
   // Try a commit while the operation runs: it is refused whole and START stays set
   task automatic reconf_refused_commit();
     logic [31:0] flags;
@@ -345,6 +368,7 @@
       end
     end
     $display("%0d: %s committed", cycle, what);
+    if (changes && tchance(60)) reconf_first_access(region);
     if (changes && tchance(60)) reconf_refused_commit();
 
     // Thin the traffic through the long host-to-device walk to bound the run time
@@ -404,6 +428,7 @@
     commit();
     start_cycle = cycle;
     $display("%0d: %s committed", cycle, what);
+    if (tchance(60)) reconf_first_access(-1);
     if (tchance(50)) reconf_refused_commit();
     reconf_wait(-1, what, start_cycle);
   endtask
