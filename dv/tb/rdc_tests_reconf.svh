@@ -444,24 +444,24 @@
   endtask
 
   // Sequencer: one operation at a time. A host-to-device flip walks 32,768
-  // lines and takes tens of thousands of cycles, so each run has one, at a
-  // random step; every other flip goes to host or keeps the bias.
+  // lines and takes tens of thousands of cycles, so each run has two, one in
+  // each half; every other flip goes to host or keeps the bias.
   task automatic reconf_sequence(int operations);
-    int to_device_step;
-    to_device_step = int'(trand(operations / 2));
+    int to_device_steps[2];
+    to_device_steps[0] = int'(trand(operations / 2));
+    to_device_steps[1] = operations / 2 + int'(trand(operations - operations / 2));
     for (int step = 0; step < operations; step++) begin
       int roll;
+      int candidates[$];
       repeat (100 + trand(600)) @(posedge clk);
       roll = int'(trand(100));
-      if (step == to_device_step) begin
-        int candidates[$];
-        for (
-            int region = RECONF_REGION_FIRST;
-            region < RECONF_REGION_FIRST + RECONF_REGIONS;
-            region++
-        ) begin
-          if (reconf_state[region] == BIAS_CODE_HOST) candidates.push_back(region);
-        end
+      candidates.delete();
+      for (
+          int region = RECONF_REGION_FIRST; region < RECONF_REGION_FIRST + RECONF_REGIONS; region++
+      ) begin
+        if (reconf_state[region] == BIAS_CODE_HOST) candidates.push_back(region);
+      end
+      if ((step == to_device_steps[0] || step == to_device_steps[1]) && candidates.size() > 0) begin
         reconf_flip(candidates[trand(candidates.size())], 1'b1, tchance(30));
       end else if (roll < 40) begin
         int region;
@@ -490,7 +490,7 @@
     logic [31:0] hits;
     logic [31:0] misses;
     start(2000000);
-    if (!$value$plusargs("OPS=%d", operations)) operations = 14;
+    if (!$value$plusargs("OPS=%d", operations)) operations = 20;
 
     // Window, quota, interrupt and the starting bias of the four regions
     reconf_watch = 1'b1;
