@@ -341,6 +341,19 @@ module rdc_host_agent
     return view_of(line) == VIEW_OWNED;
   endfunction
 
+  // Region of a running host-to-device flip. A line its walk has made
+  // device-bias can leave the cache without a message and miss again with
+  // RdOwn or RdOwnNoData, so the host accepts those for a line it granted.
+  int to_device_region = -1;
+
+  function automatic bit in_to_device_region(tb_laddr_t line);
+    return to_device_region >= 0 && in_hdm_window(line) && int'(line[22:15]) == to_device_region;
+  endfunction
+
+  function automatic bit core_pending(tb_laddr_t line);
+    return core_busy.exists(line);
+  endfunction
+
   function automatic bit attempt_open(tb_laddr_t line);
     return line_tag.exists(line);
   endfunction
@@ -358,6 +371,56 @@ module rdc_host_agent
       if (view.exists(line)) view.delete(line);
       if (expect_clean_evict.exists(line)) expect_clean_evict.delete(line);
     end
+  endfunction
+
+  // Make the GO of the line's open attempt due after a delay. Returns 0 when the
+  // line has no attempt awaiting GO.
+  function automatic bit release_go(tb_laddr_t line, int delay);
+    if (!line_tag.exists(line) || attempts[line_tag[line]].go_sent) return 1'b0;
+    attempts[line_tag[line]].go_due = cycle + longint'(delay);
+    return 1'b1;
+  endfunction
+
+  // Make the data of the line's open attempt due after a delay
+  function automatic bit release_data(tb_laddr_t line, int delay);
+    if (!line_tag.exists(line) || attempts[line_tag[line]].data_sent) return 1'b0;
+    attempts[line_tag[line]].data_due = cycle + longint'(delay);
+    return 1'b1;
+  endfunction
+
+  // Answer the line's open attempt with GO-Retry after a delay, once its data
+  // has gone if it was to carry any
+  function automatic bit retry_go(tb_laddr_t line, int delay);
+    if (!line_tag.exists(line) || attempts[line_tag[line]].go_sent) return 1'b0;
+    attempts[line_tag[line]].retry  = 1'b1;
+    attempts[line_tag[line]].go_due = cycle + longint'(delay);
+    return 1'b1;
+  endfunction
+
+  // Queue a snoop due at a given cycle. With hold set, the GO of the line's open
+  // attempt waits until the snoop is accepted. A second snoop of a line that
+  // already has one queued or in flight is allowed.
+  function automatic void snoop_due(logic [1:0] opcode, tb_laddr_t line, longint due_cycle,
+                                    bit hold);
+    int hold_tag;
+    hold_tag = -1;
+    if (hold && line_tag.exists(line) && !attempts[line_tag[line]].go_sent) begin
+      hold_tag = line_tag[line];
+    end
+    queue_snoop(opcode, line, CORE_NONE, '0, '0, due_cycle, -1, hold_tag);
+  endfunction
+
+  // A host core write of a whole line, snooping the device with SnpInv at a
+  // given cycle. With hold set, the GO of the line's open attempt waits until
+  // the snoop is accepted.
+  function automatic void core_write_due(tb_laddr_t line, tb_line_t data, longint due_cycle,
+                                         bit hold);
+    int hold_tag;
+    hold_tag = -1;
+    if (hold && line_tag.exists(line) && !attempts[line_tag[line]].go_sent) begin
+      hold_tag = line_tag[line];
+    end
+    queue_snoop(SNP_INV, line, CORE_WRITE, data, '1, due_cycle, -1, hold_tag);
   endfunction
 
   // True once the line's open attempt has had its data sent
@@ -442,7 +505,8 @@ module rdc_host_agent
                ));
       return;
     end
-    if (view_of(line) == VIEW_OWNED && !in_to_device_flip(line)) begin
+    if (view_of(line) == VIEW_OWNED && !(opcode != REQ_RD_SHARED && in_to_device_region(line)))
+    begin
       tb_error($sformatf(
                "request %0d for line 0x%0h, which the device holds in E or M", opcode, line));
     end
@@ -563,7 +627,7 @@ module rdc_host_agent
     snoop.pending = line_pending(line);
     snoop.expect_clean = expect_clean_evict.exists(line);
     snoop.grants_before = grants_of(line);
-    snoop.to_device_flip = in_to_device_flip(line);
+    snoop.to_device_flip = in_to_device_region(line);
     snoop_count++;
     if (verbose)
       $display(

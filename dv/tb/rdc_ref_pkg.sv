@@ -93,6 +93,7 @@ package rdc_ref_pkg;
   localparam int REF_HIST_MAX = 64;
   localparam int REF_ATTEMPT_HIST = 8;
   localparam int REF_DM_WRITE_RETRIES = 4;
+  localparam int REF_SPEC_PER_MISS = 4;
 
   // Message encodings
   localparam int REF_RD_SHARED = 0;
@@ -191,6 +192,7 @@ package rdc_ref_pkg;
   typedef class spec_rec;
   typedef class snoop_rec;
   typedef class dm_rec;
+  typedef class limit_check;
 
   class rdc_ref;
 
@@ -394,10 +396,22 @@ package rdc_ref_pkg;
     extern function void flip_ev_check(input line_rec ls, input int opcode);
     extern function void flip_dm_check(input line_rec ls);
     extern function bit walk_grant(input attempt_rec a);
+    extern function bit host_filled(input line_rec ls);
     extern function void flip_go(input attempt_rec a);
     extern function void op_status_read(input logic [31:0] data);
     extern function void op_irq_read(input logic [31:0] data);
     extern function int unsigned dirty_lines(input line_t base, input int log2_bytes);
+
+    // Speculation limits, snoop chains and dirty lines at the end of a test
+    attempt_rec spec_attempt[REF_PORTS][REF_SPEC_IDS];
+    limit_check limit_checks[$];
+    extern function void spec_limit_take(input int port, input int spec_id, input line_t line);
+    extern function void spec_limit_give(input int port, input int spec_id, input bit squash);
+    extern function void snoop_after_earlier(input snoop_rec s);
+    extern function void check_dirty_home();
+    extern function int held_state(input line_t line);
+    extern function void squash_cause_check(input int port, input logic [5:0] spec_id,
+                                            input spec_rec s);
 
   endclass
 
@@ -470,6 +484,7 @@ package rdc_ref_pkg;
 
     // Bias of the cached copy and writebacks in flight
     bit         dev_line;
+    bit         bias_unsure;
     int         wb_inflight;
   endclass
 
@@ -527,6 +542,17 @@ package rdc_ref_pkg;
     stamp_t      t;
   endclass
 
+  // Speculative beats of one line found open together beyond the per-miss
+  // limit, judged once every one of them has its event
+  class limit_check;
+    int    ports[$];
+    line_t line;
+    int    ids[$];
+    bit    resolved[$];
+    bit    stale[$];
+    string detail;
+  endclass
+
   // ---------------------------------------------------------------------------
   // Construction and reset
 
@@ -552,6 +578,7 @@ package rdc_ref_pkg;
     dm_w_early.delete();
     dm_wr_out.delete();
     ev_presented = 0;
+    limit_checks.delete();
     for (int p = 0; p < REF_PORTS; p++) begin
       rd_q[p].delete();
       aw_q[p].delete();
@@ -582,6 +609,7 @@ package rdc_ref_pkg;
       ls.dm_writes = 0;
       ls.dm_fails = 0;
       ls.dev_line = 0;
+      ls.bias_unsure = 0;
       ls.wb_inflight = 0;
     end
 
@@ -951,7 +979,8 @@ package rdc_ref_pkg;
       if (s.valid)
         fail($sformatf("port %0d reused speculation ID %0d before its event", port,
                        ruser[5:0]));
-      if (bias_of(line) == REF_BIAS_DEVICE)
+      // A beat of a host fill from before a flip to device can still leave after it
+      if (bias_of(line) == REF_BIAS_DEVICE && !host_filled(ls))
         fail($sformatf("speculative beat for device-bias %s on port %0d", line_str(line),
                        port));
       s.valid = 1;
@@ -959,6 +988,7 @@ package rdc_ref_pkg;
       s.data = data;
       s.rs = b.rs;
       s.tr = now();
+      spec_limit_take(port, int'(ruser[5:0]), line);
     end else begin
       if (ruser !== 7'd0) fail($sformatf("RUSER 0x%0h on a final beat, port %0d", ruser, port));
       check_value($sformatf("read on port %0d", port), line, data, b.rs, now(), b.rs, now(),
@@ -1108,12 +1138,14 @@ package rdc_ref_pkg;
       return;
     end
     s.valid = 0;
+    spec_limit_give(port, int'(spec_id), squash);
     trace($sformatf("%s port %0d ID %0d %s", squash ? "squash" : "commit", port, spec_id,
                     line_str(s.line)));
     if (s.tr == now())
       fail($sformatf("sideband event on port %0d ID %0d in the cycle of its R beat", port,
                      spec_id));
     if (squash) begin
+      squash_cause_check(port, spec_id, s);
       n_squashes++;
       if (live_reg[REF_REG_CTRL][0]) squash_count++;
       return;
@@ -1424,6 +1456,7 @@ package rdc_ref_pkg;
     // SnpInv before GO poisons the attempt
     if (s.pending && opcode == REF_SNP_INV) ls.cur.poisoned = 1;
     if (s.device_bias) protocol_cause = 1;
+    snoop_after_earlier(s);
     snoop_q.push_back(s);
   endfunction
 
@@ -1577,6 +1610,7 @@ package rdc_ref_pkg;
       return;
     end
     ls.dev_line = 1;
+    ls.bias_unsure = 0;
     if (!ls.base_known && !$isunknown(data)) begin
       ls.base_known = 1;
       ls.base_data = data;
@@ -1948,6 +1982,125 @@ package rdc_ref_pkg;
   endfunction
 
   // ---------------------------------------------------------------------------
+  // Speculation limits, snoop chains and dirty lines at the end of a test
+
+  // Count a speculative beat against its line. A miss takes at most 4 merged
+  // requests from all ports together, so at most 4 speculative beats of a line
+  // are open, except beats of an earlier, discarded attempt that still wait for
+  // their squash. Which is which is known only from the events, so an excess is
+  // judged once all its beats have resolved.
+  function void rdc_ref::spec_limit_take(input int port, input int spec_id, input line_t line);
+    line_rec ls = get_line(line);
+    limit_check c;
+    int open_count = 0;
+    spec_attempt[port][spec_id] = (ls.cur != null) ? ls.cur :
+        ((ls.attempts.size() > 0) ? ls.attempts[ls.attempts.size()-1] : null);
+    for (int p = 0; p < REF_PORTS; p++) begin
+      for (int i = 0; i < REF_SPEC_IDS; i++) begin
+        if (spec[p][i].valid && spec[p][i].line == line) open_count++;
+      end
+    end
+    if (open_count <= REF_SPEC_PER_MISS) return;
+    c = new();
+    c.line = line;
+    c.detail = "";
+    for (int p = 0; p < REF_PORTS; p++) begin
+      for (int i = 0; i < REF_SPEC_IDS; i++) begin
+        if (spec[p][i].valid && spec[p][i].line == line) begin
+          c.ports.push_back(p);
+          c.ids.push_back(i);
+          c.resolved.push_back(0);
+          c.stale.push_back(0);
+          c.detail = {c.detail, $sformatf(" port %0d ID %0d (read at %0t, R at %0t)", p, i,
+                                          spec[p][i].rs, spec[p][i].tr)};
+        end
+      end
+    end
+    limit_checks.push_back(c);
+  endfunction
+
+  // A squash of a beat whose attempt at the R beat was neither poisoned nor
+  // retried shows that the beat came from an earlier attempt
+  function void rdc_ref::spec_limit_give(input int port, input int spec_id, input bit squash);
+    attempt_rec a = spec_attempt[port][spec_id];
+    bit stale = squash && a != null && !a.poisoned && !a.retried;
+    spec_attempt[port][spec_id] = null;
+    for (int k = limit_checks.size() - 1; k >= 0; k--) begin
+      limit_check c = limit_checks[k];
+      bit done = 1;
+      int current = 0;
+      foreach (c.ids[i]) begin
+        if (c.ports[i] == port && c.ids[i] == spec_id && !c.resolved[i]) begin
+          c.resolved[i] = 1;
+          c.stale[i] = stale;
+        end
+        if (!c.resolved[i]) done = 0;
+        else if (!c.stale[i]) current++;
+      end
+      if (!done) continue;
+      if (current > REF_SPEC_PER_MISS)
+        fail($sformatf("%0d speculative beats of %s were open, more than the %0d merged requests of a miss:%s",
+                       current, line_str(c.line), REF_SPEC_PER_MISS, c.detail));
+      limit_checks.delete(k);
+    end
+  endfunction
+
+  // A snoop accepted while an earlier snoop of its line is unanswered finds the
+  // state that the earlier one leaves, because snoops apply in arrival order
+  function void rdc_ref::snoop_after_earlier(input snoop_rec s);
+    foreach (snoop_q[i]) begin
+      snoop_rec e = snoop_q[i];
+      if (e.line != s.line || e.device_bias || e.pending) continue;
+      case (e.opcode)
+        REF_SNP_INV: begin
+          s.state = REF_ST_I;
+          s.dirty = 0;
+          s.owe_clean = 0;
+        end
+        REF_SNP_DATA: begin
+          if (s.state != REF_ST_I) s.state = REF_ST_S;
+          s.dirty = 0;
+          s.owe_clean = 0;
+        end
+        default: begin
+          if (s.state == REF_ST_M) s.state = REF_ST_E;
+          s.dirty = 0;
+        end
+      endcase
+    end
+  endfunction
+
+  // After the testbench has snooped every held line away, no host-bias line may
+  // still be dirty: each one reached the host by DirtyEvict or RspFwdM
+  function void rdc_ref::check_dirty_home();
+    foreach (lines[l]) begin
+      if (!is_host_bias(l)) continue;
+      if (lines[l].dirty || lines[l].wr_inflight > 0)
+        fail($sformatf("dirty %s never reached the host", line_str(l)));
+    end
+  endfunction
+
+  // A squash needs a cause: an attempt of the line that started before the beat
+  // and was poisoned or answered GO-Retry
+  function void rdc_ref::squash_cause_check(input int port, input logic [5:0] spec_id,
+                                            input spec_rec s);
+    line_rec ls = get_line(s.line);
+    foreach (ls.attempts[i]) begin
+      if ((ls.attempts[i].poisoned || ls.attempts[i].retried) && ls.attempts[i].req_t < s.tr)
+        return;
+    end
+    if (ls.attempts.size() < REF_ATTEMPT_HIST)
+      fail($sformatf("squash on port %0d ID %0d for %s, which no SnpInv or GO-Retry discarded",
+                     port, spec_id, line_str(s.line)));
+  endfunction
+
+  // State the model believes the device holds a line in
+  function int rdc_ref::held_state(input line_t line);
+    if (!lines.exists(line)) return REF_ST_I;
+    return lines[line].state;
+  endfunction
+
+  // ---------------------------------------------------------------------------
   // End of test
 
   function void rdc_ref::check_end(input bit expect_clean);
@@ -2097,7 +2250,10 @@ package rdc_ref_pkg;
     // A flip decides the bias of every copy in its region
     if (op_kind == OP_FLIP) begin
       foreach (lines[l]) begin
-        if (in_op_range(l)) lines[l].dev_line = flip_target;
+        if (in_op_range(l)) begin
+          lines[l].dev_line = flip_target;
+          lines[l].bias_unsure = 0;
+        end
       end
     end
     op_owed.delete();
@@ -2120,14 +2276,14 @@ package rdc_ref_pkg;
   endfunction
 
   function void rdc_ref::flip_ev_check(input line_rec ls, input int opcode);
-    if (ls.dev_line && !ls.owe_clean)
+    if (ls.dev_line && !ls.owe_clean && !ls.bias_unsure)
       fail($sformatf("%s of %s, a device-bias line", opcode == REF_DIRTY_EVICT ? "DirtyEvict" :
                      "CleanEvict", line_str(ls.line)));
   endfunction
 
   function void rdc_ref::flip_dm_check(input line_rec ls);
     bit [1:0] bias = bias_of(ls.line);
-    if (!ls.dev_line && bias != REF_BIAS_TO_DEVICE && bias != REF_BIAS_DEVICE)
+    if (!ls.dev_line && !ls.bias_unsure && bias != REF_BIAS_TO_DEVICE && bias != REF_BIAS_DEVICE)
       fail($sformatf("device-memory write of %s, a host-bias line", line_str(ls.line)));
   endfunction
 
@@ -2138,12 +2294,22 @@ package rdc_ref_pkg;
         ls.wr_inflight == 0;
   endfunction
 
-  // A RdShared to a TO_DEVICE region comes from a lookup that saw the old
-  // state; phase 1 drains it before the walk, so its fill is host-bias and
-  // can leave with CleanEvict until the walk marks it
+  // A fill requested during a host-to-device flip is device-bias, except one
+  // from a lookup that saw the old state: RdShared, or any request presented
+  // soon after the commit, whose bias the model cannot tell
+  function bit rdc_ref::host_filled(input line_rec ls);
+    foreach (ls.attempts[i]) begin
+      if (ls.attempts[i].data_seen && ls.attempts[i].region_bias == REF_BIAS_TO_DEVICE) return 1;
+    end
+    return 0;
+  endfunction
+
   function void rdc_ref::flip_go(input attempt_rec a);
     line_rec ls = get_line(a.line);
-    ls.dev_line = a.region_bias == REF_BIAS_TO_DEVICE && a.opcode != REF_RD_SHARED;
+    bit to_device = a.region_bias == REF_BIAS_TO_DEVICE && a.opcode != REF_RD_SHARED;
+    bit early = a.req_t <= op_start_t + REF_OLD_STATE;
+    ls.dev_line = to_device && !early;
+    ls.bias_unsure = to_device && early;
   endfunction
 
   function void rdc_ref::op_status_read(input logic [31:0] data);

@@ -96,6 +96,7 @@
     bias_shadow[region] = to_device;
     op_flip_region = region;
     op_flip_to_device = to_device;
+    if (to_device) u_host.to_device_region = region;
     if (!to_device) begin
       device_bias[region] = 1'b0;
       if (op_watch_region == region) op_watch_region = -1;
@@ -139,6 +140,7 @@
     if (op_flip_region >= 0 && op_flip_to_device) begin
       device_bias[op_flip_region] = 1'b1;
       op_watch_region = op_flip_region;
+      u_host.to_device_region = -1;
     end
     if (!quiet) $display("%0d: operation ended after %0d cycles", cycle, cycles);
   endtask
@@ -178,6 +180,7 @@
     tb_addr_t host_only[$];
     tb_addr_t pending[$];
     tb_addr_t region_rw[$];
+    tb_addr_t snooped[$];
     tb_line_t m_values[$];
     tb_addr_t victim;
     tb_line_t data;
@@ -209,6 +212,9 @@
       s_lines.push_back(region_addr(region, 4000 + 11 * index));
       host_only.push_back(region_addr(region, 6000 + 13 * index));
       m_values.push_back(value_pattern(3000 + index));
+    end
+    for (int index = 0; index < 4; index++) begin
+      snooped.push_back(region_addr(region, 14000 + 5 * index));
     end
     foreach (e_lines[index]) read_line(index % 4, e_lines[index], data);
     foreach (m_lines[index]) begin
@@ -294,6 +300,19 @@
             end
           end
           repeat (500) @(posedge clk);
+        end
+
+        // A host core shares lines the flip has filled; a port then writes them
+        foreach (snooped[index]) begin
+          tb_laddr_t line;
+          line = line_of(snooped[index]);
+          read_line(index % 4, snooped[index], data);
+          if (!u_host.core_read(line, 1'b0)) tb_error("host core read of a region line not queued");
+          while (u_host.core_pending(line)) @(posedge clk);
+          write_line(index % 4, snooped[index], value_pattern(3300 + index));
+          if (u_host.host_has_copy(line)) begin
+            tb_error($sformatf("host still shares line 0x%0h after a write during the flip", line));
+          end
         end
         op_wait(flip_cycles);
         traffic_stop = 1'b1;
@@ -1341,6 +1360,23 @@
     if (flip_cycles < 0) tb_error("the flip never ended");
   endtask
 
+  // After a flip to device the host keeps no copy of the region
+  task automatic expect_no_host_copy(int region);
+    int copies;
+    copies = 0;
+    for (int index = 0; index < REGION_LINES; index++) begin
+      if (u_host.host_has_copy(region_line(region, index))) begin
+        if (copies < 4) begin
+          $display("%0d: host still holds line 0x%0h after the flip of region %0d", cycle,
+                   region_line(region, index), region);
+        end
+        copies++;
+      end
+    end
+    expect_count($sformatf("lines of region %0d the host holds after its flip to device", region),
+                 copies, 0);
+  endtask
+
   // Random flips, range operations and mask changes under random traffic
 
   task automatic test_reconfig_random();
@@ -1356,7 +1392,7 @@
     if (!$value$plusargs("OPS=%d", operations)) operations = 10;
     regions = '{1, 2, 3, 4};
     device = '{1'b1, 1'b1, 1'b0, 1'b0};
-    op_setup(1 + int'(trand(4)));
+    op_setup(2 + int'(trand(3)));
     set_region_bias(regions[0], 1'b1);
     set_region_bias(regions[1], 1'b1);
 
@@ -1385,7 +1421,7 @@
     u_host.gap_snoop_percent = int'(trand(20));
     u_host.retry_percent = int'(trand(6));
     u_host.shared_percent = int'(trand(30));
-    set_host_latency(2, 10 + int'(trand(30)), int'(trand(10)), int'(trand(100)));
+    set_host_latency(2, 6 + int'(trand(14)), int'(trand(6)), int'(trand(100)));
     set_backpressure(70 + int'(trand(31)));
     u_dmem.min_latency = 2;
     u_dmem.max_latency = 10 + int'(trand(40));
@@ -1402,16 +1438,22 @@
       begin
         for (int step = 0; step < operations; step++) begin
           int roll;
+          int pick;
+          pick = -1;
           repeat (200 + trand(600)) @(posedge clk);
           roll = int'(trand(100));
           if (roll < 35) begin
-            int pick;
             pick = int'(trand(4));
-            if (!device[pick] && to_device_flips >= 2) pick = device[0] ? 0 : 1;
+            if (!device[pick] && to_device_flips >= 1) begin
+              pick = device[0] ? 0 : (device[1] ? 1 : -1);
+            end
+          end
+          if (roll < 35 && pick >= 0) begin
             if (!device[pick]) to_device_flips++;
             flip_start(regions[pick], !device[pick]);
             device[pick] = !device[pick];
-            op_wait(op_cycles);
+            op_wait(op_cycles, 600000);
+            if (device[pick]) expect_no_host_copy(regions[pick]);
           end else if (roll < 75) begin
             int sizes[5];
             int log2_bytes;

@@ -361,7 +361,7 @@
     if (changes) begin
       reconf_state[region] = to_device ? BIAS_CODE_TO_DEVICE : BIAS_CODE_TO_HOST;
       bias_shadow[region] = to_device;
-      to_device_flip[region] = to_device;
+      if (to_device) u_host.to_device_region = region;
       if (!to_device) begin
         device_bias[region] = 1'b0;
         u_host.forget_lines(region_line(region, 0), REGION_LINES);
@@ -392,7 +392,7 @@
     end
     reconf_state[region] = to_device ? BIAS_CODE_DEVICE : BIAS_CODE_HOST;
     device_bias[region] = to_device;
-    to_device_flip[region] = 1'b0;
+    u_host.to_device_region = -1;
     reconf_quiet[region] = 1'b0;
   endtask
 
@@ -653,7 +653,7 @@
     reg_write(REG_FLIP_CMD, {1'b1, 22'd0, 1'b1, 8'd2});
     commit();
     start_cycle = cycle;
-    to_device_flip[2] = 1'b1;
+    u_host.to_device_region = 2;
     bias_shadow[2] = 1'b1;
     expect_started("flip");
 
@@ -684,7 +684,7 @@
 
     // The flip ends with no host copy left
     reconf_wait(2, "flip of region 2 to device", start_cycle);
-    to_device_flip[2] = 1'b0;
+    u_host.to_device_region = -1;
     device_bias[2] = 1'b1;
     if (u_host.host_has_copy(line_of(line))) begin
       tb_error("the host still holds a line of the region after the flip to device");

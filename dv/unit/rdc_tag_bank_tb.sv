@@ -371,7 +371,7 @@ module rdc_tag_bank_tb;
     walk_wbb_avail_now &= walk_wbb_cnt < walk_q;
   end
 
-  // Device bias for lines whose two top address bits are set; one region can flip
+  // Device bias for lines whose two top address bits are set, and one region that can flip
   localparam int REGION_LINE_LSB = 15;
 
   bit                                    flip_on;
@@ -1286,7 +1286,7 @@ module rdc_tag_bank_tb;
     srv_on = 1'b0;
   endtask
 
-  // Quota of one walker entry, seen one cycle late; held entries stop the walk
+  // Quota of one walker entry, seen one cycle late, and held entries stop the walk
   task automatic t_walk_quota();
     int way;
     int n;
@@ -1344,7 +1344,7 @@ module rdc_tag_bank_tb;
     install_as(0, 3, h, LINE_E, 1'b0, pattern(333), way);
     srv_on  = 1'b1;
     srv_lat = 4;
-    // Snapshot: the region is held, hits included; other lines are served
+    // Snapshot holds the region, hits included, and serves other lines
     flip_bias  = BIAS_TO_HOST;
     walk.op    = WALK_TO_HOST;
     walk.base  = rline(120, 0, 0);
@@ -1552,7 +1552,7 @@ module rdc_tag_bank_tb;
     walk.op    = WALK_NONE;
     flip_bias  = BIAS_DEVICE;
     step(2);
-    // The S line kept its data; E, M and the upgraded line are device-bias now
+    // Check the upgraded line kept its data and that E, M and it are device-bias
     send(2, 2, ls);
     settle();
     expect_read(2, 2, pattern(342), "upgraded line keeps its data");
@@ -1629,28 +1629,170 @@ module rdc_tag_bank_tb;
       walk.phase = PHASE_IDLE;
       walk.op    = WALK_NONE;
     end
-    // A victim handed off just ahead of the walk op does not leave twice
+    // A victim handed off one or two cycles ahead of the walk op leaves once,
+    // and a line snooped away two cycles ahead is not walked
+    for (int gap = 0; gap < 3; gap++) begin
+      walk_reset();
+      lz = rline(151, 0, 31);
+      install_as(0, 0, lz, LINE_M, 1'b0, pattern(363 + gap), way);
+      way_mask[5] = 16'(1 << way);
+      srv_on = 1'b1;
+      srv_lat = 4;
+      walk.op = WALK_INVAL;
+      walk.base = rline(151, 0, 0);
+      walk.mask = REGION_MASK;
+      walk.phase = PHASE_WALK;
+      walk.start = 1'b1;
+      step();
+      walk.start = 1'b0;
+      wait_walker_at(31);
+      if (gap == 2) begin
+        send_snp(7, lz, SNP_INV);
+        // Let the port ready see the snoop gone before the next request
+        #1;
+      end else begin
+        send(1, 2, mk_line(7000, 31), 1'b0, 5);
+      end
+      if (gap >= 1) begin
+        send(1, 3, mk_line(7100, 99));
+      end
+      walk_wait(4000, n);
+      step(10);
+      if (gap == 2) begin
+        check(snp_log[7].rsp == RSP_FWD_M && snp_data_log[7] == pattern(365),
+              "snooped line answered with its data");
+        check(vlog.size() == 0, $sformatf("snooped line not walked, %0d victims", vlog.size()));
+      end else begin
+        check(vlog.size() == 1 && !vlog[0].walk && vlog[0].data == pattern(363 + gap), $sformatf(
+              "gap %0d: victim of a miss leaves once, %0d victims", gap, vlog.size()));
+      end
+      walk.phase = PHASE_IDLE;
+      walk.op    = WALK_NONE;
+    end
+    srv_on = 1'b0;
+  endtask
+
+
+  // A request parked with WAIT_NOW is sent again until it is served
+  task automatic send_until_served(input int port, input int slot,
+                                   input logic [LINE_ADDR_W-1:0] line, input int part,
+                                   output int tries);
+    int key;
+    key   = port * SLOTS + slot;
+    tries = 0;
+    do begin
+      send(port, slot, line, 1'b0, part);
+      settle();
+      tries++;
+    end while (res_n[key] == 1 && res_log[key].kind == RES_PARK &&
+               res_log[key].wait_kind == WAIT_NOW && tries < 4);
+  endtask
+
+  // Victim choice right behind a recency update and behind a way-mask change
+  task automatic t_victim_behind();
+    int way_a, way_b, tries, n;
+    mshr_cmd_t c;
+    logic [LINE_ADDR_W-1:0] la, lb;
+    $display("[%0d] victim choice right behind a touch and a mask change", cycle);
     walk_reset();
-    lz = rline(151, 0, 31);
-    install_as(0, 0, lz, LINE_M, 1'b0, pattern(363), way);
-    way_mask[5] = 16'(1 << way);
-    srv_on  = 1'b1;
-    srv_lat = 4;
-    walk.op    = WALK_INVAL;
-    walk.base  = rline(151, 0, 0);
+    way_mask[3] = 16'h0003;
+    la = mk_line(8000, 44);
+    lb = mk_line(8001, 44);
+    install_as(0, 0, la, LINE_M, 1'b0, pattern(370), way_a, 3);
+    install_as(0, 1, lb, LINE_M, 1'b0, pattern(371), way_b, 3);
+    // B was filled last, so a read of A just ahead makes B the victim
+    n = vlog.size();
+    send(1, 0, la);
+    send_until_served(1, 1, mk_line(8002, 44), 3, tries);
+    expect_read(1, 0, pattern(370), "touch just ahead of the miss");
+    expect_cmd(1, 1, MCMD_ALLOC, c, "miss right behind a touch");
+    check(int'(c.way) == way_b, "victim is the way not touched");
+    check(vlog.size() == n + 1 && vlog[$].line == bank_line(lb) && vlog[$].data == pattern(371),
+          $sformatf("dirty victim B with its data after %0d tries", tries));
+    // A mask changed while the miss is in flight applies to its victim
+    way_mask[4] = 16'h0003;
+    send(2, 0, mk_line(8003, 45), 1'b0, 4);
+    way_mask[4] = 16'h0030;
+    settle();
+    if (res_n[2*SLOTS] == 1) begin
+      expect_park(2, 0, WAIT_NOW, 0, "miss behind a mask change looks again");
+      send(2, 0, mk_line(8003, 45), 1'b0, 4);
+      settle();
+    end
+    expect_cmd(2, 0, MCMD_ALLOC, c, "miss under the new mask");
+    check(c.way inside {4'd4, 4'd5}, $sformatf("victim way %0d inside the new mask", c.way));
+    way_mask = '1;
+  endtask
+
+
+  // More held sets than the urgent list holds, then a reset in mid-walk
+  task automatic t_walk_urgent_full();
+    int way;
+    int n;
+    int order[$];
+    int i;
+    logic [LINE_ADDR_W-1:0] l[6];
+    $display("[%0d] walk: urgent list overflow and reset in mid-walk", cycle);
+    walk_reset();
+    flip_on     = 1'b1;
+    flip_region = (LINE_ADDR_W - REGION_LINE_LSB)'(160);
+    flip_bias   = BIAS_DEVICE;
+    for (int k = 0; k < 6; k++) begin
+      l[k] = rline(160, k, 250 - k);
+      install_as(0, k, l[k], LINE_M, 1'b1, pattern(380 + k), way);
+    end
+    srv_on     = 1'b1;
+    srv_lat    = 2;
+    flip_bias  = BIAS_TO_HOST;
+    walk.op    = WALK_TO_HOST;
+    walk.base  = rline(160, 0, 0);
     walk.mask  = REGION_MASK;
     walk.phase = PHASE_WALK;
     walk.start = 1'b1;
     step();
     walk.start = 1'b0;
-    wait_walker_at(31);
-    send(1, 2, mk_line(7000, 31), 1'b0, 5);
-    walk_wait(4000, n);
-    step(10);
-    check(vlog.size() == 1 && !vlog[0].walk && vlog[0].data == pattern(363), $sformatf(
-          "victim of a miss leaves once, %0d victims", vlog.size()));
+    for (int k = 0; k < 6; k++) begin
+      send(1, k, l[k]);
+    end
+    settle();
+    for (int k = 0; k < 6; k++) begin
+      expect_park(1, k, WAIT_HOLD, 0, $sformatf("held set %0d", 250 - k));
+    end
+    // The first four held sets are walked ahead of the set order
+    n = 0;
+    while (vlog.size() < 4 && n < 400) begin
+      step();
+      n++;
+    end
+    step(2);
+    check(vlog.size() >= 4, "four urgent sets walked");
+    for (int k = 0; k < 4; k++) begin
+      i = vlog_find(l[k], 0);
+      check(i >= 0 && i < 4 && vlog[i].kind == VICT_DM_WRITE && vlog[i].data == pattern(380 + k),
+            $sformatf("urgent set %0d walked first", 250 - k));
+    end
+    check(!walk_done, "walk still running");
+    // Reset in mid-walk: the walker stops and the next walk starts afresh
+    rst_n = 1'b0;
+    step(3);
+    rst_n = 1'b1;
+    check(!walk_done && !wake_hold, "walk done and wake low in reset");
+    while (!init_done) begin
+      check(!walk_done, "no walk done during the reset walk");
+      step();
+    end
+    n = vlog.size();
+    step(50);
+    check(vlog.size() == n && !walk_done, "no walk after reset until a start");
+    walk.start = 1'b1;
+    step();
+    walk.start = 1'b0;
+    walk_wait(4000, i);
+    check(vlog.size() == n, "the cache is empty after reset");
     walk.phase = PHASE_IDLE;
     walk.op    = WALK_NONE;
+    flip_bias  = BIAS_HOST;
+    flip_on    = 1'b0;
     srv_on     = 1'b0;
   endtask
 
@@ -2091,6 +2233,8 @@ module rdc_tag_bank_tb;
     t_walk_to_device();
     t_walk_rate();
     t_walk_bypass();
+    t_victim_behind();
+    t_walk_urgent_full();
     t_random(4000);
     t_random(30000, 1'b1);
     step(5);
