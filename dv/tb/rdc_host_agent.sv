@@ -95,6 +95,7 @@ module rdc_host_agent
     bit expect_clean;
     bit evicted;
     bit evicted_dirty;
+    bit to_device_flip;
     int grants_before;
     longint accept_cycle;
   } snoop_t;
@@ -297,6 +298,7 @@ module rdc_host_agent
     snoop.evicted = 1'b0;
     snoop.evicted_dirty = 1'b0;
     snoop.grants_before = 0;
+    snoop.to_device_flip = 1'b0;
     snoop.accept_cycle = 0;
     core_busy[line] = 1'b1;
     snoop_tx_q.push_back(snoop);
@@ -625,6 +627,7 @@ module rdc_host_agent
     snoop.pending = line_pending(line);
     snoop.expect_clean = expect_clean_evict.exists(line);
     snoop.grants_before = grants_of(line);
+    snoop.to_device_flip = in_to_device_region(line);
     snoop_count++;
     if (verbose)
       $display(
@@ -683,6 +686,8 @@ module rdc_host_agent
       legal = 1'b1;
     end else if (snoop.evicted) begin
       legal = (snoop.opcode == SNP_CUR) || (opcode == RSP_I);
+    end else if (snoop.to_device_flip && opcode == RSP_I) begin
+      legal = 1'b1;
     end else if (snoop.pending) begin
       legal = (opcode == RSP_I) || (opcode == RSP_S && snoop.opcode != SNP_INV &&
                                     snoop.view_before == VIEW_S);

@@ -1930,6 +1930,7 @@
 
   `include "rdc_tests_flip.svh"
   `include "rdc_tests_race.svh"
+  `include "rdc_tests_reconf.svh"
 
   // Select a test by name
   task automatic run_test(string name);
@@ -1989,6 +1990,8 @@
       "measure_merged_first_beat": test_measure_merged_first_beat();
       "snoop_around_go_data": test_snoop_around_go_data();
       "spec_event_order": test_spec_event_order();
+      "reconf_random": test_reconf_random();
+      "reconf_case_1": test_reconf_case_1();
       default: tb_error($sformatf("no test named %s", name));
     endcase
   endtask
