@@ -37,6 +37,9 @@ module rdc_dispatch
     output logic   [NUM_PORTS-1:0][  GMSHR_W-1:0] o_spec_alloc_mshr,
     output epoch_t [NUM_PORTS-1:0]                o_spec_alloc_epoch,
 
+    // Current epoch of every MSHR
+    input epoch_t [NUM_BANKS-1:0][MSHRS-1:0] i_epoch,
+
     // Slot results to the ports
     output logic      [NUM_PORTS-1:0]             o_port_res_valid,
     output port_res_t [NUM_PORTS-1:0]             o_port_res,
@@ -46,29 +49,34 @@ module rdc_dispatch
   localparam int DLV_WAIT_LIMIT = 8;
   localparam int DLV_WAIT_W = $clog2(DLV_WAIT_LIMIT + 1);
 
-  logic [   BANK_W-1:0]                                diag_r;
-  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0]                match_req;
-  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0]                grant;
-  logic [NUM_BANKS-1:0]                                bank_taken;
-  logic [NUM_BANKS-1:0][ NUM_PORTS-1:0][NUM_BANKS-1:0] wave_grant;
-  logic [NUM_BANKS-1:0][ NUM_PORTS-1:0]                wave_port_used;
-  logic [NUM_BANKS-1:0][ NUM_BANKS-1:0]                wave_bank_used;
-  logic [   BANK_W-1:0]                                cell_bank;
-  logic [NUM_PORTS-1:0]                                hole;
-  logic [NUM_BANKS-1:0][    PORT_W-1:0]                wdata_sel_r;
-  logic [NUM_BANKS-1:0]                                wdata_due_r;
+  logic   [   BANK_W-1:0]                                diag_r;
+  logic   [NUM_PORTS-1:0][ NUM_BANKS-1:0]                match_req;
+  logic   [NUM_PORTS-1:0][ NUM_BANKS-1:0]                grant;
+  logic   [NUM_BANKS-1:0]                                bank_taken;
+  logic   [NUM_BANKS-1:0][ NUM_PORTS-1:0][NUM_BANKS-1:0] wave_grant;
+  logic   [NUM_BANKS-1:0][ NUM_PORTS-1:0]                wave_port_used;
+  logic   [NUM_BANKS-1:0][ NUM_BANKS-1:0]                wave_bank_used;
+  logic   [   BANK_W-1:0]                                cell_bank;
+  logic   [NUM_PORTS-1:0]                                hole;
+  logic   [NUM_BANKS-1:0][    PORT_W-1:0]                wdata_sel_r;
+  logic   [NUM_BANKS-1:0]                                wdata_due_r;
 
   // Result crossbar
-  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0]                pipe_hit;
-  logic [NUM_PORTS-1:0]                                pipe_valid;
-  logic [NUM_PORTS-1:0][    BANK_W-1:0]                pipe_bank;
-  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0]                dlv_req;
-  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0]                dlv_arb_req;
-  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0]                dlv_grant;
-  logic [NUM_PORTS-1:0][    BANK_W-1:0]                dlv_bank;
-  logic [NUM_PORTS-1:0]                                dlv_valid;
-  logic [NUM_PORTS-1:0][DLV_WAIT_W-1:0]                dlv_wait_r;
-  logic [NUM_PORTS-1:0]                                hole_last_r;
+  logic   [NUM_PORTS-1:0][ NUM_BANKS-1:0]                pipe_hit;
+  logic   [NUM_PORTS-1:0]                                pipe_valid;
+  logic   [NUM_PORTS-1:0][    BANK_W-1:0]                pipe_bank;
+  logic   [NUM_PORTS-1:0][ NUM_BANKS-1:0]                dlv_req;
+  logic   [NUM_PORTS-1:0][ NUM_BANKS-1:0]                dlv_arb_req;
+  logic   [NUM_PORTS-1:0][ NUM_BANKS-1:0]                dlv_grant;
+  logic   [NUM_PORTS-1:0][    BANK_W-1:0]                dlv_bank;
+  logic   [NUM_PORTS-1:0]                                dlv_valid;
+  logic   [NUM_PORTS-1:0][DLV_WAIT_W-1:0]                dlv_wait_r;
+  logic   [NUM_PORTS-1:0]                                hole_last_r;
+  logic   [NUM_BANKS-1:0]                                dlv_held;
+  epoch_t [NUM_BANKS-1:0]                                dlv_epoch;
+  logic   [NUM_BANKS-1:0]                                dlv_go_now;
+  logic   [NUM_BANKS-1:0]                                dlv_final_r;
+  logic   [NUM_BANKS-1:0]                                dlv_spec;
 
   // Bank of a port's cell on a step of the wavefront, as an unsigned index
   function automatic logic [BANK_W-1:0] wave_bank(input int port, input int first, input int step);
@@ -153,13 +161,37 @@ module rdc_dispatch
     end
   end
 
+  // Mark a held speculative delivery final once its own attempt has GO. The flag is taken
+  // from the cycle before, so that the epoch select stays out of the arbiter. It stays
+  // right because a held delivery is stable and keeps its MSHR busy, and an attempt with
+  // GO can no longer be poisoned or retried.
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      dlv_epoch[b]  = i_epoch[b][i_dlv[b].mshr];
+      dlv_go_now[b] = dlv_epoch[b].go && (dlv_epoch[b].attempt == i_dlv[b].epoch.attempt);
+      dlv_spec[b]   = i_dlv[b].spec && !dlv_final_r[b];
+    end
+  end
+
+  assign dlv_held = i_dlv_valid & ~o_dlv_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dlv_final_r <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        dlv_final_r[b] <= dlv_held[b] && i_dlv[b].spec && dlv_go_now[b];
+      end
+    end
+  end
+
   // Give pipeline results priority and pick one delivery per port otherwise
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       pipe_bank[p] = '0;
       for (int b = 0; b < NUM_BANKS; b++) begin
         pipe_hit[p][b] = i_bank_res_valid[b] && (i_bank_res[b].port == PORT_W'(p));
-        dlv_req[p][b] = i_dlv_valid[b] && (i_dlv[b].port == PORT_W'(p)) && (!i_dlv[b].spec || i_spec_avail[p]);
+        dlv_req[p][b] = i_dlv_valid[b] && (i_dlv[b].port == PORT_W'(p)) && (!dlv_spec[b] || i_spec_avail[p]);
         if (pipe_hit[p][b]) begin
           pipe_bank[p] = BANK_W'(b);
         end
@@ -201,12 +233,12 @@ module rdc_dispatch
         o_port_res[p].slot = i_dlv[dlv_bank[p]].slot;
         o_port_res[p].kind = i_dlv[dlv_bank[p]].kind;
         o_port_res[p].resp = i_dlv[dlv_bank[p]].resp;
-        o_port_res[p].ruser = i_dlv[dlv_bank[p]].spec ? {1'b1, i_spec_id[p]} : '0;
+        o_port_res[p].ruser = dlv_spec[dlv_bank[p]] ? {1'b1, i_spec_id[p]} : '0;
         o_port_res[p].wait_kind = WAIT_NOW;
         o_port_res_data[p] = i_dlv_data[dlv_bank[p]];
       end
 
-      o_spec_alloc_valid[p] = dlv_valid[p] && i_dlv[dlv_bank[p]].spec;
+      o_spec_alloc_valid[p] = dlv_valid[p] && dlv_spec[dlv_bank[p]];
       o_spec_alloc_mshr[p]  = {dlv_bank[p], i_dlv[dlv_bank[p]].mshr};
       o_spec_alloc_epoch[p] = i_dlv[dlv_bank[p]].epoch;
     end
@@ -239,9 +271,6 @@ module rdc_dispatch
 
 `ifndef SYNTHESIS
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] grant_by_bank;
-  logic [NUM_BANKS-1:0] dlv_held;
-
-  assign dlv_held = i_dlv_valid & ~o_dlv_ready;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -276,6 +305,11 @@ module rdc_dispatch
     assert property (@(posedge i_clk) disable iff (!i_rst_n) dlv_held[b] |=> i_dlv_valid[b]);
     a_dlv_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) dlv_held[b] |=> $stable(i_dlv[b]));
+    a_final_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dlv_final_r[b] |-> i_dlv_valid[b] && i_dlv[b].spec);
+    a_final_go_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) dlv_final_r[b] |-> dlv_go_now[b]);
   end
 `endif
 

@@ -379,6 +379,7 @@ module rdc_top
       .o_spec_alloc_valid(spec_alloc_valid),
       .o_spec_alloc_mshr (spec_alloc_mshr),
       .o_spec_alloc_epoch(spec_alloc_epoch),
+      .i_epoch           (epoch),
       .o_port_res_valid  (port_res_valid),
       .o_port_res        (port_res),
       .o_port_res_data   (port_res_data)
