@@ -234,6 +234,15 @@ valid and ready. ``rdc_dispatch`` gives each port one delivery per cycle when
 no pipeline result arrives for it. A speculative delivery also takes a spec
 ID from ``rdc_spec`` in the same cycle.
 
+A speculative delivery that finds no free ID waits at ``rdc_dispatch``. Once
+the MSHR's current epoch shows GO for the attempt that the delivery was read
+under, its data is final, and it leaves without an ID and with ``RUSER`` equal
+to 0. ``rdc_dispatch`` compares the epochs in the cycle before, to keep the
+epoch select out of the delivery arbiter. This is safe because a waiting
+delivery does not change and keeps its MSHR busy, and an attempt that has GO
+can no longer be poisoned or retried. A delivery of a discarded attempt keeps
+waiting for an ID, which ``rdc_spec`` then squashes at once.
+
 Miss handling
 -------------
 

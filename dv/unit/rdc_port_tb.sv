@@ -97,6 +97,9 @@ module rdc_port_tb;
   int miss_min;
   int miss_max;
   int spurious_wake_rate;
+  int go_rate;
+  int full_bank;
+  int herd_bank;
 
   // AXI
   logic [NUM_PORTS-1:0] arvalid;
@@ -159,6 +162,7 @@ module rdc_port_tb;
   logic [NUM_PORTS-1:0] spec_alloc_valid;
   logic [NUM_PORTS-1:0][GMSHR_W-1:0] spec_alloc_mshr;
   epoch_t [NUM_PORTS-1:0] spec_alloc_epoch;
+  epoch_t [NUM_BANKS-1:0][MSHRS-1:0] epoch;
   wake_t [NUM_BANKS-1:0] wake;
 
   // Master queues and scoreboards
@@ -186,6 +190,19 @@ module rdc_port_tb;
   int bank_grants;
   int dlv_wait[NUM_BANKS];
   int dlv_wait_max;
+
+  // GO given to held deliveries: kind of the last epoch change and the cycle it was made
+  typedef enum int {
+    GO_NONE,
+    GO_OWN,
+    GO_POISON,
+    GO_LATER
+  } go_cmd_e;
+  go_cmd_e go_cmd[NUM_BANKS];
+  go_cmd_e go_done[NUM_BANKS];
+  int go_cycle[NUM_BANKS];
+  int go_released;
+  logic [RUSER_W-1:0] last_ruser[NUM_PORTS][IDS];
 
   // Latency probe
   int ar_cycle[NUM_PORTS];
@@ -273,6 +290,7 @@ module rdc_port_tb;
       .o_spec_alloc_valid(spec_alloc_valid),
       .o_spec_alloc_mshr (spec_alloc_mshr),
       .o_spec_alloc_epoch(spec_alloc_epoch),
+      .i_epoch           (epoch),
       .o_port_res_valid  (port_res_valid),
       .o_port_res        (port_res),
       .o_port_res_data   (port_res_data)
@@ -472,6 +490,7 @@ module rdc_port_tb;
       return;
     end
     exp = rexp_q[p][rid[p]].pop_front();
+    last_ruser[p][rid[p]] = ruser[p];
     if (rlast[p] !== exp.last) begin
       $error("port %0d: RLAST %0b, expected %0b (ID %0d line %h)", p, rlast[p], exp.last, rid[p],
              exp.line);
@@ -531,6 +550,7 @@ module rdc_port_tb;
       bank_req_ready <= '0;
       bank_res_valid <= '0;
       dlv_valid      <= '0;
+      epoch          <= '0;
       wake           <= '0;
       spec_avail     <= '0;
       spec_id        <= '0;
@@ -594,6 +614,12 @@ module rdc_port_tb;
       op.resp = AXI_RESP_SLVERR;
       op.due  = cyc + RES_DELAY;
       res_q[b].push_back(op);
+    end else if (full_bank == b) begin
+      // Every MSHR of this bank is busy
+      op.kind = RES_PARK;
+      op.wait_kind = WAIT_MSHR_ANY;
+      op.due = cyc + RES_DELAY;
+      res_q[b].push_back(op);
     end else if (may_park && $urandom_range(99) < park_rate) begin
       park_count[key_port][bank_req[b].slot]++;
       op.kind = RES_PARK;
@@ -656,15 +682,19 @@ module rdc_port_tb;
 
   task automatic drive_delivery(input int b);
     int pick;
+    logic [ATTEMPT_W-1:0] attempt;
     if (dlv_valid[b] && !dlv_ready[b]) begin
       dlv_wait[b]++;
       if (dlv_wait[b] > dlv_wait_max) begin
         dlv_wait_max = dlv_wait[b];
       end
+      change_epoch(b);
     end
     if (dlv_valid[b] && dlv_ready[b]) begin
+      check_released(b);
       dlv_valid[b] <= 1'b0;
       dlv_wait[b] = 0;
+      go_done[b]  = GO_NONE;
     end else if (!dlv_valid[b]) begin
       pick = -1;
       for (int i = 0; i < dlv_q[b].size(); i++) begin
@@ -680,10 +710,63 @@ module rdc_port_tb;
         dlv[b].resp  <= dlv_q[b][pick].resp;
         dlv[b].spec  <= dlv_q[b][pick].spec;
         dlv[b].mshr  <= MSHR_W'(pick);
-        dlv[b].epoch <= '0;
-        dlv_data[b]  <= mem_line(dlv_q[b][pick].line);
+        attempt = ATTEMPT_W'($urandom);
+        dlv[b].epoch <= '{attempt: attempt, go: 1'b0};
+        epoch[b][MSHR_W'(pick)] <= '{attempt: attempt, go: 1'b0};
+        dlv_data[b] <= mem_line(dlv_q[b][pick].line);
         dlv_q[b].delete(pick);
       end
+    end
+  endtask
+
+  // Change the epoch of a held speculative delivery: GO of its own attempt, poison, or GO
+  // of a later attempt after a poison. Only GO of its own attempt makes the data final.
+  task automatic change_epoch(input int b);
+    go_cmd_e cmd;
+    cmd = go_cmd[b];
+    go_cmd[b] = GO_NONE;
+    if (cmd == GO_NONE && dlv[b].spec && go_done[b] == GO_NONE && $urandom_range(
+            99
+        ) < go_rate) begin
+      cmd = go_cmd_e'($urandom_range(GO_LATER, GO_OWN));
+    end
+    if (cmd == GO_NONE || !dlv[b].spec || go_done[b] != GO_NONE) begin
+      return;
+    end
+    case (cmd)
+      GO_OWN:    epoch[b][dlv[b].mshr] <= '{attempt: dlv[b].epoch.attempt, go: 1'b1};
+      GO_POISON: epoch[b][dlv[b].mshr] <= '{attempt: dlv[b].epoch.attempt + 1'b1, go: 1'b0};
+      default:   epoch[b][dlv[b].mshr] <= '{attempt: dlv[b].epoch.attempt + 1'b1, go: 1'b1};
+    endcase
+    go_done[b]  = cmd;
+    go_cycle[b] = cyc;
+  endtask
+
+  // A delivery whose own attempt had GO while it was held must not take a speculation
+  // ID; in the first cycle of the new epoch it still may. A stale one stays speculative.
+  task automatic check_released(input int b);
+    int p;
+    p = int'(dlv[b].port);
+    if (!dlv[b].spec || go_done[b] == GO_NONE) begin
+      return;
+    end
+    if (port_res[p].slot != dlv[b].slot || !port_res_valid[p]) begin
+      $error("bank %0d: delivery taken but port %0d shows no result for slot %0d", b, p,
+             dlv[b].slot);
+      errors++;
+    end
+    if (go_done[b] == GO_OWN && cyc > go_cycle[b] + 1) begin
+      go_released++;
+      if (spec_alloc_valid[p] || port_res[p].ruser != '0) begin
+        $error("bank %0d: delivery to port %0d slot %0d sent speculatively %0d cycles after GO", b,
+               p, dlv[b].slot, cyc - go_cycle[b]);
+        errors++;
+      end
+    end
+    if (go_done[b] != GO_OWN && (!spec_alloc_valid[p] || !port_res[p].ruser[RUSER_W-1])) begin
+      $error("bank %0d: delivery of a discarded attempt to port %0d slot %0d sent as final", b, p,
+             dlv[b].slot);
+      errors++;
     end
   endtask
 
@@ -721,6 +804,9 @@ module rdc_port_tb;
         endcase
         wake_q.delete(i);
       end
+    end
+    if (herd_bank >= 0 && cyc % 4 == 0) begin
+      next[herd_bank].mshr_any = 1'b1;
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       if ($urandom_range(999) < spurious_wake_rate) begin
@@ -824,6 +910,9 @@ module rdc_port_tb;
     miss_min = 6;
     miss_max = 60;
     spurious_wake_rate = 0;
+    go_rate = 0;
+    full_bank = -1;
+    herd_bank = -1;
   endtask
 
   // Tests
@@ -1088,6 +1177,157 @@ module rdc_port_tb;
     wait_idle("bank stream");
   endtask
 
+  // A delivery held for want of a speculation ID is released by GO of its own attempt,
+  // without an ID. Deliveries of a poisoned attempt keep waiting for an ID.
+  task automatic test_go_release();
+    int   beats;
+    logic all_held;
+    $display("[%0d] held speculative deliveries and GO", cyc);
+    set_quiet();
+    spec_avail_rate = 0;
+    spec_rate = 100;
+    miss_min = 6;
+    miss_max = 6;
+    beats = r_beats;
+    go_released = 0;
+    for (int n = 0; n < NUM_BANKS + 1; n++) begin
+      send_read(0, n + 1, line_addr(REGION_MISS, n), 0);
+    end
+
+    // Let every bank hold a delivery
+    all_held = 1'b0;
+    for (int t = 0; t < 200 && !all_held; t++) begin
+      @(posedge clk);
+      all_held = dlv_valid == '1;
+    end
+    repeat (40) @(posedge clk);
+    if (!all_held || r_beats != beats || dlv_valid != '1) begin
+      $error("go release: deliveries not held without speculation IDs (valid %b, %0d beats)",
+             dlv_valid, r_beats - beats);
+      errors++;
+    end
+
+    // GO banks 0 and 3, poison bank 1, GO a later attempt on bank 2
+    go_cmd[0] = GO_OWN;
+    go_cmd[1] = GO_POISON;
+    go_cmd[2] = GO_LATER;
+    go_cmd[3] = GO_OWN;
+    repeat (12) @(posedge clk);
+    if (r_beats != beats + 2 || rexp_q[0][1].size() != 0 || rexp_q[0][4].size() != 0) begin
+      $error("go release: %0d beats after GO, expected the two reads with GO", r_beats - beats);
+      errors++;
+    end else if (last_ruser[0][1] != '0 || last_ruser[0][4] != '0) begin
+      $error("go release: RUSER %h and %h after GO, expected 0", last_ruser[0][1],
+             last_ruser[0][4]);
+      errors++;
+    end
+
+    // The next delivery of bank 0 has no GO and must wait
+    repeat (20) @(posedge clk);
+    if (r_beats != beats + 2) begin
+      $error("go release: %0d beats delivered without GO or speculation ID", r_beats - beats - 2);
+      errors++;
+    end
+
+    // Free the IDs: the rest leave speculatively
+    spec_avail_rate = 100;
+    wait_idle("go release");
+    for (int id = 2; id <= 5; id++) begin
+      if (id != 4 && !last_ruser[0][id][RUSER_W-1]) begin
+        $error("go release: read ID %0d without GO delivered with RUSER %h", id, last_ruser[0][id]);
+        errors++;
+      end
+    end
+    if (go_released != 2) begin
+      $error("go release: %0d deliveries checked after GO, expected 2", go_released);
+      errors++;
+    end
+  endtask
+
+  // Random GO, poison and later GO on held deliveries, with few speculation IDs
+  task automatic test_random_go(input int rounds);
+    $display("[%0d] random traffic, held deliveries given GO", cyc);
+    set_quiet();
+    rready_rate = 70;
+    miss_rate = 50;
+    spec_rate = 80;
+    spec_avail_rate = 10;
+    park_rate = 10;
+    go_rate = 5;
+    go_released = 0;
+    for (int n = 0; n < rounds; n++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        send_read(p, $urandom_range(IDS - 1), line_addr(3'(p + 1), $urandom_range(127)),
+                  $urandom_range(3));
+        if (n % 4 == 0) begin
+          send_write(p, $urandom_range(IDS - 1), line_addr(3'(p + 1), $urandom_range(127)), 0);
+        end
+      end
+    end
+    wait_idle("random go");
+    $display("[%0d] %0d deliveries released by GO", cyc, go_released);
+    if (go_released == 0) begin
+      $error("random go: no delivery was released by GO");
+      errors++;
+    end
+  endtask
+
+  // Send reads of port 0 to banks 1 to 3 and return the cycles until they have all left on R
+  task automatic time_other_banks(input string name, output int cycles);
+    int beats;
+    int start;
+    int other;
+    beats = r_beats;
+    other = 0;
+    for (int n = 0; n < 120; n++) begin
+      if (n % 4 != 0) begin
+        send_read(0, 4 + n % 12, line_addr(3'd1, n), 0);
+        other++;
+      end
+    end
+    start = cyc;
+    while (r_beats < beats + other && cyc - start < 2000) begin
+      @(posedge clk);
+    end
+    cycles = cyc - start;
+    $display("[%0d] %s: %0d reads to banks 1 to 3 took %0d cycles", cyc, name, r_beats - beats,
+             cycles);
+    if (r_beats != beats + other) begin
+      $error("%s: %0d of %0d reads to banks 1 to 3 returned", name, r_beats - beats, other);
+      errors++;
+    end
+  endtask
+
+  // A bank whose MSHRs are all busy parks every request, and every freed MSHR wakes them
+  // all. Reads to the other banks must keep the rate they have with bank 0 idle.
+  task automatic test_full_bank();
+    int alone;
+    int beside;
+    $display("[%0d] requests to other banks while one bank has no free MSHR", cyc);
+    set_quiet();
+    time_other_banks("bank 0 idle", alone);
+    wait_idle("bank 0 idle");
+
+    full_bank = 0;
+    herd_bank = 0;
+    for (int n = 0; n < 32; n++) begin
+      send_read(0, n % 4, line_addr(3'd1, n * 4), 0);
+    end
+    while (ar_q[0].size() != 0 || arvalid[0]) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+    time_other_banks("bank 0 full", beside);
+    if (beside > alone + alone / 4) begin
+      $error("full bank: reads to other banks took %0d cycles, %0d with bank 0 idle", beside,
+             alone);
+      errors++;
+    end
+    full_bank = -1;
+    wait_idle("full bank");
+    herd_bank = -1;
+  endtask
+
   // Drop everything the models hold, as the block loses it in reset
   task automatic clear_models();
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1108,6 +1348,8 @@ module rdc_port_tb;
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       dlv_wait[b] = 0;
+      go_cmd[b]   = GO_NONE;
+      go_done[b]  = GO_NONE;
       res_q[b].delete();
       dlv_q[b].delete();
       wapply_q[b].delete();
@@ -1167,10 +1409,17 @@ module rdc_port_tb;
     b_resps = 0;
     bank_grants = 0;
     dlv_wait_max = 0;
+    go_released = 0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       dlv_wait[b] = 0;
+      go_cmd[b]   = GO_NONE;
+      go_done[b]  = GO_NONE;
+      go_cycle[b] = 0;
     end
     for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int i = 0; i < IDS; i++) begin
+        last_ruser[p][i] = '0;
+      end
       spec_out[p] = '0;
       spec_next[p] = '0;
       last_latency[p] = -1;
@@ -1211,6 +1460,9 @@ module rdc_port_tb;
     test_throughput();
     test_shared_key();
     test_bank_stream();
+    test_go_release();
+    test_random_go(150);
+    test_full_bank();
 
     $display("R beats %0d, B responses %0d, bank grants %0d", r_beats, b_resps, bank_grants);
     if (errors == 0) begin
