@@ -61,7 +61,9 @@ module rdc_mshr_fbuf
     output logic [DATA_W-1:0] o_dlv_data,
     input  logic              i_dlv_ready,
 
-    // Fill
+    // Fill, also loaded straight from arriving host data
+    input  logic               i_fill_direct,
+    input  fill_t              i_fill_info,
     output logic               o_fill_valid,
     output fill_t              o_fill,
     output logic  [DATA_W-1:0] o_fill_data,
@@ -380,7 +382,7 @@ module rdc_mshr_fbuf
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fill_valid_r <= 1'b0;
-    end else if (fill_load) begin
+    end else if (fill_load || i_fill_direct) begin
       fill_valid_r <= 1'b1;
     end else if (i_fill_ready) begin
       fill_valid_r <= 1'b0;
@@ -391,6 +393,9 @@ module rdc_mshr_fbuf
     if (fill_load) begin
       fill_r      <= acc_r.fill_info;
       fill_data_r <= result;
+    end else if (i_fill_direct) begin
+      fill_r      <= i_fill_info;
+      fill_data_r <= i_host_data;
     end
   end
 
@@ -415,6 +420,9 @@ module rdc_mshr_fbuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !out_valid_r |-> queue_empty);
   a_fill_reg_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_load |-> !fill_valid_r);
+  a_fill_direct_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_fill_direct |-> !o_fill_busy && !(i_op_load && i_op_fill) && i_host_wr);
   a_byp_needs_host :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_byp_push |-> i_host_wr);
   a_host_wr_in_slot :

@@ -106,6 +106,7 @@ module rdc_mshr_slice
   logic                                        data_valid_r;
   logic     [     MSHR_W-1:0]                  data_idx_r;
   logic     [      MSHRS-1:0]                  data_sel_r;
+  logic                                        go_other_r;
 
   // MSHR state and status
   ctl_t     [      MSHRS-1:0]                  ctl;
@@ -129,6 +130,8 @@ module rdc_mshr_slice
   logic     [      MSHRS-1:0]                  free_now;
   logic     [      MSHRS-1:0]                  go_ok;
   logic     [      MSHRS-1:0]                  data_ok;
+  logic     [      MSHRS-1:0]                  end_good;
+  logic     [      MSHRS-1:0]                  commit_pend;
   logic     [      MSHRS-1:0]                  dm_err;
   logic     [      MSHRS-1:0]                  queued;
   logic     [      MSHRS-1:0]                  sent;
@@ -185,6 +188,10 @@ module rdc_mshr_slice
   dlv_t                                        op_dlv;
   fill_t                                       op_fill;
   logic                                        dlv_pop;
+  logic                                        direct_fill;
+  fill_t                                       direct_info;
+  logic                                        fill_issue;
+  logic     [     MSHR_W-1:0]                  fill_issue_idx;
   logic                                        wrow_room;
   logic                                        wrow_done;
   logic     [     MSHR_W-1:0]                  wrow_done_idx;
@@ -210,11 +217,13 @@ module rdc_mshr_slice
       go_sel_r     <= '0;
       data_valid_r <= 1'b0;
       data_sel_r   <= '0;
+      go_other_r   <= 1'b0;
     end else begin
       go_valid_r   <= i_go_valid;
       go_sel_r     <= i_go_valid ? (MSHRS'(1) << i_go_idx) : '0;
       data_valid_r <= i_data_valid;
       data_sel_r   <= i_data_valid ? (MSHRS'(1) << i_data_idx) : '0;
+      go_other_r   <= i_go_valid && !(i_data_valid && i_go_idx == i_data_idx);
     end
   end
 
@@ -255,8 +264,8 @@ module rdc_mshr_slice
       .i_snp_unupgrade  (snp_unupgrade),
       .i_snp_cancel_ev  (snp_cancel_ev),
       .i_snp_drop_ev    (snp_drop_ev),
-      .i_fill_load      (load_fill),
-      .i_fill_idx       (fill_pick),
+      .i_fill_load      (fill_issue),
+      .i_fill_idx       (fill_issue_idx),
       .i_fill_done_valid(i_fill_done_valid),
       .i_fill_done_idx  (i_fill_done_idx),
       .i_wrow_done      (wrow_done),
@@ -280,6 +289,7 @@ module rdc_mshr_slice
       .o_free_now       (free_now),
       .o_go_ok          (go_ok),
       .o_data_ok        (data_ok),
+      .o_end_good       (end_good),
       .o_dm_err         (dm_err),
       .o_commit_valid   (o_commit_valid),
       .o_commit_idx     (o_commit_idx),
@@ -464,6 +474,42 @@ module rdc_mshr_slice
              && (dlv_used + USED_W'(byp_fire)) < USED_W'(DLV_DEPTH);
   end
 
+  // Fill of one MSHR under the GO it was granted
+  function automatic fill_t fill_of(input logic [MSHR_W-1:0] idx, input info_t [MSHRS-1:0] mshr,
+                                    input go_kind_e kind);
+    fill_t fill;
+    fill.idx = idx;
+    fill.set = mshr[idx].line[SET_W-1:0];
+    fill.tag = mshr[idx].line[SET_W+:TAG_W];
+    fill.way = mshr[idx].way;
+    // Misses of a host-to-device flip, the walker's included, install device-bias lines
+    fill.device = mshr[idx].device || mshr[idx].to_device || mshr[idx].walk;
+    fill.tag_only = mshr[idx].walk;
+    if (mshr[idx].write) begin
+      fill.state = LINE_M;
+    end else if (mshr[idx].device || mshr[idx].walk) begin
+      fill.state = LINE_E;
+    end else begin
+      case (kind)
+        GO_S:    fill.state = LINE_S;
+        GO_E:    fill.state = LINE_E;
+        default: fill.state = LINE_M;
+      endcase
+    end
+    return fill;
+  endfunction
+
+  // Fill a read miss straight from its arriving data when the attempt ends with it. The commit
+  // goes out in the same cycle, because no other MSHR can have one pending or ending now, and the
+  // fill register and the fill queue must both be empty.
+  always_comb begin
+    direct_fill = data_valid_r && (|(data_sel_r & end_good)) && !info[data_idx_r].write
+               && !go_other_r && !(|commit_pend) && !fill_busy && !(|fill_req_r);
+    direct_info = fill_of(data_idx_r, info, go_valid_r ? go_kind_r : ctl[data_idx_r].go_kind);
+    fill_issue = load_fill || direct_fill;
+    fill_issue_idx = direct_fill ? data_idx_r : fill_pick;
+  end
+
   // Build the read operation
   always_comb begin
     logic ent_write;
@@ -482,24 +528,7 @@ module rdc_mshr_slice
     op_dlv.epoch.attempt = ctl[dlv_pick].attempt;
     op_dlv.epoch.go = epoch_go[dlv_pick];
 
-    op_fill.idx = fill_pick;
-    op_fill.set = info[fill_pick].line[SET_W-1:0];
-    op_fill.tag = info[fill_pick].line[SET_W+:TAG_W];
-    op_fill.way = info[fill_pick].way;
-    // Misses of a host-to-device flip, the walker's included, install device-bias lines
-    op_fill.device = info[fill_pick].device || info[fill_pick].to_device || info[fill_pick].walk;
-    op_fill.tag_only = info[fill_pick].walk;
-    if (info[fill_pick].write) begin
-      op_fill.state = LINE_M;
-    end else if (info[fill_pick].device || info[fill_pick].walk) begin
-      op_fill.state = LINE_E;
-    end else begin
-      case (ctl[fill_pick].go_kind)
-        GO_S:    op_fill.state = LINE_S;
-        GO_E:    op_fill.state = LINE_E;
-        default: op_fill.state = LINE_M;
-      endcase
-    end
+    op_fill = fill_of(fill_pick, info, ctl[fill_pick].go_kind);
 
     if (load_fill) begin
       op_idx    = fill_pick;
@@ -560,6 +589,8 @@ module rdc_mshr_slice
       .o_dlv          (o_dlv),
       .o_dlv_data     (o_dlv_data),
       .i_dlv_ready    (i_dlv_ready),
+      .i_fill_direct  (direct_fill),
+      .i_fill_info    (direct_info),
       .o_fill_valid   (o_fill_valid),
       .o_fill         (o_fill),
       .o_fill_data    (o_fill_data),
@@ -571,6 +602,7 @@ module rdc_mshr_slice
     for (int i = 0; i < MSHRS; i++) begin
       o_epoch[i].attempt = ctl[i].attempt;
       o_epoch[i].go      = epoch_go[i];
+      commit_pend[i]     = ctl[i].commit_pend;
     end
   end
 
@@ -640,6 +672,17 @@ module rdc_mshr_slice
   a_no_em_when_poisoned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fill_valid |-> !ctl[o_fill.idx].poisoned);
+  a_direct_fill_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) direct_fill |-> !load_fill);
+  a_direct_fill_committed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    direct_fill |=> o_commit_valid && o_commit_idx == $past(
+      data_idx_r
+  ) && !ctl[o_commit_idx].commit_pend);
+  a_direct_fill_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    direct_fill |-> data_ok[data_idx_r] && !info[data_idx_r].walk && !ctl[data_idx_r].poisoned
+                    && !snp_poison[data_idx_r]);
   a_byp_on_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) byp_fire |-> data_ok[data_idx_r]);
 

@@ -77,6 +77,7 @@ module rdc_mshr_table
     // Host messages taken and attempt events
     output logic [MSHRS-1:0] o_go_ok,
     output logic [MSHRS-1:0] o_data_ok,
+    output logic [MSHRS-1:0] o_end_good,
     output logic [MSHRS-1:0] o_dm_err,
 
     // Commit and squash emission
@@ -92,6 +93,7 @@ module rdc_mshr_table
 
   logic  [ MSHRS-1:0]                  err_done;
   logic  [ MSHRS-1:0]                  list_empty;
+  logic  [ MSHRS-1:0]                  fill_done_now;
   logic  [ MSHRS-1:0]                  line_ok;
   logic  [ MSHRS-1:0][      ENT_W-1:0] ent_free;
   logic  [ MSHRS-1:0][  NUM_PORTS-1:0] spec_room;
@@ -200,9 +202,11 @@ module rdc_mshr_table
                  && no_deliveries && !ctl_r[i].squash_pend;
       o_dm_req[i] = ctl_r[i].phase == PH_SEND && info_r[i].device && !ctl_r[i].queued;
       o_ev_req[i] = ctl_r[i].phase == PH_EVICT && !ctl_r[i].queued;
-      o_free_now[i] = ctl_r[i].phase == PH_DONE && list_empty[i] && no_deliveries
-                   && !ctl_r[i].wrow_pend && !ctl_r[i].commit_pend && !ctl_r[i].squash_pend
-                   && !(cmd_merge && i_cmd.idx == MSHR_W'(i));
+      // A fill whose MSHR owes nothing more frees in the cycle the tag pipeline reports it done
+      fill_done_now[i] = i_fill_done_valid && i_fill_done_idx == MSHR_W'(i);
+      o_free_now[i] = (ctl_r[i].phase == PH_DONE || fill_done_now[i]) && list_empty[i]
+                   && no_deliveries && !ctl_r[i].wrow_pend && !ctl_r[i].commit_pend
+                   && !ctl_r[i].squash_pend && !(cmd_merge && i_cmd.idx == MSHR_W'(i));
     end
   end
 
@@ -274,10 +278,12 @@ module rdc_mshr_table
     end
   end
 
+  assign o_end_good = e_end_good;
+
   assign o_commit_valid = commit_valid_r;
-  assign o_commit_idx   = commit_idx_r;
+  assign o_commit_idx = commit_idx_r;
   assign o_squash_valid = squash_valid_r;
-  assign o_squash_idx   = squash_idx_r;
+  assign o_squash_idx = squash_idx_r;
 
   // Next state of every MSHR
   always_comb begin
@@ -418,7 +424,7 @@ module rdc_mshr_table
       if (i_fill_load && i_fill_idx == MSHR_W'(i)) begin
         c.fill_issued = 1'b1;
       end
-      if (i_fill_done_valid && i_fill_done_idx == MSHR_W'(i)) begin
+      if (fill_done_now[i]) begin
         c.phase = PH_DONE;
       end
       if (i_wrow_done && i_wrow_done_idx == MSHR_W'(i)) begin
@@ -521,6 +527,18 @@ module rdc_mshr_table
     cmd_alloc && i_cmd.to_device |-> !i_cmd.device);
   a_no_merge_into_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_merge |-> !info_r[i_cmd.idx].walk);
+  for (genvar i = 0; i < MSHRS; i++) begin : g_free
+    // Frees only once the fill is installed and every delivery is recorded
+    a_free_settled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_free_now[i] |-> (ctl_r[i].phase == PH_DONE
+                         || (ctl_r[i].phase == PH_FILL && ctl_r[i].fill_issued && fill_done_now[i]))
+                        && ctl_r[i].out_cnt == '0 && list_empty[i]);
+    a_free_goes_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_free_now[i] |=> ctl_r[i].phase == PH_IDLE);
+  end
+
   for (genvar i = 0; i < MSHRS; i++) begin : g_walk
     a_walk_no_requester :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
