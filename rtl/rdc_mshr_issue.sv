@@ -9,6 +9,12 @@ module rdc_mshr_issue
     input logic i_clk,
     input logic i_rst_n,
 
+    // Host miss allocated now
+    input logic                      i_alloc_valid,
+    input logic    [     MSHR_W-1:0] i_alloc_idx,
+    input logic    [BANK_LINE_W-1:0] i_alloc_line,
+    input req_rd_e                   i_alloc_op,
+
     // Requests of every MSHR
     input info_t [MSHRS-1:0] i_info,
     input logic  [MSHRS-1:0] i_rd_req,
@@ -53,6 +59,7 @@ module rdc_mshr_issue
   req_rd_t              rd_r;
   logic                 rd_free;
   logic                 rd_load;
+  logic                 rd_direct;
   logic    [ MSHRS-1:0] rd_grant;
   logic    [MSHR_W-1:0] rd_pick;
 
@@ -103,13 +110,16 @@ module rdc_mshr_issue
   );
 
   // The pointer moves on even past a stale pick, which is only skipped
-  assign rd_free = (!rd_valid_r || i_rd_take) && (|rd_req_r);
-  assign rd_load = rd_free && (|(rd_grant & i_rd_req));
+  assign rd_free   = (!rd_valid_r || i_rd_take) && (|rd_req_r);
+  assign rd_load   = rd_free && (|(rd_grant & i_rd_req));
+
+  // Present a new host miss straight from its allocation when no older request waits for the lane
+  assign rd_direct = i_alloc_valid && (!rd_valid_r || i_rd_take) && !(|rd_req_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_valid_r <= 1'b0;
-    end else if (rd_load) begin
+    end else if (rd_load || rd_direct) begin
       rd_valid_r <= 1'b1;
     end else if (i_rd_take) begin
       rd_valid_r <= 1'b0;
@@ -117,7 +127,12 @@ module rdc_mshr_issue
   end
 
   always_ff @(posedge i_clk) begin
-    if (rd_load) begin
+    if (rd_direct) begin
+      rd_idx_r  <= i_alloc_idx;
+      rd_r.op   <= i_alloc_op;
+      rd_r.line <= {i_alloc_line, BANK};
+      rd_r.tag  <= {1'b0, BANK, i_alloc_idx};
+    end else if (rd_load) begin
       rd_idx_r  <= rd_pick;
       rd_r.op   <= i_info[rd_pick].rd_op;
       rd_r.line <= {i_info[rd_pick].line, BANK};
@@ -222,6 +237,9 @@ module rdc_mshr_issue
     if (rd_load) begin
       o_queued[rd_pick] = 1'b1;
     end
+    if (rd_direct) begin
+      o_queued[i_alloc_idx] = 1'b1;
+    end
     if (dm_load) begin
       o_queued[dm_pick] = 1'b1;
     end
@@ -244,6 +262,8 @@ module rdc_mshr_issue
   end
 
 `ifndef SYNTHESIS
+  a_rd_direct_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_direct |-> !rd_load);
   a_rd_take_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_take |-> rd_valid_r);
   a_ev_take_valid :

@@ -347,6 +347,10 @@ module rdc_mshr_slice
   ) u_issue (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_alloc_valid (cmd_alloc && !i_cmd.device),
+      .i_alloc_idx   (i_cmd.idx),
+      .i_alloc_line  (i_cmd.line),
+      .i_alloc_op    (i_cmd.rd_op),
       .i_info        (info),
       .i_rd_req      (rd_req),
       .i_dm_req      (dm_req),

@@ -438,7 +438,8 @@ module rdc_mshr_table
 
       // Allocate
       if (cmd_alloc && i_cmd.idx == MSHR_W'(i)) begin
-        c.queued      = 1'b0;
+        // A host miss can be queued for the read lane in its allocation cycle
+        c.queued      = i_queued[i];
         c.upgrade     = i_cmd.upgrade;
         c.data_in     = 1'b0;
         c.poisoned    = 1'b0;
@@ -498,6 +499,9 @@ module rdc_mshr_table
   a_alloc_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cmd_alloc |-> ctl_r[i_cmd.idx].phase == PH_IDLE);
+  a_queued_at_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_alloc && i_queued[i_cmd.idx] |-> !i_cmd.device);
   a_merge_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cmd_merge |-> ctl_r[i_cmd.idx].phase != PH_IDLE && !o_list_full[i_cmd.idx]);
