@@ -373,13 +373,14 @@ module rdc_mshr_slice
       .i_ev_done     (i_ev_done)
   );
 
-  // Free index: skip the last two offered, which the pipeline may be allocating now or next
+  // Free index: count an MSHR freeing now, and skip the last two offered, which the pipeline may
+  // be allocating now or next
   assign cmd_alloc = i_cmd_valid && i_cmd.op == MCMD_ALLOC;
 
   always_comb begin
     free_idx_nxt = '0;
     for (int i = MSHRS - 1; i >= 0; i--) begin
-      free_vec[i] = ctl[i].phase == PH_IDLE
+      free_vec[i] = (ctl[i].phase == PH_IDLE || free_now[i])
                  && !(free_prev_avail_r && free_prev_idx_r == MSHR_W'(i))
                  && !(free_avail_r && free_idx_r == MSHR_W'(i));
       if (free_vec[i]) begin
@@ -673,6 +674,9 @@ module rdc_mshr_slice
   ) && i_cmd.idx == $past(
       free_idx_r
   ));
+  a_offered_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    free_avail_r |-> ctl[free_idx_r].phase == PH_IDLE);
   a_no_em_when_poisoned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fill_valid |-> !ctl[o_fill.idx].poisoned);
