@@ -148,9 +148,10 @@ module rdc_mshr_slice
   logic     [     MSHR_W-1:0]                  free_idx_r;
   logic                                        free_avail_nxt;
   logic     [     MSHR_W-1:0]                  free_idx_nxt;
-  logic                                        free_prev_avail_r;
-  logic     [     MSHR_W-1:0]                  free_prev_idx_r;
   logic     [      MSHRS-1:0]                  free_vec;
+  logic     [      MSHRS-1:0]                  free_other;
+  logic     [     MSHR_W-1:0]                  free_other_idx;
+  logic                                        free_again;
   logic                                        cmd_alloc;
 
   // Device-memory data
@@ -373,34 +374,34 @@ module rdc_mshr_slice
       .i_ev_done     (i_ev_done)
   );
 
-  // Free index: count an MSHR freeing now, and skip the last two offered, which the pipeline may
-  // be allocating now or next
+  // Free index: an MSHR freeing now counts, the one allocated now does not. The next offer is
+  // another free MSHR, because the one offered now may be taken in this cycle. Only the last free
+  // MSHR is offered again, so that a request retried at a fixed period cannot keep missing it. The
+  // tag pipeline treats an offer that its C4 op is allocating as stale.
   assign cmd_alloc = i_cmd_valid && i_cmd.op == MCMD_ALLOC;
 
   always_comb begin
-    free_idx_nxt = '0;
+    free_other_idx = '0;
     for (int i = MSHRS - 1; i >= 0; i--) begin
       free_vec[i] = (ctl[i].phase == PH_IDLE || free_now[i])
-                 && !(free_prev_avail_r && free_prev_idx_r == MSHR_W'(i))
-                 && !(free_avail_r && free_idx_r == MSHR_W'(i));
-      if (free_vec[i]) begin
-        free_idx_nxt = MSHR_W'(i);
+                 && !(cmd_alloc && i_cmd.idx == MSHR_W'(i));
+      free_other[i] = free_vec[i] && !(free_avail_r && free_idx_r == MSHR_W'(i));
+      if (free_other[i]) begin
+        free_other_idx = MSHR_W'(i);
       end
     end
-    free_avail_nxt = (|free_vec) && wrow_room;
+    free_again = free_avail_r && free_vec[free_idx_r];
+    free_idx_nxt = (|free_other) ? free_other_idx : free_idx_r;
+    free_avail_nxt = ((|free_other) || free_again) && wrow_room;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_avail_r      <= 1'b0;
-      free_idx_r        <= '0;
-      free_prev_avail_r <= 1'b0;
-      free_prev_idx_r   <= '0;
+      free_avail_r <= 1'b0;
+      free_idx_r   <= '0;
     end else begin
-      free_avail_r      <= free_avail_nxt;
-      free_idx_r        <= free_idx_nxt;
-      free_prev_avail_r <= free_avail_r;
-      free_prev_idx_r   <= free_idx_r;
+      free_avail_r <= free_avail_nxt;
+      free_idx_r   <= free_idx_nxt;
     end
   end
 
