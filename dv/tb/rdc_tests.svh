@@ -1373,8 +1373,81 @@
             1'b0, 1'b0);
   endtask
 
+  // Print a figure that has no target of its own
+  function automatic void report_figure(string name, real value, string unit);
+    $display("MEASURE %s %0.3f %s", name, value, unit);
+  endfunction
+
+  // Read-lane occupancy as the host sees it. An attempt is open from its request handshake until
+  // the later of its GO and its data, and its tag is reused by the next request that carries it.
+  // Over the window from the 10th to the 90th percentile attempt end, report the mean number of
+  // open attempts and the cycles from an attempt's end to the reuse of its tag (mean and least).
+  function automatic void report_read_lane(int first_request, string suffix);
+    longint request_cycle[$];
+    longint end_cycle[$];
+    longint ends[$];
+    longint last_end[int];
+    longint window_start;
+    longint window_end;
+    longint open_cycles;
+    longint reuse_sum;
+    longint reuse_least;
+    int reuse_count;
+    for (int index = first_request; index < u_host.request_log.size(); index++) begin
+      tb_laddr_t line;
+      line = u_host.request_log[index].line;
+      if (!u_host.go_cycle_of.exists(line) || !u_host.data_cycle_of.exists(line)) begin
+        tb_error($sformatf("measured miss to line 0x%0h has no GO or data", line));
+        return;
+      end
+      request_cycle.push_back(u_host.request_log[index].cycle);
+      end_cycle.push_back(u_host.go_cycle_of[line] > u_host.data_cycle_of[line] ?
+                          u_host.go_cycle_of[line] : u_host.data_cycle_of[line]);
+    end
+    ends = end_cycle;
+    ends.sort();
+    window_start = ends[ends.size() / 10];
+    window_end = ends[ends.size() * 9 / 10];
+
+    // Sum the open cycles inside the window
+    open_cycles = 0;
+    foreach (request_cycle[index]) begin
+      longint open_from;
+      longint open_to;
+      open_from = request_cycle[index] > window_start ? request_cycle[index] : window_start;
+      open_to = end_cycle[index] < window_end ? end_cycle[index] : window_end;
+      if (open_to > open_from) open_cycles += open_to - open_from;
+    end
+
+    // Follow each tag from one attempt's end to its next request
+    reuse_sum = 0;
+    reuse_count = 0;
+    reuse_least = -1;
+    foreach (request_cycle[index]) begin
+      int tag;
+      tag = int'(u_host.request_log[first_request + index].tag);
+      if (last_end.exists(tag) && last_end[tag] >= window_start && last_end[tag] <= window_end) begin
+        reuse_sum += request_cycle[index] - last_end[tag];
+        reuse_count++;
+        if (reuse_least < 0 || request_cycle[index] - last_end[tag] < reuse_least) begin
+          reuse_least = request_cycle[index] - last_end[tag];
+        end
+      end
+      last_end[tag] = end_cycle[index];
+    end
+    if (reuse_count == 0) begin
+      tb_error("no host tag was reused inside the measurement window");
+      return;
+    end
+    report_figure({"miss_outstanding_", suffix},
+                  real'(open_cycles) / real'(window_end - window_start), "requests");
+    report_figure({"miss_tag_reuse_", suffix}, real'(reuse_sum) / real'(reuse_count), "cycles");
+    report_figure({"miss_tag_reuse_least_", suffix}, real'(reuse_least), "cycles");
+  endfunction
+
   task automatic measure_miss_bandwidth(bit dirty);
     int lines_per_port;
+    int requests_before;
     longint first_cycle;
     longint last_cycle;
     longint beats_before;
@@ -1391,6 +1464,7 @@
     lines_per_port = 2500;
     set_host_latency(HOST_LATENCY_400NS, HOST_LATENCY_400NS, 0, 100);
     evicts_before = u_host.evict_log.size();
+    requests_before = u_host.request_log.size();
     beats_before = 0;
     for (int port = 0; port < NUM_PORTS; port++) beats_before += port_stat(port, "beats");
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -1422,6 +1496,7 @@
         real'(done_cycles[done_cycles.size() * 9 / 10] - done_cycles[done_cycles.size() / 10]);
     measure(pick(dirty, "miss_bandwidth_dirty", "miss_bandwidth_clean"),
             lines_per_cycle * LINE_BYTES * CLOCK_MHZ / 1000.0, "GB/s", 18.0, 1'b0, 1'b0);
+    report_read_lane(requests_before, pick(dirty, "dirty", "clean"));
   endtask
 
   // Host-lane helpers for the directed coherence tests
