@@ -276,6 +276,50 @@ the (7 + n)-th cycle after the data handshake. A master that reissues a squashed
 the cycle after the squash has its AR accepted within 10 cycles of the
 poisoning SnpInv or GO-Retry handshake, or of the R beat if that is later.
 
+Miss bandwidth
+~~~~~~~~~~~~~~
+
+The block sustains at least 18 GB/s of read misses to host memory when the
+host answers every read-type request 400 ns after its request handshake. At
+575 MHz that is 230 cycles, and 18 GB/s is 0.489 lines per cycle. Because
+every miss holds one of the 128 MSHRs from its allocation until its fill, a
+miss may hold its MSHR for at most about 260 cycles, which leaves about 30
+cycles per miss outside the host's 230.
+
+The sustained rate is measured by the top-level tests
+``measure_miss_bw_clean`` and ``measure_miss_bw_dirty`` as follows.
+
+* The cache is first filled with 16,384 lines, in E for the clean test and
+  in M for the dirty test. Every measured miss therefore replaces a valid
+  victim, which leaves with CleanEvict (clean test) or DirtyEvict with its
+  data (dirty test).
+* Each port then issues 2,500 single-line reads to lines that are not
+  cached, in random banks and sets, 10,000 misses in all. The masters keep
+  R ready and issue each AR as soon as the port accepts it.
+* The host accepts every request at once, and sends GO and the data of each
+  request in the same cycle, 230 cycles after its request handshake. It sends
+  no snoop and no GO-Retry.
+* The bandwidth is the 8,000 lines completed between the 10th and the 90th
+  percentile completion (last R beat) divided by the cycles between these
+  two completions, at 64 bytes per line and 575 MHz. This leaves out the
+  ramp at the start and the drain at the end.
+
+The tests also report, over the same window, the mean number of read-type
+requests open on the read lane (handshake done, GO or data still due) and
+the cycles from the end of an attempt to the next request handshake that
+carries its host tag. Both are taken from the host port alone. The figures
+below were measured by ``make test`` in the four-state simulator, seed 1.
+
+===============================================  ============  ============
+Figure                                           Clean         Dirty
+===============================================  ============  ============
+Sustained miss bandwidth (target 18 GB/s)        19.08 GB/s    19.02 GB/s
+Whole run, ramp and drain included               18.64 GB/s    18.65 GB/s
+Mean open read-lane requests                     119.9         119.7
+Attempt end to reuse of its tag, mean            15.8 cycles   16.0 cycles
+Attempt end to reuse of its tag, least           10 cycles     10 cycles
+===============================================  ============  ============
+
 Host coherence port
 -------------------
 

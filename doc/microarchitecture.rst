@@ -229,7 +229,66 @@ from the arriving data in the next cycle, and later requesters are served
 from the fill buffer, merged with the write-data row under the write mask.
 Before GO these deliveries are speculative. When GO and the expected data
 have both arrived, the slice commits the MSHR's spec IDs and issues the fill,
-which the tag pipeline takes ahead of every other operation.
+which the tag pipeline takes ahead of every other operation. A read miss
+whose attempt ends with the arrival of its data is filled from that data in
+the cycle it reaches the slice, together with its commit, when the fill
+register is empty, no other fill is waiting and no other MSHR has a commit
+pending or ending. Every other fill reads the fill buffer, which takes three
+more cycles. The tag pipeline reports the fill done from C4, and the MSHR
+frees in that cycle when it has no requester left, no delivery in flight and
+no commit, squash or write row pending. Otherwise it frees as soon as the
+last of these is settled.
+
+The slice offers one free MSHR index to the tag pipeline from a register,
+counting an MSHR that frees in this cycle and leaving out the one allocated
+in this cycle. The next offer is another free MSHR, because the tag pipeline
+may be taking the current one in this cycle. The last free MSHR is offered
+again instead, and the tag pipeline treats an offer that its C4 operation is
+allocating as stale. Offering nothing every other cycle instead would let a
+request that is replayed at a fixed period keep missing the last MSHR. A new
+host miss is loaded into the slice's read-lane register in the cycle its
+allocation reaches the slice when no older request of the slice is waiting
+for the lane.
+
+With these steps a read miss whose GO and data arrive together holds its
+MSHR for 10 cycles beyond its attempt when a request for the bank is waiting
+in C3. The cycles below count from the host's GO and data handshake.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Cycle
+     - Step
+   * - 0
+     - GO and data handshake on the host port
+   * - 1
+     - Registered in ``rdc_host_req`` and routed to the bank
+   * - 2
+     - Registered in the slice; the attempt ends, the commit is chosen, the
+       first requester's delivery is queued and the fill is loaded from the
+       data
+   * - 3
+     - Fill in C1
+   * - 6
+     - Fill done from C4, the MSHR frees
+   * - 7
+     - MSHR offered; a miss in C3 allocates it
+   * - 8
+     - Allocation reaches the slice, request in the slice's read-lane
+       register
+   * - 9
+     - Request in the output register of ``rdc_host_req``
+   * - 10
+     - Request handshake on the host port, with the same host tag
+
+In the miss bandwidth runs (see ``interface.rst``) the mean from the end of
+an attempt to the next request with its tag is about 16 cycles. The rest is
+spent waiting for a request to the bank. A request that found no free MSHR
+is parked with ``WAIT_MSHR_ANY`` and reaches C3 again about six cycles after
+the free. A bank can also run short of requests while the ports' response
+slots are held by requests parked on other, full banks, because a port
+accepts no AR while its 64 slots are in use.
 
 Each MSHR has an epoch (attempt count and GO seen). A delivery carries the
 epoch it was decided under, and ``rdc_spec`` compares it with the MSHR's

@@ -9,11 +9,12 @@ module rdc_mshr_issue
     input logic i_clk,
     input logic i_rst_n,
 
-    // Host miss allocated now
-    input logic                      i_alloc_valid,
-    input logic    [     MSHR_W-1:0] i_alloc_idx,
-    input logic    [BANK_LINE_W-1:0] i_alloc_line,
-    input req_rd_e                   i_alloc_op,
+    // Host miss allocated now, and whether it goes straight to the read lane register
+    input  logic                      i_alloc_valid,
+    input  logic    [     MSHR_W-1:0] i_alloc_idx,
+    input  logic    [BANK_LINE_W-1:0] i_alloc_line,
+    input  req_rd_e                   i_alloc_op,
+    output logic                      o_alloc_queued,
 
     // Requests of every MSHR
     input info_t [MSHRS-1:0] i_info,
@@ -110,11 +111,14 @@ module rdc_mshr_issue
   );
 
   // The pointer moves on even past a stale pick, which is only skipped
-  assign rd_free   = (!rd_valid_r || i_rd_take) && (|rd_req_r);
-  assign rd_load   = rd_free && (|(rd_grant & i_rd_req));
+  assign rd_free = (!rd_valid_r || i_rd_take) && (|rd_req_r);
+  assign rd_load = rd_free && (|(rd_grant & i_rd_req));
 
-  // Present a new host miss straight from its allocation when no older request waits for the lane
-  assign rd_direct = i_alloc_valid && (!rd_valid_r || i_rd_take) && !(|rd_req_r);
+  // Present a new host miss straight from its allocation when the register is empty and no older
+  // request waits for the lane. The take of this cycle is left out to keep the host lane's snoop
+  // check off this path.
+  assign rd_direct = i_alloc_valid && !rd_valid_r && !(|rd_req_r);
+  assign o_alloc_queued = rd_direct;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -236,9 +240,6 @@ module rdc_mshr_issue
     o_ev_accepted  = '0;
     if (rd_load) begin
       o_queued[rd_pick] = 1'b1;
-    end
-    if (rd_direct) begin
-      o_queued[i_alloc_idx] = 1'b1;
     end
     if (dm_load) begin
       o_queued[dm_pick] = 1'b1;

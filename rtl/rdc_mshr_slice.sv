@@ -134,6 +134,7 @@ module rdc_mshr_slice
   logic     [      MSHRS-1:0]                  commit_pend;
   logic     [      MSHRS-1:0]                  dm_err;
   logic     [      MSHRS-1:0]                  queued;
+  logic                                        alloc_queued;
   logic     [      MSHRS-1:0]                  sent;
   logic     [      MSHRS-1:0]                  ev_presented;
   logic     [      MSHRS-1:0]                  ev_accepted;
@@ -258,6 +259,7 @@ module rdc_mshr_slice
       .i_byp_spec       (byp_spec),
       .i_dlv_pop        (dlv_pop),
       .i_dlv_pop_idx    (o_dlv.mshr),
+      .i_alloc_queued   (alloc_queued),
       .i_queued         (queued),
       .i_sent           (sent),
       .i_ev_accepted    (ev_accepted),
@@ -352,6 +354,7 @@ module rdc_mshr_slice
       .i_alloc_idx   (i_cmd.idx),
       .i_alloc_line  (i_cmd.line),
       .i_alloc_op    (i_cmd.rd_op),
+      .o_alloc_queued(alloc_queued),
       .i_info        (info),
       .i_rd_req      (rd_req),
       .i_dm_req      (dm_req),

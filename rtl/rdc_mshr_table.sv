@@ -35,6 +35,7 @@ module rdc_mshr_table
     input logic [MSHR_W-1:0] i_dlv_pop_idx,
 
     // Request issue
+    input logic             i_alloc_queued,
     input logic [MSHRS-1:0] i_queued,
     input logic [MSHRS-1:0] i_sent,
     input logic [MSHRS-1:0] i_ev_accepted,
@@ -439,7 +440,7 @@ module rdc_mshr_table
       // Allocate
       if (cmd_alloc && i_cmd.idx == MSHR_W'(i)) begin
         // A host miss can be queued for the read lane in its allocation cycle
-        c.queued      = i_queued[i];
+        c.queued      = i_alloc_queued;
         c.upgrade     = i_cmd.upgrade;
         c.data_in     = 1'b0;
         c.poisoned    = 1'b0;
@@ -501,7 +502,7 @@ module rdc_mshr_table
     cmd_alloc |-> ctl_r[i_cmd.idx].phase == PH_IDLE);
   a_queued_at_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    cmd_alloc && i_queued[i_cmd.idx] |-> !i_cmd.device);
+    i_alloc_queued |-> cmd_alloc && !i_cmd.device && !i_queued[i_cmd.idx]);
   a_merge_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cmd_merge |-> ctl_r[i_cmd.idx].phase != PH_IDLE && !o_list_full[i_cmd.idx]);
