@@ -283,7 +283,7 @@ in C3. The cycles below count from the host's GO and data handshake.
      - Request handshake on the host port, with the same host tag
 
 In the miss bandwidth runs (see ``interface.rst``) the mean from the end of
-an attempt to the next request with its tag is about 16 cycles. The rest is
+an attempt to the next request with its tag is 16 to 17 cycles. The rest is
 spent waiting for a request to the bank. A request that found no free MSHR
 is parked with ``WAIT_MSHR_ANY`` and reaches C3 again about six cycles after
 the free. A bank can also run short of requests while the ports' response

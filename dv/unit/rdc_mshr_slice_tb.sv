@@ -1582,6 +1582,72 @@ module rdc_mshr_slice_tb;
     expect_quiet("snapshot");
   endtask
 
+  // Miss turnaround: the request leaves the cycle after its allocation, GO and data together fill
+  // straight from the data, the MSHR frees when its fill is done, and the last free MSHR is offered
+  // in every cycle
+  task automatic test_turnaround();
+    int idx[MSHRS];
+    int at;
+    int n;
+    dlv_rec_t rec;
+    $display("test: miss turnaround");
+
+    // Allocate every MSHR but one
+    for (int k = 0; k < MSHRS - 1; k++) begin
+      alloc(idx[k], mkline(300 + k), k % NUM_PORTS, 40 + k);
+      if (k == 0) begin
+        check(rd_valid && rd.tag == {1'b0, BANK, MSHR_W'(idx[0])},
+              "request presented in the cycle after its allocation");
+      end
+    end
+
+    // Check the last free MSHR is offered in every cycle
+    for (int k = 0; k < 12; k++) begin
+      check(free_avail, "last free MSHR offered in every cycle");
+      tick();
+    end
+    alloc(idx[MSHRS-1], mkline(300 + MSHRS - 1), (MSHRS - 1) % NUM_PORTS, 40 + MSHRS - 1);
+    for (int k = 0; k < 4; k++) begin
+      check(!free_avail, "no MSHR offered while all are busy");
+      tick();
+    end
+    for (int k = 0; k < MSHRS; k++) begin
+      wait_rd(idx[k], REQ_RD_SHARED, mkline(300 + k), at);
+    end
+
+    // Check the fill leaves from the arriving data in the second cycle
+    host_both(idx[0], pattern(300), GO_E);
+    tick();
+    check(fill_valid && fill.idx == MSHR_W'(idx[0]),
+          "fill presented in the second cycle after GO and data");
+
+    // Check the MSHR frees in the cycle its fill is reported done and is offered at once
+    n = 0;
+    while (!(fill_done_valid && fill_done_idx == MSHR_W'(idx[0])) && n < TIMEOUT) begin
+      tick();
+      n++;
+    end
+    tick();
+    check(dut.u_table.ctl_r[idx[0]].phase == 3'd0, "MSHR free in the cycle after its fill done");
+    check(free_avail && free_idx == MSHR_W'(idx[0]), "freed MSHR offered in the next cycle");
+
+    // Finish the other misses
+    for (int k = 1; k < MSHRS; k++) begin
+      host_both(idx[k], pattern(300 + k), GO_E);
+    end
+    for (int k = 0; k < MSHRS; k++) begin
+      wait_dlv(k % NUM_PORTS, 40 + k, rec);
+      check(rec.dlv.kind == RES_READ && rec.data == pattern(300 + k
+            ) && rec.dlv.mshr == MSHR_W'(idx[k]), $sformatf("read of MSHR %0d", idx[k]));
+      expect_event(commit_q, idx[k], "commit");
+      expect_fill(idx[k], LINE_E, pattern(300 + k), mkline(300 + k));
+    end
+    for (int k = 0; k < MSHRS; k++) begin
+      wait_idle(idx[k]);
+    end
+    expect_quiet("miss turnaround");
+  endtask
+
   // Port misses of a host-to-device flip install device-bias lines
   task automatic test_to_device();
     int idx;
@@ -1686,6 +1752,7 @@ module rdc_mshr_slice_tb;
     test_walk_quota();
     test_snapshot();
     test_to_device();
+    test_turnaround();
     test_walk_random(80, 3'd4);
     test_walk_random(40, 3'd1);
     test_walk_random(60, 3'd6);
