@@ -281,10 +281,12 @@ Miss bandwidth
 
 The block sustains at least 18 GB/s of read misses to host memory when the
 host answers every read-type request 400 ns after its request handshake. At
-575 MHz that is 230 cycles, and 18 GB/s is 0.489 lines per cycle. Because
-every miss holds one of the 128 MSHRs from its allocation until its fill, a
-miss may hold its MSHR for at most about 260 cycles, which leaves about 30
-cycles per miss outside the host's 230.
+575 MHz that is 230 cycles, and 18 GB/s is 0.489 lines per cycle. Every
+miss holds one of the 128 MSHRs, and its host tag, from its allocation until
+its fill is done. At 0.489 lines per cycle each MSHR must therefore start a
+new miss every 262 cycles, which leaves about 30 cycles per miss outside the
+host's 230 for the allocation, the request, the fill and waiting for the
+next miss.
 
 The sustained rate is measured by the top-level tests
 ``measure_miss_bw_clean`` and ``measure_miss_bw_dirty`` as follows.
@@ -299,15 +301,17 @@ The sustained rate is measured by the top-level tests
 * The host accepts every request at once, and sends GO and the data of each
   request in the same cycle, 230 cycles after its request handshake. It sends
   no snoop and no GO-Retry.
-* The bandwidth is the 8,000 lines completed between the 10th and the 90th
-  percentile completion (last R beat) divided by the cycles between these
-  two completions, at 64 bytes per line and 575 MHz. This leaves out the
-  ramp at the start and the drain at the end.
+* A read completes when its data is final, at its R beat or, for a
+  speculative beat, at its commit. The bandwidth is the 8,000 reads
+  completed between the 10th and the 90th percentile completion divided by
+  the cycles between these two completions, at 64 bytes per line and
+  575 MHz. This leaves out the ramp at the start and the drain at the end.
 
-The tests also report, over the same window, the mean number of read-type
-requests open on the read lane (handshake done, GO or data still due) and
-the cycles from the end of an attempt to the next request handshake that
-carries its host tag. Both are taken from the host port alone. The figures
+The tests also report two figures taken from the host port alone, over the
+window between the 10th and the 90th percentile attempt end: the mean number
+of read-type requests open on the read lane (handshake done, GO or data still
+due), and the cycles from the end of an attempt to the next request
+handshake that carries its host tag. The figures
 below were measured by ``make test`` in the four-state simulator, seed 1.
 
 ===============================================  ============  ============

@@ -250,9 +250,10 @@ host miss is loaded into the slice's read-lane register in the cycle its
 allocation reaches the slice when no older request of the slice is waiting
 for the lane.
 
-With these steps a read miss whose GO and data arrive together holds its
-MSHR for 10 cycles beyond its attempt when a request for the bank is waiting
-in C3. The cycles below count from the host's GO and data handshake.
+With these steps the MSHR of a read miss whose GO and data arrive together
+frees 6 cycles after the attempt ends, and its host tag can be on the read
+lane again 4 cycles later when a miss for the bank is waiting in C3. The
+cycles below count from the host's GO and data handshake.
 
 .. list-table::
    :header-rows: 1
@@ -275,14 +276,15 @@ in C3. The cycles below count from the host's GO and data handshake.
    * - 7
      - MSHR offered; a miss in C3 allocates it
    * - 8
-     - Allocation reaches the slice, request in the slice's read-lane
-       register
+     - Allocation reaches the slice, which loads the request into its
+       read-lane register
    * - 9
-     - Request in the output register of ``rdc_host_req``
+     - ``rdc_host_req`` loads the request into its output register
    * - 10
      - Request handshake on the host port, with the same host tag
 
-In the miss bandwidth runs (see ``interface.rst``) the mean from the end of
+In the miss bandwidth runs (see Miss bandwidth in the interface
+specification) the mean from the end of
 an attempt to the next request with its tag is 16 to 17 cycles. The rest is
 spent waiting for a request to the bank. A request that found no free MSHR
 is parked with ``WAIT_MSHR_ANY`` and reaches C3 again about six cycles after
