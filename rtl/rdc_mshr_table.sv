@@ -35,6 +35,7 @@ module rdc_mshr_table
     input logic [MSHR_W-1:0] i_dlv_pop_idx,
 
     // Request issue
+    input logic             i_alloc_queued,
     input logic [MSHRS-1:0] i_queued,
     input logic [MSHRS-1:0] i_sent,
     input logic [MSHRS-1:0] i_ev_accepted,
@@ -77,6 +78,7 @@ module rdc_mshr_table
     // Host messages taken and attempt events
     output logic [MSHRS-1:0] o_go_ok,
     output logic [MSHRS-1:0] o_data_ok,
+    output logic [MSHRS-1:0] o_end_good,
     output logic [MSHRS-1:0] o_dm_err,
 
     // Commit and squash emission
@@ -92,6 +94,7 @@ module rdc_mshr_table
 
   logic  [ MSHRS-1:0]                  err_done;
   logic  [ MSHRS-1:0]                  list_empty;
+  logic  [ MSHRS-1:0]                  fill_done_now;
   logic  [ MSHRS-1:0]                  line_ok;
   logic  [ MSHRS-1:0][      ENT_W-1:0] ent_free;
   logic  [ MSHRS-1:0][  NUM_PORTS-1:0] spec_room;
@@ -200,9 +203,11 @@ module rdc_mshr_table
                  && no_deliveries && !ctl_r[i].squash_pend;
       o_dm_req[i] = ctl_r[i].phase == PH_SEND && info_r[i].device && !ctl_r[i].queued;
       o_ev_req[i] = ctl_r[i].phase == PH_EVICT && !ctl_r[i].queued;
-      o_free_now[i] = ctl_r[i].phase == PH_DONE && list_empty[i] && no_deliveries
-                   && !ctl_r[i].wrow_pend && !ctl_r[i].commit_pend && !ctl_r[i].squash_pend
-                   && !(cmd_merge && i_cmd.idx == MSHR_W'(i));
+      // A fill whose MSHR owes nothing more frees in the cycle the tag pipeline reports it done
+      fill_done_now[i] = i_fill_done_valid && i_fill_done_idx == MSHR_W'(i);
+      o_free_now[i] = (ctl_r[i].phase == PH_DONE || fill_done_now[i]) && list_empty[i]
+                   && no_deliveries && !ctl_r[i].wrow_pend && !ctl_r[i].commit_pend
+                   && !ctl_r[i].squash_pend && !(cmd_merge && i_cmd.idx == MSHR_W'(i));
     end
   end
 
@@ -274,10 +279,12 @@ module rdc_mshr_table
     end
   end
 
+  assign o_end_good = e_end_good;
+
   assign o_commit_valid = commit_valid_r;
-  assign o_commit_idx   = commit_idx_r;
+  assign o_commit_idx = commit_idx_r;
   assign o_squash_valid = squash_valid_r;
-  assign o_squash_idx   = squash_idx_r;
+  assign o_squash_idx = squash_idx_r;
 
   // Next state of every MSHR
   always_comb begin
@@ -418,7 +425,7 @@ module rdc_mshr_table
       if (i_fill_load && i_fill_idx == MSHR_W'(i)) begin
         c.fill_issued = 1'b1;
       end
-      if (i_fill_done_valid && i_fill_done_idx == MSHR_W'(i)) begin
+      if (fill_done_now[i]) begin
         c.phase = PH_DONE;
       end
       if (i_wrow_done && i_wrow_done_idx == MSHR_W'(i)) begin
@@ -432,7 +439,8 @@ module rdc_mshr_table
 
       // Allocate
       if (cmd_alloc && i_cmd.idx == MSHR_W'(i)) begin
-        c.queued      = 1'b0;
+        // A host miss can be queued for the read lane in its allocation cycle
+        c.queued      = i_alloc_queued;
         c.upgrade     = i_cmd.upgrade;
         c.data_in     = 1'b0;
         c.poisoned    = 1'b0;
@@ -492,6 +500,9 @@ module rdc_mshr_table
   a_alloc_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cmd_alloc |-> ctl_r[i_cmd.idx].phase == PH_IDLE);
+  a_queued_at_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_alloc_queued |-> cmd_alloc && !i_cmd.device && !i_queued[i_cmd.idx]);
   a_merge_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cmd_merge |-> ctl_r[i_cmd.idx].phase != PH_IDLE && !o_list_full[i_cmd.idx]);
@@ -521,6 +532,18 @@ module rdc_mshr_table
     cmd_alloc && i_cmd.to_device |-> !i_cmd.device);
   a_no_merge_into_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_merge |-> !info_r[i_cmd.idx].walk);
+  for (genvar i = 0; i < MSHRS; i++) begin : g_free
+    // Frees only once the fill is installed and every delivery is recorded
+    a_free_settled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_free_now[i] |-> (ctl_r[i].phase == PH_DONE
+                         || (ctl_r[i].phase == PH_FILL && ctl_r[i].fill_issued && fill_done_now[i]))
+                        && ctl_r[i].out_cnt == '0 && list_empty[i]);
+    a_free_goes_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_free_now[i] |=> ctl_r[i].phase == PH_IDLE);
+  end
+
   for (genvar i = 0; i < MSHRS; i++) begin : g_walk
     a_walk_no_requester :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
