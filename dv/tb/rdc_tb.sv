@@ -377,9 +377,11 @@ module rdc_tb;
   longint cycles_since_reset;
   logic   rst_n_q;
 
+  // The reset check starts one edge into reset, when the block's outputs have taken it
   initial begin
     cycle = 0;
     cycles_since_reset = 0;
+    rst_n_q = 1'b1;
   end
 
   always @(posedge clk) begin

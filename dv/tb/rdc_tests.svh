@@ -1929,31 +1929,33 @@
   endtask
 
   // Select a test by name
+  // Run each test in a fork of its own, so that Verilator compiles it into a separate C++
+  // function instead of one function too large for the compiler to optimise.
   task automatic run_test(string name);
     case (name)
-      "read_hit_miss": test_read_hit_miss();
-      "merge_ports": test_merge_ports();
-      "hit_pending_go": test_hit_pending_go();
-      "writes": test_writes();
-      "evictions": test_evictions();
-      "snoop_evict_race": test_snoop_evict_race();
-      "device_bias": test_device_bias();
-      "dmem_errors": test_dmem_errors();
-      "unsupported_bursts": test_unsupported_bursts();
-      "protocol_errors": test_protocol_errors();
-      "host_data_burst": test_host_data_burst();
-      "snoop_interlock": test_snoop_interlock();
-      "retry_repeat": test_retry_repeat();
-      "snoop_at_go": test_snoop_at_go();
-      "write_miss_poison": test_write_miss_poison();
-      "mshr_full_same_line": test_mshr_full_same_line();
-      "reset_mid_traffic": test_reset_mid_traffic();
-      "random": test_random();
-      "measure_hit_latency": test_measure_hit_latency();
-      "measure_miss_first_beat": test_measure_miss_first_beat();
-      "measure_hit_throughput": test_measure_hit_throughput();
-      "measure_miss_bw_clean": measure_miss_bandwidth(1'b0);
-      "measure_miss_bw_dirty": measure_miss_bandwidth(1'b1);
+      "read_hit_miss": fork test_read_hit_miss(); join
+      "merge_ports": fork test_merge_ports(); join
+      "hit_pending_go": fork test_hit_pending_go(); join
+      "writes": fork test_writes(); join
+      "evictions": fork test_evictions(); join
+      "snoop_evict_race": fork test_snoop_evict_race(); join
+      "device_bias": fork test_device_bias(); join
+      "dmem_errors": fork test_dmem_errors(); join
+      "unsupported_bursts": fork test_unsupported_bursts(); join
+      "protocol_errors": fork test_protocol_errors(); join
+      "host_data_burst": fork test_host_data_burst(); join
+      "snoop_interlock": fork test_snoop_interlock(); join
+      "retry_repeat": fork test_retry_repeat(); join
+      "snoop_at_go": fork test_snoop_at_go(); join
+      "write_miss_poison": fork test_write_miss_poison(); join
+      "mshr_full_same_line": fork test_mshr_full_same_line(); join
+      "reset_mid_traffic": fork test_reset_mid_traffic(); join
+      "random": fork test_random(); join
+      "measure_hit_latency": fork test_measure_hit_latency(); join
+      "measure_miss_first_beat": fork test_measure_miss_first_beat(); join
+      "measure_hit_throughput": fork test_measure_hit_throughput(); join
+      "measure_miss_bw_clean": fork measure_miss_bandwidth(1'b0); join
+      "measure_miss_bw_dirty": fork measure_miss_bandwidth(1'b1); join
       default: tb_error($sformatf("no test named %s", name));
     endcase
   endtask
