@@ -3,7 +3,8 @@
 #
 # Usage: dv/run_tests.sh [all|sim|verilator] [test ...]
 # SIM_RUN names the simulator command (see tools/tools.mk). JOBS limits the
-# tests run at once, and TB_F replaces the testbench file list.
+# tests run at once and the compile jobs of the Verilator build, and TB_F
+# replaces the testbench file list.
 set -u
 cd "$(dirname "$0")/.."
 mode=${1:-all}
@@ -12,6 +13,7 @@ build=build/tb
 mkdir -p "$build"
 jobs=${JOBS:-$(nproc)}
 flist=${TB_F:-dv/tb.f}
+started=$(date +%s)
 
 # Tests and their fixed seeds
 tests=(
@@ -44,23 +46,45 @@ fail=0
 failed=()
 logs=()
 
-# Build the Verilator model once. The test tasks compile into one large
-# function, which the C++ compiler takes far too long to optimise, so the
-# model is built unoptimised.
+# Build the Verilator model once for every seed, with unique X values. The
+# test sequences are compiled unoptimised, because the C++ compiler takes far
+# too long on their large functions, and the rest of the model optimised.
+# Their files include the plain header instead of the precompiled one, which
+# only serves the optimised flags.
+build_verilator() {
+  local dir=$build/vl
+  verilator --cc --exe --main --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
+    --output-groups 0 --top-module rdc_tb -Mdir "$dir" -o rdc_tb -f "$flist" || return 1
+  {
+    echo "include Vrdc_tb.mk"
+    grep -l -e '__Vfork_' -e 'eval_initial__TOP__Vtiming' "$dir"/*.cpp | grep -v '__Slow' \
+      | sed -e 's|.*/||' -e 's|\.cpp$|.o: VK_PCH_I_FAST = -O0 -include Vrdc_tb__pch.h|'
+  } >"$dir/split_opt.mk"
+  make -C "$dir" -f split_opt.mk -j "$jobs" rdc_tb
+}
+
 if [[ " ${sims[*]} " == *" verilator "* ]]; then
   echo "tests: building the Verilator model"
-  if ! verilator --binary --timing --assert -Wno-fatal -j 0 -CFLAGS -O0 --top-module rdc_tb \
-      -Mdir "$build/vl" -o rdc_tb -f "$flist" >"$build/vl.build.log" 2>&1; then
-    echo "tests: Verilator build FAILED (log $build/vl.build.log)"
-    tail -20 "$build/vl.build.log"
-    fail=$((fail + ${#tests[@]}))
-    failed+=("verilator build")
-    sims=("${sims[@]/verilator/}")
-  fi
+  build_verilator >"$build/vl.build.log" 2>&1 &
+  vl_build_pid=$!
 fi
 if [[ " ${sims[*]} " == *" sim "* ]]; then
   : "${SIM_RUN:?SIM_RUN must name the simulator command (see tools/tools.mk)}"
 fi
+
+# Wait for the Verilator build; a failed build fails every Verilator test
+wait_verilator_build() {
+  local build_started=$1
+  if wait "$vl_build_pid"; then
+    echo "tests: Verilator build done after $(($(date +%s) - build_started)) s"
+    return 0
+  fi
+  echo "tests: Verilator build FAILED (log $build/vl.build.log)"
+  tail -20 "$build/vl.build.log"
+  fail=$((fail + ${#tests[@]}))
+  failed+=("verilator build")
+  return 1
+}
 
 # Run one test and judge it by its exit code and its last verdict line
 run_one() {
@@ -69,7 +93,8 @@ run_one() {
   if [ "$sim" = sim ]; then
     $SIM_RUN -f "$flist" --top rdc_tb --seed "$seed" "+TEST=$name" "+SEED=$seed" >"$log" 2>&1
   else
-    "$build/vl/rdc_tb" "+TEST=$name" "+SEED=$seed" "+verilator+seed+$seed" >"$log" 2>&1
+    "$build/vl/rdc_tb" "+TEST=$name" "+SEED=$seed" +verilator+rand+reset+2 "+verilator+seed+$seed" \
+      >"$log" 2>&1
   fi
   local status=$?
   if [ $status -eq 0 ] && [ "$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)" = "PASS $name" ]; then
@@ -79,8 +104,12 @@ run_one() {
   fi
 }
 
+# The simulator's tests run while the Verilator model builds
 for sim in "${sims[@]}"; do
-  [ -n "$sim" ] || continue
+  if [ "$sim" = verilator ] && ! wait_verilator_build "$started"; then
+    continue
+  fi
+  step_started=$(date +%s)
   echo "tests: running ${#tests[@]} tests in $sim, $jobs at a time"
   pids=()
   names=()
@@ -105,6 +134,7 @@ for sim in "${sims[@]}"; do
       failed+=("$sim ${entry%%:*} seed ${entry##*:} (log $build/${entry%%:*}.${entry##*:}.$sim.log)")
     fi
   done
+  echo "tests: $sim tests done after $(($(date +%s) - step_started)) s"
 done
 
 # Show the measurements and the failures
