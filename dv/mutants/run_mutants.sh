@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Apply each planted fault of the units in CI to a copy and run its test
-# A mutant is killed when its test fails, including by the cycle watchdog.
+# A mutant is killed when its test fails in the simulator or in Verilator,
+# including by the cycle watchdog. The Verilator run is skipped when the
+# simulator has killed it already.
 set -u
 cd "$(dirname "$0")/../.."
 : "${SIM_RUN:?SIM_RUN must name the simulator command (see tools/tools.mk)}"
@@ -9,6 +11,7 @@ units=${MUTANT_UNITS:-dv/mutants/ci_units.txt}
 waivers=dv/mutants/waivers.tsv
 root=build/mutants
 jobs=${JOBS:-$(nproc)}
+limit=${MUTANT_TIMEOUT:-900}
 mkdir -p "$root"
 
 # Line of the occurrence of a text nearest a given line, empty if none
@@ -40,20 +43,30 @@ run_one() {
 
   local kind=${test%%:*}
   local name=${test#*:}
-  if [ "$kind" = "unit" ]; then
-    (cd "$work" && $SIM_RUN -f rtl/rdc_macros_sim.f -f "dv/unit/$name.f" --top "$name" --seed 1) \
-      >"$work/run.log" 2>&1
-  else
-    (cd "$work" && JOBS=1 dv/run_tests.sh sim "$name") >"$work/run.log" 2>&1
-  fi
-  local status=$?
-  if grep -qE "^[^ ]*: error:|syntax error" "$work/run.log"; then
-    echo NOBUILD >"$work/verdict"
-  elif [ $status -ne 0 ] || grep -q '^FAIL' "$work/run.log" || ! grep -q '^PASS' "$work/run.log"; then
-    echo KILLED >"$work/verdict"
-  else
-    echo SURVIVED >"$work/verdict"
-  fi
+  local sim status
+  for sim in sim verilator; do
+    if [ "$kind" = "unit" ]; then
+      (cd "$work" && JOBS=1 VERILATOR_JOBS=1 timeout "$limit" dv/unit/run_unit.sh "$sim" "$name") \
+        >"$work/run.$sim.log" 2>&1
+    else
+      (cd "$work" && JOBS=1 timeout "$limit" dv/run_tests.sh "$sim" "$name") >"$work/run.$sim.log" 2>&1
+    fi
+    status=$?
+    if [ $status -eq 124 ]; then
+      echo "TIMEOUT in $sim" >"$work/verdict"
+      return
+    elif grep -qE "^[^ ]*: error:|syntax error|Verilator build FAILED" "$work/run.$sim.log"; then
+      echo "NOBUILD in $sim" >"$work/verdict"
+      return
+    elif grep -qE '^0 passed, 0 failed' "$work/run.$sim.log"; then
+      echo "NORUN in $sim" >"$work/verdict"
+      return
+    elif [ $status -ne 0 ] || ! grep -qE '^[0-9]+ passed, 0 failed' "$work/run.$sim.log"; then
+      echo "KILLED in $sim" >"$work/verdict"
+      return
+    fi
+  done
+  echo SURVIVED >"$work/verdict"
 }
 
 ids=()
@@ -78,7 +91,7 @@ for id in "${ids[@]}"; do
   if [ "$verdict" = SURVIVED ] && [ -f "$waivers" ]; then
     reason=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$waivers")
   fi
-  if [ "$verdict" = KILLED ]; then
+  if [[ "$verdict" == KILLED* ]]; then
     killed=$((killed + 1))
   elif [ "$verdict" = SURVIVED ] && [ -f "dv/mutants/equiv/$id.eqy" ] \
     && JOBS=$jobs dv/mutants/prove_equiv.sh "$id"; then
