@@ -9,12 +9,15 @@ TOP        := rdc_top
 VERILATOR  ?= verilator
 SLANG      ?= slang
 JOBS       ?= $(shell nproc)
+CI_JOBS    ?= 4
 
 .PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model synth mutants clean
 
 all: ci
 
-ci: lint elab test mutants
+# The checks of CI share no files, so they run side by side
+ci:
+	$(MAKE) -j$(CI_JOBS) --output-sync=line lint elab test-unit test-top mutants
 
 # Lint the shipped file list
 lint: lint-verilator lint-slang
