@@ -61,9 +61,22 @@ It runs `make lint` (Verilator `-Wall` and slang on `rtl/rdc_top.f`),
 `make elab` (synthesis lint: no latch, loop, undriven or multiply driven net),
 `make test` (unit and top-level tests in both simulators) and `make mutants`
 (planted faults of the units whose tests pass, with equivalence proofs for
-the survivors that have one). `make model` runs the
+the survivors that have one) side by side. `make model` runs the
 protocol models and `make synth` the full-size synthesis. The tools behind
 these targets are listed in [tools/README.rst](tools/README.rst).
+
+Every test starts from an unknown state. The four-state simulator starts
+every register at X. The Verilator models are built with unique X
+initialization and assignment (`--x-initial unique --x-assign unique`) and
+each test runs with random reset values drawn from its own seed
+(`+verilator+rand+reset+2 +verilator+seed+N`). The top-level Verilator model
+is built once for all tests and seeds.
+
+You can run one top-level test with `dv/run_tests.sh sim|verilator|all
+name[:seed]` and one unit testbench with `dv/unit/run_unit.sh
+sim|verilator|all rdc_<unit>_tb`. `JOBS` limits the runs at once. A planted
+fault counts as caught when its test fails in either simulator
+([dv/mutants/README.rst](dv/mutants/README.rst)).
 
 ## Measured results
 
@@ -133,15 +146,14 @@ registers and at macro pins:
   yet, and neither is throughput to other regions during a flip.
 - Coverage (line and branch, 90 %) and formal proofs are not set up. They are
   not part of `make ci`.
-- The planted-fault share of the lookup port and the crossbar (M25 to M30)
-  is drawn but not yet in `make mutants`: M28 and M30 survive their test.
-  Both add one loop pass that only writes past the end of an array and look
-  equivalent, but no proof has been run. Two planted faults of the other
-  units are waived with their reasons in `dv/mutants/waivers.tsv`.
+- Two planted faults are waived with their reasons in
+  `dv/mutants/waivers.tsv`. M14 adds a queue entry that no test can reach.
+  M19 reads past the last bank, which the four-state simulator reads as X
+  and Verilator, with unique X values, as one random value that matches only
+  by chance.
 - Of the protocol-model counterexamples in
   [doc/protocol_model.rst](doc/protocol_model.rst), only C1 has a directed
   top-level test (`snoop_interlock`). C2 to C7 have none yet.
-- `make ci` took 14 minutes on an 8-core machine, above the 10-minute aim.
-  Most of it is the Verilator build of the top-level testbench (the test
-  tasks compile into one large function, so it is built without
-  optimisation) and the two equivalence proofs of `make mutants`.
+- `make ci` took 14 minutes on an 8-core machine, above the 10-minute aim,
+  before its checks were run side by side and the top-level Verilator model
+  was optimised. It has not been timed on an idle machine since.
