@@ -156,4 +156,7 @@ registers and at macro pins:
   top-level test (`snoop_interlock`). C2 to C7 have none yet.
 - `make ci` took 14 minutes on an 8-core machine, above the 10-minute aim,
   before its checks were run side by side and the top-level Verilator model
-  was optimised. It has not been timed on an idle machine since.
+  was optimised. It has not been timed on an idle machine since. On a
+  shared, heavily loaded machine with two jobs per check it took 34 minutes,
+  with 50 minutes of CPU time, of which the top-level Verilator build took
+  about 14.
