@@ -2008,65 +2008,67 @@
   `include "rdc_tests_reconf.svh"
 
   // Select a test by name
+  // Run each test in a fork of its own, so that Verilator compiles it into a separate C++
+  // function instead of one function too large for the compiler to optimise.
   task automatic run_test(string name);
     case (name)
-      "read_hit_miss": test_read_hit_miss();
-      "merge_ports": test_merge_ports();
-      "hit_pending_go": test_hit_pending_go();
-      "writes": test_writes();
-      "evictions": test_evictions();
-      "snoop_evict_race": test_snoop_evict_race();
-      "device_bias": test_device_bias();
-      "dmem_errors": test_dmem_errors();
-      "unsupported_bursts": test_unsupported_bursts();
-      "protocol_errors": test_protocol_errors();
-      "host_data_burst": test_host_data_burst();
-      "snoop_interlock": test_snoop_interlock();
-      "retry_repeat": test_retry_repeat();
-      "snoop_at_go": test_snoop_at_go();
-      "write_miss_poison": test_write_miss_poison();
-      "mshr_full_same_line": test_mshr_full_same_line();
-      "reset_mid_traffic": test_reset_mid_traffic();
-      "random": test_random();
-      "measure_hit_latency": test_measure_hit_latency();
-      "measure_miss_first_beat": test_measure_miss_first_beat();
-      "measure_hit_throughput": test_measure_hit_throughput();
-      "measure_miss_bw_clean": measure_miss_bandwidth(1'b0);
-      "measure_miss_bw_dirty": measure_miss_bandwidth(1'b1);
-      "flip_to_device": test_flip_to_device();
-      "flip_to_host": test_flip_to_host();
-      "flip_dm_write_error": test_flip_dm_write_error();
-      "range_flush": test_range_op(1'b0);
-      "range_invalidate": test_range_op(1'b1);
-      "way_mask_change": test_way_mask_change();
-      "regs_all": test_regs_all();
-      "measure_flip_impact_to_device": measure_flip_impact(1'b1);
-      "measure_flip_impact_to_host": measure_flip_impact(1'b0);
-      "reconfig_random": test_reconfig_random();
-      "snpinv_same_cycle_go": race_snpinv_at_go(1'b1);
-      "snpinv_before_go": race_snpinv_at_go(1'b0);
-      "snoop_wbb_stalled": test_snoop_wbb_stalled();
-      "merged_first_committed": test_merged_first_committed();
-      "spec_hit_poisoned": test_spec_hit_poisoned();
-      "merge_offsets": test_merge_offsets();
-      "snpinv_victim_handoff": test_snpinv_victim_handoff();
-      "retry_after_spec": test_retry_after_spec();
-      "spec_ids_exhausted": test_spec_ids_exhausted();
-      "snoop_table": test_snoop_table();
-      "model_c2": test_model_c2();
-      "model_c3": test_model_c3();
-      "model_c4": test_model_c4();
-      "model_c5": test_model_c5();
-      "model_c6": test_model_c6();
-      "model_c7": test_model_c7();
-      "race_random": test_race_random();
-      "race_random_long": test_race_random(1'b1);
-      "measure_squash_replay_hot": test_measure_squash_replay_hot();
-      "measure_merged_first_beat": test_measure_merged_first_beat();
-      "snoop_around_go_data": test_snoop_around_go_data();
-      "spec_event_order": test_spec_event_order();
-      "reconf_random": test_reconf_random();
-      "reconf_case_1": test_reconf_case_1();
+      "read_hit_miss": fork test_read_hit_miss(); join
+      "merge_ports": fork test_merge_ports(); join
+      "hit_pending_go": fork test_hit_pending_go(); join
+      "writes": fork test_writes(); join
+      "evictions": fork test_evictions(); join
+      "snoop_evict_race": fork test_snoop_evict_race(); join
+      "device_bias": fork test_device_bias(); join
+      "dmem_errors": fork test_dmem_errors(); join
+      "unsupported_bursts": fork test_unsupported_bursts(); join
+      "protocol_errors": fork test_protocol_errors(); join
+      "host_data_burst": fork test_host_data_burst(); join
+      "snoop_interlock": fork test_snoop_interlock(); join
+      "retry_repeat": fork test_retry_repeat(); join
+      "snoop_at_go": fork test_snoop_at_go(); join
+      "write_miss_poison": fork test_write_miss_poison(); join
+      "mshr_full_same_line": fork test_mshr_full_same_line(); join
+      "reset_mid_traffic": fork test_reset_mid_traffic(); join
+      "random": fork test_random(); join
+      "measure_hit_latency": fork test_measure_hit_latency(); join
+      "measure_miss_first_beat": fork test_measure_miss_first_beat(); join
+      "measure_hit_throughput": fork test_measure_hit_throughput(); join
+      "measure_miss_bw_clean": fork measure_miss_bandwidth(1'b0); join
+      "measure_miss_bw_dirty": fork measure_miss_bandwidth(1'b1); join
+      "flip_to_device": fork test_flip_to_device(); join
+      "flip_to_host": fork test_flip_to_host(); join
+      "flip_dm_write_error": fork test_flip_dm_write_error(); join
+      "range_flush": fork test_range_op(1'b0); join
+      "range_invalidate": fork test_range_op(1'b1); join
+      "way_mask_change": fork test_way_mask_change(); join
+      "regs_all": fork test_regs_all(); join
+      "measure_flip_impact_to_device": fork measure_flip_impact(1'b1); join
+      "measure_flip_impact_to_host": fork measure_flip_impact(1'b0); join
+      "reconfig_random": fork test_reconfig_random(); join
+      "snpinv_same_cycle_go": fork race_snpinv_at_go(1'b1); join
+      "snpinv_before_go": fork race_snpinv_at_go(1'b0); join
+      "snoop_wbb_stalled": fork test_snoop_wbb_stalled(); join
+      "merged_first_committed": fork test_merged_first_committed(); join
+      "spec_hit_poisoned": fork test_spec_hit_poisoned(); join
+      "merge_offsets": fork test_merge_offsets(); join
+      "snpinv_victim_handoff": fork test_snpinv_victim_handoff(); join
+      "retry_after_spec": fork test_retry_after_spec(); join
+      "spec_ids_exhausted": fork test_spec_ids_exhausted(); join
+      "snoop_table": fork test_snoop_table(); join
+      "model_c2": fork test_model_c2(); join
+      "model_c3": fork test_model_c3(); join
+      "model_c4": fork test_model_c4(); join
+      "model_c5": fork test_model_c5(); join
+      "model_c6": fork test_model_c6(); join
+      "model_c7": fork test_model_c7(); join
+      "race_random": fork test_race_random(); join
+      "race_random_long": fork test_race_random(1'b1); join
+      "measure_squash_replay_hot": fork test_measure_squash_replay_hot(); join
+      "measure_merged_first_beat": fork test_measure_merged_first_beat(); join
+      "snoop_around_go_data": fork test_snoop_around_go_data(); join
+      "spec_event_order": fork test_spec_event_order(); join
+      "reconf_random": fork test_reconf_random(); join
+      "reconf_case_1": fork test_reconf_case_1(); join
       default: tb_error($sformatf("no test named %s", name));
     endcase
   endtask
