@@ -22,8 +22,25 @@ tests=(
   host_data_burst:1 snoop_interlock:1 retry_repeat:1 snoop_at_go:1 write_miss_poison:1
   mshr_full_same_line:1 reset_mid_traffic:1 reset_mid_traffic:2
   random:1 random:2 random:3 random:4
-  measure_hit_latency:1 measure_miss_first_beat:1 measure_hit_throughput:1
-  measure_miss_bw_clean:1 measure_miss_bw_dirty:1
+  snpinv_same_cycle_go:1 snpinv_before_go:1 snoop_wbb_stalled:1 merged_first_committed:1
+  spec_hit_poisoned:1 merge_offsets:1 snpinv_victim_handoff:1 retry_after_spec:1
+  spec_ids_exhausted:1 snoop_table:1 snoop_around_go_data:1 spec_event_order:1
+  model_c2:1 model_c3:1 model_c4:1 model_c5:1 model_c6:1 model_c7:1
+  race_random:1 race_random:2 race_random:3 race_random:4
+  race_random:5 race_random:6 race_random:7 race_random:8
+  race_random_long:1 race_random_long:2
+  flip_to_device:1 flip_to_host:1 flip_dm_write_error:1 range_flush:1 range_invalidate:1
+  way_mask_change:1 regs_all:1 reconfig_random:1 reconfig_random:2
+  reconf_random:1 reconf_random:2 reconf_random:3 reconf_random:4 reconf_random:5 reconf_random:6
+  reconf_case_1:1
+  measure_hit_latency:1 measure_miss_first_beat:1 measure_merged_first_beat:1
+  measure_hit_throughput:1 measure_miss_bw_clean:1 measure_miss_bw_dirty:1
+  measure_squash_replay_hot:1 measure_flip_impact_to_device:1 measure_flip_impact_to_host:1
+)
+
+# Failing tests listed as known issues in the README: they run, and their
+# failure is reported without failing the run
+known=(
 )
 if [ $# -gt 0 ]; then
   tests=()
@@ -43,6 +60,7 @@ esac
 
 pass=0
 fail=0
+known_fail=0
 failed=()
 logs=()
 
@@ -129,6 +147,9 @@ for sim in "${sims[@]}"; do
     echo "tests: $sim ${entry%%:*} seed ${entry##*:} $verdict"
     if [ "$verdict" = PASS ]; then
       pass=$((pass + 1))
+    elif [[ " ${known[*]} " == *" $entry "* ]]; then
+      known_fail=$((known_fail + 1))
+      echo "tests: $sim ${entry%%:*} seed ${entry##*:} is a known issue"
     else
       fail=$((fail + 1))
       failed+=("$sim ${entry%%:*} seed ${entry##*:} (log $build/${entry%%:*}.${entry##*:}.$sim.log)")
@@ -140,5 +161,5 @@ done
 # Show the measurements and the failures
 [ ${#logs[@]} -gt 0 ] && grep -h '^MEASURE' "${logs[@]}" 2>/dev/null | sort -u
 for item in "${failed[@]}"; do echo "tests: FAILED $item"; done
-echo "$pass passed, $fail failed"
+echo "$pass passed, $fail failed, $known_fail known issues failed"
 [ "$fail" -eq 0 ]
