@@ -1,0 +1,73 @@
+#!/usr/bin/env bash
+# Run every formal proof and fail unless each one passes
+#
+# Usage: formal/run_formal.sh [proof ...], for example rdc_fifo or rdc_fifo:d3;
+# with no argument every proof below is run. A proof that fails, errors or
+# runs past its time limit fails the script.
+set -u
+cd "$(dirname "$0")/.."
+build=build/formal
+limit=${FORMAL_TIMEOUT:-300}
+mkdir -p "$build/src"
+
+# Proofs as file:task
+proofs=(
+  rdc_fifo:d4
+  rdc_fifo:d3
+  rdc_fifo:d1
+  rdc_rr_arb:n4
+  rdc_rr_arb:n3
+  rdc_rr_arb:n5_grant
+  rdc_spec_port:bmc
+  rdc_wbb:bmc
+)
+if [ $# -gt 0 ]; then
+  proofs=()
+  for name in "$@"; do
+    if [[ $name == *:* ]]; then
+      proofs+=("$name")
+    else
+      for task in $(sed -n '/^\[tasks\]/,/^\[/p' "formal/$name.sby" | grep -v '^\[' | grep -v '^$'); do
+        proofs+=("$name:$task")
+      done
+    fi
+  done
+fi
+
+# Copy the FIFO without its two concurrent assertions, which the formal
+# reader cannot take because they are not kept out of synthesis; the logic
+# is left as it is
+grep -v 'assert property' rtl/rdc_fifo.sv >"$build/src/rdc_fifo.sv"
+removed=$(($(wc -l <rtl/rdc_fifo.sv) - $(wc -l <"$build/src/rdc_fifo.sv")))
+if [ "$removed" -ne 2 ]; then
+  echo "formal: expected to leave out 2 assertion lines of rtl/rdc_fifo.sv, found $removed"
+  exit 1
+fi
+
+failed=()
+for proof in "${proofs[@]}"; do
+  file=${proof%%:*}
+  task=${proof#*:}
+  dir=$build/$file
+  echo "formal: $file $task started"
+  start=$(date +%s)
+  (cd formal && timeout "$limit" sby -f --prefix "../$dir" "$file.sby" "$task") >"$build/$file.$task.log" 2>&1
+  status=$?
+  took=$(($(date +%s) - start))
+  verdict=$(cat "${dir}_$task/status" 2>/dev/null | head -1 | awk '{print $1}')
+  if [ "$status" -eq 0 ] && [ "$verdict" = PASS ]; then
+    echo "formal: $file $task PASS in ${took}s"
+  else
+    [ "$status" -eq 124 ] && verdict="TIMEOUT after ${limit}s"
+    echo "formal: $file $task FAIL (${verdict:-no status}, exit $status) in ${took}s, see $build/$file.$task.log"
+    grep -E 'Assert failed|failed assertion|ERROR' "$build/$file.$task.log" | head -5
+    failed+=("$proof")
+  fi
+done
+
+if [ ${#failed[@]} -eq 0 ]; then
+  echo "formal: PASS, ${#proofs[@]} proofs"
+  exit 0
+fi
+echo "formal: FAIL, ${#failed[@]} of ${#proofs[@]} proofs: ${failed[*]}"
+exit 1
