@@ -10,7 +10,7 @@ VERILATOR  ?= verilator
 SLANG      ?= slang
 JOBS       ?= $(shell nproc)
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model synth mutants clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model synth mutants formal clean
 
 all: ci
 
@@ -49,6 +49,10 @@ model:
 # Full-size synthesis and timing at 575 MHz
 synth:
 	tools/synth.sh
+
+# Formal proofs at small sizes
+formal:
+	formal/run_formal.sh
 
 # Planted-fault runs
 mutants:

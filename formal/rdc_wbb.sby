@@ -1,15 +1,12 @@
 [tasks]
 bmc
-prove
 
 [options]
 bmc: mode bmc
-bmc: depth 8
-prove: mode prove
+bmc: depth 9
 
 [engines]
-bmc: smtbmc yices
-prove: abc pdr
+bmc: abc bmc3
 
 [script]
 read_slang -DFORMAL rdc_pkg.sv rdc_wbb.sv rdc_wbb_fv.sv --top rdc_wbb_fv

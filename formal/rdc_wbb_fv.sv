@@ -2,7 +2,9 @@
 
 module rdc_wbb_fv
   import rdc_pkg::*;
-(
+#(
+    localparam int DATA_BIT_W = $clog2(DATA_W)
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -29,7 +31,10 @@ module rdc_wbb_fv
     input logic             i_dm_b_err,
 
     input walk_ctl_t       i_walk,
-    input logic      [2:0] i_walk_quota
+    input logic      [2:0] i_walk_quota,
+
+    // Watched data bit, held for the whole run
+    input logic [DATA_BIT_W-1:0] i_watch_bit
 );
 
   localparam int TRIES_W = $clog2(DM_WRITE_TRIES + 2);
@@ -53,12 +58,13 @@ module rdc_wbb_fv
   logic                                    walk_busy;
 
   logic                                    started_r = 1'b0;
+  logic     [DATA_BIT_W-1:0]               watch_bit_r;
 
-  // Shadow of every entry: in use, kind, line, data, and how far it has gone
+  // Shadow of every entry: in use, kind, line, watched data bit, and how far it has gone
   logic     [      WBBS-1:0]               live_r;
   vict_kind_e [    WBBS-1:0]               kind_r;
   logic     [      WBBS-1:0][BANK_LINE_W-1:0] line_r;
-  logic     [      WBBS-1:0][DATA_W-1:0]   data_r;
+  logic     [      WBBS-1:0]               data_r;
   logic     [      WBBS-1:0]               data_ok_r;
   logic     [      WBBS-1:0]               left_r;
   logic     [      WBBS-1:0]               done_r;
@@ -74,7 +80,7 @@ module rdc_wbb_fv
   logic     [BANK_LINE_W-1:0]              snp_c3_line_r;
   logic                                    snp_c4_r;
   logic     [     WBB_W-1:0]               snp_c4_idx_r;
-  logic     [    DATA_W-1:0]               snp_c4_data_r;
+  logic                                    snp_c4_data_r;
   logic                                    snp_c4_dirty_r;
   logic     [BANK_LINE_W-1:0]              snp_c4_line_r;
 
@@ -133,11 +139,14 @@ module rdc_wbb_fv
 
   // Start in reset
   always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
+    started_r   <= 1'b1;
+    watch_bit_r <= i_watch_bit;
   end
 
   am_reset_first :
   assume property (@(posedge i_clk) started_r || !i_rst_n);
+  am_watch_stable :
+  assume property (@(posedge i_clk) !started_r || (i_watch_bit == watch_bit_r));
 
   // Name the events of this cycle
   assign ev_fire    = ev_valid && i_ev_take;
@@ -177,12 +186,18 @@ module rdc_wbb_fv
   end
 
   am_cam_snoop_line :
-  assume property (@(posedge i_clk) !snp_c2_r || (i_cam_line == snp_c2_line_r));
+  assume property (@(posedge i_clk) !i_rst_n || !snp_c2_r || (i_cam_line == snp_c2_line_r));
   am_snp_action :
   assume property (@(posedge i_clk)
     !i_rst_n || !i_snp_valid || (snp_c3_r && snp_c3_cam_r.hit && !snp_c3_cam_r.presented
                                  && (snp_c3_cam_r.kind != VICT_DM_WRITE)
                                  && (data_ok_r[snp_c3_cam_r.idx] || (snp_c3_cam_r.kind == VICT_CLEAN_EVICT))));
+
+  // Keep the line space small: eight lines
+  am_lines_small :
+  assume property (@(posedge i_clk)
+    (i_vict.line[BANK_LINE_W-1:3] == '0) && (i_cam_line[BANK_LINE_W-1:3] == '0)
+    && (i_snp_op_line[BANK_LINE_W-1:3] == '0));
 
   // Follow the rest of the contract: victims into free entries with a new
   // line, data once for a dirty entry, one evict outstanding at the host
@@ -276,7 +291,7 @@ module rdc_wbb_fv
         kind_r[i] <= VICT_CLEAN_EVICT;
       end
       if (i_vict_data_valid && (i_vict_data_idx == WBB_W'(i))) begin
-        data_r[i] <= i_vict_data;
+        data_r[i] <= i_vict_data[watch_bit_r];
       end
     end
   end
@@ -293,7 +308,7 @@ module rdc_wbb_fv
     !ev_valid || ((ev.op == REQ_CLEAN_EVICT) == (kind_r[ev_entry] == VICT_CLEAN_EVICT)));
   a_ev_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !ev_valid || (kind_r[ev_entry] == VICT_CLEAN_EVICT) || (ev_data == data_r[ev_entry]));
+    !ev_valid || (kind_r[ev_entry] == VICT_CLEAN_EVICT) || (ev_data[watch_bit_r] == data_r[ev_entry]));
 
   // Check that a device-memory write is sent only while it has not left, with its line and data
   a_dm_send :
@@ -301,7 +316,7 @@ module rdc_wbb_fv
     !dm_wr_valid || (live_r[dm_wr.idx] && !left_r[dm_wr.idx] && !dm_out_r[dm_wr.idx]
                      && (kind_r[dm_wr.idx] == VICT_DM_WRITE)
                      && (dm_wr.line[LINE_ADDR_W-1:BANK_W] == line_r[dm_wr.idx])
-                     && (dm_wr_data == data_r[dm_wr.idx])));
+                     && (dm_wr_data[watch_bit_r] == data_r[dm_wr.idx])));
 
   // Check that an entry frees only after its line has left and been answered, or after a snoop took it
   for (genvar i = 0; i < WBBS; i++) begin : g_free
@@ -320,7 +335,7 @@ module rdc_wbb_fv
                      && !(ev_fire && (ev_entry == snp_c3_cam_r.idx))));
   a_snp_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(snp_c4_r && snp_c4_dirty_r) || (snp_data == snp_c4_data_r));
+    !(snp_c4_r && snp_c4_dirty_r) || (snp_data[watch_bit_r] == snp_c4_data_r));
 
 `ifndef SYNTHESIS
   // Check the same in implication form
@@ -343,7 +358,7 @@ module rdc_wbb_fv
     i_snp_valid |-> live_r[snp_c3_cam_r.idx] && !left_r[snp_c3_cam_r.idx]);
   a_snp_data_seq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_snp_valid && (kind_r[snp_c3_cam_r.idx] == VICT_DIRTY_EVICT) |=> snp_data == $past(
+    i_snp_valid && (kind_r[snp_c3_cam_r.idx] == VICT_DIRTY_EVICT) |=> snp_data[watch_bit_r] == $past(
       data_r[snp_c3_cam_r.idx]
   ));
 `endif

@@ -1,0 +1,174 @@
+Formal proofs
+=============
+
+The units where ordering, exclusive ownership, loss or duplication and
+progress are easiest to get wrong are checked with SymbiYosys. Each proof
+puts one unit under a small harness (``formal/rdc_*_fv.sv``) that drives its
+inputs within the unit's contract and holds the properties. The harness
+reads only the unit's ports, except where a property names an entry or ID
+that the ports do not show. Every property is written twice, as a
+single-expression clocked assertion that the formal reader takes, and as a
+concurrent assertion that the simulator checks when the harness runs under
+its random testbench (``formal/rdc_*_fv_tb.sv``).
+
+Running the proofs
+------------------
+
+You need SymbiYosys with Yosys and its built-in SystemVerilog reader, ABC
+and Yices. Run::
+
+    make formal
+
+or ``formal/run_formal.sh`` with a proof name (``rdc_fifo``) or a proof and
+task (``rdc_fifo:d3``) to run a subset. Everything is written under
+``build/formal/``. A proof passes only if SymbiYosys reports PASS within the
+time limit (``FORMAL_TIMEOUT``, 300 s by default). A failure, an error, an
+undecided result or a time-out fails the script. After the proofs the script
+runs the four harnesses in the simulator (``SIM_RUN`` must be set, as for the
+unit tests), and a failed assertion or assumption there also fails it.
+
+The formal reader defines ``SYNTHESIS``, so the concurrent assertions at the
+end of each unit and of each harness are left out of the proofs and only
+run in simulation. The FIFO's two assertions are not inside
+```ifndef SYNTHESIS``, which the reader rejects, so the script proves a copy
+of ``rtl/rdc_fifo.sv`` with exactly those two lines removed.
+
+Proofs
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 34 36
+
+   * - Proof
+     - Kind
+     - Shows
+     - Leaves out
+   * - ``rdc_fifo`` (``d4``, ``d3``, ``d1``: depth 4, 3 and 1, width 4)
+     - Full proof (PDR)
+     - Every pop returns the push of the same number, so nothing is lost,
+       duplicated or reordered. ``o_count``, ``o_full`` and ``o_empty``
+       follow the number of entries held.
+     - Other widths and depths. Pushes and pops outside the contract.
+   * - ``rdc_rr_arb`` (``n4``, ``n3``, ``n5_grant``: 4, 3 and 5 requesters,
+       the last with ``ADVANCE_ONLY_ON_GRANT``)
+     - Full proof (PDR)
+     - The grant is one-hot, goes only to a requester, is present whenever
+       a request is, and matches its index. A request that is held until it
+       is taken is taken within N advances, so within N cycles where the
+       arbiter advances every cycle.
+     - Larger N, such as the 32 and 64 of the miss tracker and the port.
+   * - ``rdc_spec_port`` (full size, 64 IDs)
+     - Bounded, 12 cycles from reset (ABC BMC)
+     - An ID is offered only while it is not in use, so it is never
+       allocated twice. Every commit or squash is for an ID in use whose
+       R beat has been seen. For a watched ID (any one of the 64), the event
+       is decided after its R beat, its kind is the first outcome of its
+       MSHR (from the epoch and outcomes of the allocation cycle, then the
+       outcomes of later cycles, squash ahead of commit), and the ID is free
+       in the unit afterwards. No commit goes out while the watched ID
+       waits to be squashed.
+     - Depth beyond 12 cycles. MSHRs other than 0 and 1 of banks 0 and 1,
+       whose epochs are held at 0. Progress: that a resolved ID is emitted
+       at all rests on the arbiter proof and the unit's own assertions. A
+       PDR run did not converge within 7 minutes.
+   * - ``rdc_wbb`` (full size, 4 entries, bank 1)
+     - Bounded, 9 cycles from reset (ABC BMC)
+     - An evict is taken once, only from a live evict entry that no snoop
+       has cancelled, with the entry's line, kind and data. A device-memory
+       write is sent only while its entry has not left and no write of it is
+       outstanding, with its line and data. An entry frees only after its
+       line has left and been answered (evict done, write OK, or the error
+       of its fifth try) or after a snoop took it, and it then frees at
+       once. A snoop acts only on an entry whose line has not left and is
+       not leaving in that cycle, and a DirtyEvict snoop reads the entry's
+       data.
+     - Depth beyond 9 cycles. Lines other than 8 values. Data is checked on
+       one watched bit, which can be any of the 512. The walk outputs and
+       quota.
+
+Contracts assumed
+-----------------
+
+Each harness starts in reset and may reset again at any time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Harness
+     - Inputs assumed
+   * - ``rdc_fifo_fv``
+     - No push while full unless there is a pop, no pop while empty.
+   * - ``rdc_rr_arb_fv``
+     - With ``ADVANCE_ONLY_ON_GRANT``, an advance only with a request.
+   * - ``rdc_spec_port_fv``
+     - Allocation only of the offered ID and only before GO, one R beat per
+       allocated ID from the cycle after allocation, never a commit and a
+       squash of the same MSHR in one cycle. The earlier-cycle outcomes and
+       epochs are delayed in the harness as ``rdc_spec`` does.
+   * - ``rdc_wbb_fv``
+     - Victims only into entries that are not live, with a line no live
+       entry holds. Victim data once for a dirty or device-memory entry, not
+       in its allocation cycle or in a snoop action on it. The snoop is looked
+       up in the cycle after it enters and acts in the cycle after that, only
+       on an unpresented evict entry that has its data. One evict outstanding
+       at the host request stage, taken only while offered and never while a
+       snoop of its line is between entry and data read. Write responses
+       only for writes sent.
+
+Concurrent assertions
+---------------------
+
+The table gives, for each property, the concurrent assertion that checks it
+in simulation. Where the unit carries no equivalent one, the harness does.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Property
+     - In the unit
+     - In the harness
+   * - FIFO order
+     - None
+     - ``a_order_seq``
+   * - FIFO level, full, empty
+     - None (``a_no_overflow`` and ``a_no_underflow`` check the contract)
+     - ``a_full_seq``, ``a_empty_seq``, ``a_level_seq``
+   * - Arbiter grant one-hot, to a requester, any
+     - ``a_onehot``, ``a_grant_requested``, ``a_grant_any``
+     - None needed
+   * - Arbiter index matches grant
+     - None
+     - ``a_grant_idx`` (single expression, also run in simulation)
+   * - Arbiter progress within N advances
+     - None
+     - ``a_taken_within_n``
+   * - Spec ID offered only when free
+     - ``a_alloc_offered`` (at allocation, against the unit's own state)
+     - ``a_offer_free_seq``
+   * - Spec event only after its R beat, for a resolved ID
+     - ``a_emit_resolved``, ``a_ready_match``
+     - ``a_event_busy_seq``, ``a_watch_only_resolved_seq``
+   * - Spec event kind is the first outcome
+     - None
+     - ``a_watch_event_seq``
+   * - Spec ID free after its event
+     - ``a_emit_once``
+     - None needed
+   * - Squash ahead of commit
+     - ``a_squash_first``
+     - ``a_squash_first_seq``
+   * - Writeback evict taken once
+     - None (``a_ev_take`` checks the handshake)
+     - ``a_ev_once_seq``, ``a_ev_line_seq``
+   * - Writeback device-memory write sent while not left
+     - ``a_dm_data`` (data present only)
+     - ``a_dm_send_seq``
+   * - Writeback entry frees only after leaving
+     - ``a_dm_free_on_b`` (device-memory entries only)
+     - ``a_free_after_leave_seq``
+   * - Writeback snoop only on an entry that has not left
+     - ``a_snp_held``
+     - ``a_snp_not_left_seq``, ``a_snp_data_seq``
