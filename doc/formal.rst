@@ -87,6 +87,14 @@ Proofs
        one watched bit, which can be any of the 512. The walk outputs and
        quota.
 
+A bounded proof shows nothing about events that cannot happen within its
+depth, so ``rdc_spec_port`` and ``rdc_wbb`` also have a ``cover`` task at the
+same depth, which fails unless every listed event is reached. The watched ID
+is committed and squashed by step 6. An evict is taken by step 3, a snoop
+cancels an entry by step 4, and a DirtyEvict snoop reads its data and an
+entry frees by step 5. A device-memory write dropped after its fifth failed
+try needs more than 9 cycles, so it is reached only in simulation.
+
 Contracts assumed
 -----------------
 

@@ -1,7 +1,7 @@
 // FIFO properties
 
 module rdc_fifo_fv #(
-    parameter int WIDTH = 4,
+    parameter  int WIDTH = 4,
     parameter  int DEPTH = 4,
     localparam int SEQ_W = 3
 ) (
@@ -103,7 +103,9 @@ module rdc_fifo_fv #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (fill == '0) |-> empty && !full);
   a_level_seq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_push && !i_pop |=> SEQ_W'(count) == $past(SEQ_W'(count)) + 1'b1);
+    i_push && !i_pop |=> SEQ_W'(count) == $past(
+      SEQ_W'(count)
+  ) + 1'b1);
 `endif
 
 endmodule

@@ -6,11 +6,11 @@ module rdc_spec_port_fv
     input logic i_clk,
     input logic i_rst_n,
 
-    input logic                 i_alloc_valid,
-    input logic [  GMSHR_W-1:0] i_alloc_mshr,
-    input epoch_t               i_alloc_epoch,
-    input logic                 i_rbeat_valid,
-    input logic [SPEC_ID_W-1:0] i_rbeat_id,
+    input logic                   i_alloc_valid,
+    input logic   [  GMSHR_W-1:0] i_alloc_mshr,
+    input epoch_t                 i_alloc_epoch,
+    input logic                   i_rbeat_valid,
+    input logic   [SPEC_ID_W-1:0] i_rbeat_id,
 
     input logic   [NUM_BANKS-1:0]             i_commit_valid,
     input logic   [NUM_BANKS-1:0][MSHR_W-1:0] i_commit_idx,
@@ -28,40 +28,40 @@ module rdc_spec_port_fv
     OUT_SQUASH = 2'd2
   } outcome_e;
 
-  logic                                   id_avail;
-  logic     [SPEC_ID_W-1:0]               id;
-  logic                                   spec_valid;
-  logic                                   spec_squash;
-  logic     [SPEC_ID_W-1:0]               spec_id;
+  logic                                 id_avail;
+  logic     [SPEC_ID_W-1:0]             id;
+  logic                                 spec_valid;
+  logic                                 spec_squash;
+  logic     [SPEC_ID_W-1:0]             spec_id;
 
-  logic     [NUM_BANKS-1:0]               commit_prev_valid_r;
-  logic     [NUM_BANKS-1:0][  MSHR_W-1:0] commit_prev_idx_r;
-  logic     [NUM_BANKS-1:0]               squash_prev_valid_r;
-  logic     [NUM_BANKS-1:0][  MSHR_W-1:0] squash_prev_idx_r;
-  epoch_t   [NUM_BANKS-1:0][   MSHRS-1:0] epoch_prev_r;
+  logic     [NUM_BANKS-1:0]             commit_prev_valid_r;
+  logic     [NUM_BANKS-1:0][MSHR_W-1:0] commit_prev_idx_r;
+  logic     [NUM_BANKS-1:0]             squash_prev_valid_r;
+  logic     [NUM_BANKS-1:0][MSHR_W-1:0] squash_prev_idx_r;
+  epoch_t   [NUM_BANKS-1:0][ MSHRS-1:0] epoch_prev_r;
 
-  logic                                   started_r = 1'b0;
-  logic     [SPEC_ID_W-1:0]               watch_r;
-  logic     [ SPEC_IDS-1:0]               busy_r;
-  logic     [ SPEC_IDS-1:0]               beat_r;
+  logic                                 started_r = 1'b0;
+  logic     [SPEC_ID_W-1:0]             watch_r;
+  logic     [ SPEC_IDS-1:0]             busy_r;
+  logic     [ SPEC_IDS-1:0]             beat_r;
 
-  logic                                   w_alloc;
-  logic                                   w_emit;
-  logic                                   w_busy_r;
-  logic                                   w_beat_r;
-  logic     [  GMSHR_W-1:0]               w_mshr_r;
-  outcome_e                               w_out_r;
-  outcome_e                               w_out_nxt;
-  logic     [  GMSHR_W-1:0]               w_mshr_now;
-  logic                                   w_sweep_squash;
-  logic                                   w_sweep_commit;
-  epoch_t                                 w_epoch_now;
+  logic                                 w_alloc;
+  logic                                 w_emit;
+  logic                                 w_busy_r;
+  logic                                 w_beat_r;
+  logic     [  GMSHR_W-1:0]             w_mshr_r;
+  outcome_e                             w_out_r;
+  outcome_e                             w_out_nxt;
+  logic     [  GMSHR_W-1:0]             w_mshr_now;
+  logic                                 w_sweep_squash;
+  logic                                 w_sweep_commit;
+  epoch_t                               w_epoch_now;
 
   // Values of the cycle before, to compare with an event one cycle after its decision
-  logic                                   w_busy_d;
-  logic                                   w_beat_d;
-  outcome_e                               w_out_d;
-  logic                                   w_squash_ready_d;
+  logic                                 w_busy_d;
+  logic                                 w_beat_d;
+  outcome_e                             w_out_d;
+  logic                                 w_squash_ready_d;
 
   rdc_spec_port u_dut (
       .i_clk              (i_clk),
@@ -207,13 +207,12 @@ module rdc_spec_port_fv
       w_out_d          <= OUT_NONE;
       w_squash_ready_d <= 1'b0;
     end else begin
-      w_busy_r         <= w_alloc || (w_busy_r && !w_emit);
-      w_beat_r         <= !w_alloc && !w_emit
-                          && (w_beat_r || (i_rbeat_valid && (i_rbeat_id == watch_r)));
-      w_out_r          <= w_emit ? OUT_NONE : w_out_nxt;
-      w_busy_d         <= w_busy_r;
-      w_beat_d         <= w_beat_r;
-      w_out_d          <= w_out_r;
+      w_busy_r <= w_alloc || (w_busy_r && !w_emit);
+      w_beat_r <= !w_alloc && !w_emit && (w_beat_r || (i_rbeat_valid && (i_rbeat_id == watch_r)));
+      w_out_r <= w_emit ? OUT_NONE : w_out_nxt;
+      w_busy_d <= w_busy_r;
+      w_beat_d <= w_beat_r;
+      w_out_d <= w_out_r;
       w_squash_ready_d <= w_busy_r && w_beat_r && (w_out_r == OUT_SQUASH) && !w_emit;
     end
   end
@@ -251,6 +250,12 @@ module rdc_spec_port_fv
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !w_emit || ((u_dut.state_r[watch_r] == 2'd0) && !u_dut.rbeat_r[watch_r]));
 
+  // Reach a commit and a squash of the watched ID
+  c_watch_commit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) w_emit && !spec_squash);
+  c_watch_squash :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) w_emit && spec_squash);
+
 `ifndef SYNTHESIS
   // Check the same in implication form
   a_offer_free_seq :
@@ -261,10 +266,13 @@ module rdc_spec_port_fv
   a_watch_event_seq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     w_busy_r && w_beat_r && (w_out_r != OUT_NONE) ##1 w_emit
-    |-> spec_squash == $past(w_out_r == OUT_SQUASH));
+    |-> spec_squash == $past(
+      w_out_r == OUT_SQUASH
+  ));
   a_watch_only_resolved_seq :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    w_emit |-> $past(w_busy_r && w_beat_r && (w_out_r != OUT_NONE)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_emit |-> $past(
+      w_busy_r && w_beat_r && (w_out_r != OUT_NONE)
+  ));
   a_squash_first_seq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     w_busy_r && w_beat_r && (w_out_r == OUT_SQUASH) && !w_emit |=> spec_valid && spec_squash);

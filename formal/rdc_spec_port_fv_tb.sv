@@ -6,19 +6,19 @@ module rdc_spec_port_fv_tb;
 
   localparam int CYCLES = 6000;
 
-  logic                                   clk;
-  logic                                   rst_n;
-  logic                                   alloc_valid;
-  logic   [  GMSHR_W-1:0]                 alloc_mshr;
-  epoch_t                                 alloc_epoch;
-  logic                                   rbeat_valid;
-  logic   [SPEC_ID_W-1:0]                 rbeat_id;
-  logic   [NUM_BANKS-1:0]                 commit_valid;
-  logic   [NUM_BANKS-1:0][  MSHR_W-1:0]   commit_idx;
-  logic   [NUM_BANKS-1:0]                 squash_valid;
-  logic   [NUM_BANKS-1:0][  MSHR_W-1:0]   squash_idx;
-  epoch_t [NUM_BANKS-1:0][   MSHRS-1:0]   epoch;
-  logic   [SPEC_ID_W-1:0]                 watch;
+  logic                               clk;
+  logic                               rst_n;
+  logic                               alloc_valid;
+  logic   [  GMSHR_W-1:0]             alloc_mshr;
+  epoch_t                             alloc_epoch;
+  logic                               rbeat_valid;
+  logic   [SPEC_ID_W-1:0]             rbeat_id;
+  logic   [NUM_BANKS-1:0]             commit_valid;
+  logic   [NUM_BANKS-1:0][MSHR_W-1:0] commit_idx;
+  logic   [NUM_BANKS-1:0]             squash_valid;
+  logic   [NUM_BANKS-1:0][MSHR_W-1:0] squash_idx;
+  epoch_t [NUM_BANKS-1:0][ MSHRS-1:0] epoch;
+  logic   [SPEC_ID_W-1:0]             watch;
 
   rdc_spec_port_fv u_fv (
       .i_clk         (clk),
@@ -85,7 +85,9 @@ module rdc_spec_port_fv_tb;
           epoch[b][squash_idx[b]].attempt = epoch[b][squash_idx[b]].attempt + 1'b1;
           epoch[b][squash_idx[b]].go = 1'b0;
         end
-        if (($urandom_range(5) == 0) && !(squash_valid[b] && (squash_idx[b] == commit_idx[b]))) begin
+        if (($urandom_range(
+                5
+            ) == 0) && !(squash_valid[b] && (squash_idx[b] == commit_idx[b]))) begin
           commit_valid[b] = 1'b1;
           epoch[b][commit_idx[b]].go = 1'b1;
         end

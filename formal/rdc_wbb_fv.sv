@@ -39,60 +39,60 @@ module rdc_wbb_fv
 
   localparam int TRIES_W = $clog2(DM_WRITE_TRIES + 2);
 
-  wbb_cam_t                                cam;
-  logic                                    free_avail;
-  logic     [     WBB_W-1:0]               free_idx;
-  logic     [    DATA_W-1:0]               snp_data;
-  logic                                    ev_valid;
-  req_ev_t                                 ev;
-  logic     [    DATA_W-1:0]               ev_data;
-  logic                                    dm_wr_valid;
-  dm_wr_t                                  dm_wr;
-  logic     [    DATA_W-1:0]               dm_wr_data;
-  logic                                    wake_any;
-  logic     [      WBBS-1:0]               wake;
-  logic                                    dm_wr_err;
-  logic     [LINE_ADDR_W-1:0]              dm_wr_err_line;
-  logic                                    walk_avail;
-  logic                                    match_busy;
-  logic                                    walk_busy;
+  wbb_cam_t                                      cam;
+  logic                                          free_avail;
+  logic       [      WBB_W-1:0]                  free_idx;
+  logic       [     DATA_W-1:0]                  snp_data;
+  logic                                          ev_valid;
+  req_ev_t                                       ev;
+  logic       [     DATA_W-1:0]                  ev_data;
+  logic                                          dm_wr_valid;
+  dm_wr_t                                        dm_wr;
+  logic       [     DATA_W-1:0]                  dm_wr_data;
+  logic                                          wake_any;
+  logic       [       WBBS-1:0]                  wake;
+  logic                                          dm_wr_err;
+  logic       [LINE_ADDR_W-1:0]                  dm_wr_err_line;
+  logic                                          walk_avail;
+  logic                                          match_busy;
+  logic                                          walk_busy;
 
-  logic                                    started_r = 1'b0;
-  logic     [DATA_BIT_W-1:0]               watch_bit_r;
+  logic                                          started_r = 1'b0;
+  logic       [ DATA_BIT_W-1:0]                  watch_bit_r;
 
   // Shadow of every entry: in use, kind, line, watched data bit, and how far it has gone
-  logic     [      WBBS-1:0]               live_r;
-  vict_kind_e [    WBBS-1:0]               kind_r;
-  logic     [      WBBS-1:0][BANK_LINE_W-1:0] line_r;
-  logic     [      WBBS-1:0]               data_r;
-  logic     [      WBBS-1:0]               data_ok_r;
-  logic     [      WBBS-1:0]               left_r;
-  logic     [      WBBS-1:0]               done_r;
-  logic     [      WBBS-1:0]               cancel_r;
-  logic     [      WBBS-1:0]               dm_out_r;
-  logic     [      WBBS-1:0][TRIES_W-1:0]  errors_r;
+  logic       [       WBBS-1:0]                  live_r;
+  vict_kind_e [       WBBS-1:0]                  kind_r;
+  logic       [       WBBS-1:0][BANK_LINE_W-1:0] line_r;
+  logic       [       WBBS-1:0]                  data_r;
+  logic       [       WBBS-1:0]                  data_ok_r;
+  logic       [       WBBS-1:0]                  left_r;
+  logic       [       WBBS-1:0]                  done_r;
+  logic       [       WBBS-1:0]                  cancel_r;
+  logic       [       WBBS-1:0]                  dm_out_r;
+  logic       [       WBBS-1:0][    TRIES_W-1:0] errors_r;
 
   // Snoop pipeline: operation, lookup, action, data
-  logic                                    snp_c2_r;
-  logic     [BANK_LINE_W-1:0]              snp_c2_line_r;
-  logic                                    snp_c3_r;
-  wbb_cam_t                                snp_c3_cam_r;
-  logic     [BANK_LINE_W-1:0]              snp_c3_line_r;
-  logic                                    snp_c4_r;
-  logic     [     WBB_W-1:0]               snp_c4_idx_r;
-  logic                                    snp_c4_data_r;
-  logic                                    snp_c4_dirty_r;
-  logic     [BANK_LINE_W-1:0]              snp_c4_line_r;
+  logic                                          snp_c2_r;
+  logic       [BANK_LINE_W-1:0]                  snp_c2_line_r;
+  logic                                          snp_c3_r;
+  wbb_cam_t                                      snp_c3_cam_r;
+  logic       [BANK_LINE_W-1:0]                  snp_c3_line_r;
+  logic                                          snp_c4_r;
+  logic       [      WBB_W-1:0]                  snp_c4_idx_r;
+  logic                                          snp_c4_data_r;
+  logic                                          snp_c4_dirty_r;
+  logic       [BANK_LINE_W-1:0]                  snp_c4_line_r;
 
-  logic                                    ev_out_r;
-  logic                                    ev_fire;
-  logic     [     WBB_W-1:0]               ev_entry;
-  logic                                    dm_fire;
-  logic                                    b_left;
-  logic                                    snp_cancel;
-  logic                                    snp_clean;
-  logic     [BANK_LINE_W-1:0]              ev_line;
-  logic                                    ev_line_snooped;
+  logic                                          ev_out_r;
+  logic                                          ev_fire;
+  logic       [      WBB_W-1:0]                  ev_entry;
+  logic                                          dm_fire;
+  logic                                          b_left;
+  logic                                          snp_cancel;
+  logic                                          snp_clean;
+  logic       [BANK_LINE_W-1:0]                  ev_line;
+  logic                                          ev_line_snooped;
 
   rdc_wbb #(
       .BANK(BANK_W'(1))
@@ -149,10 +149,10 @@ module rdc_wbb_fv
   assume property (@(posedge i_clk) !started_r || (i_watch_bit == watch_bit_r));
 
   // Name the events of this cycle
-  assign ev_fire    = ev_valid && i_ev_take;
-  assign ev_entry   = u_dut.ev_idx;
-  assign ev_line    = ev.line[LINE_ADDR_W-1:BANK_W];
-  assign dm_fire    = dm_wr_valid && i_dm_wr_ready;
+  assign ev_fire = ev_valid && i_ev_take;
+  assign ev_entry = u_dut.ev_idx;
+  assign ev_line = ev.line[LINE_ADDR_W-1:BANK_W];
+  assign dm_fire = dm_wr_valid && i_dm_wr_ready;
   assign b_left     = i_dm_b_valid && (!i_dm_b_err || (errors_r[i_dm_b_idx] == TRIES_W'(DM_WRITE_TRIES)));
   assign snp_cancel = i_snp_valid && (i_snp_op != SNP_CUR);
   assign snp_clean  = i_snp_valid && (i_snp_op == SNP_CUR) && (kind_r[snp_c3_cam_r.idx] == VICT_DIRTY_EVICT);
@@ -336,6 +336,16 @@ module rdc_wbb_fv
   a_snp_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(snp_c4_r && snp_c4_dirty_r) || (snp_data[watch_bit_r] == snp_c4_data_r));
+
+  // Reach an evict taken, a snoop data read, a snoop cancel and a freed entry
+  c_ev_taken :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ev_fire);
+  c_snp_data :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) snp_c4_r && snp_c4_dirty_r);
+  c_snp_cancel :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) snp_cancel);
+  c_free :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) wake_any);
 
 `ifndef SYNTHESIS
   // Check the same in implication form

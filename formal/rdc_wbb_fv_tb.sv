@@ -7,33 +7,34 @@ module rdc_wbb_fv_tb;
   localparam int CYCLES = 6000;
   localparam int LINES = 8;
 
-  logic                   clk;
-  logic                   rst_n;
-  logic [BANK_LINE_W-1:0] cam_line;
-  logic                   snp_op_valid;
-  logic                   snp_op_ready;
-  logic [BANK_LINE_W-1:0] snp_op_line;
-  logic                   vict_valid;
-  vict_t                  vict;
-  logic                   vict_data_valid;
-  logic [      WBB_W-1:0] vict_data_idx;
-  logic [     DATA_W-1:0] vict_data;
-  logic                   snp_valid;
-  snp_op_e                snp_op;
-  logic                   ev_take;
-  logic                   ev_done;
-  logic                   dm_wr_ready;
-  logic                   dm_b_valid;
-  logic [      WBB_W-1:0] dm_b_idx;
-  logic                   dm_b_err;
-  walk_ctl_t              walk;
-  logic [            2:0] walk_quota;
-  logic [            8:0] watch_bit;
+  logic                        clk;
+  logic                        rst_n;
+  logic      [BANK_LINE_W-1:0] cam_line;
+  logic                        snp_op_valid;
+  logic                        snp_op_ready;
+  logic      [BANK_LINE_W-1:0] snp_op_line;
+  logic                        vict_valid;
+  vict_t                       vict;
+  logic                        vict_data_valid;
+  logic      [      WBB_W-1:0] vict_data_idx;
+  logic      [     DATA_W-1:0] vict_data;
+  logic                        snp_valid;
+  snp_op_e                     snp_op;
+  logic                        ev_take;
+  logic                        ev_done;
+  logic                        dm_wr_ready;
+  logic                        dm_b_valid;
+  logic      [      WBB_W-1:0] dm_b_idx;
+  logic                        dm_b_err;
+  walk_ctl_t                   walk;
+  logic      [            2:0] walk_quota;
+  logic      [            8:0] watch_bit;
 
-  int                     takes = 0;
-  int                     writes = 0;
-  int                     snoops = 0;
-  int                     frees = 0;
+  int                          takes = 0;
+  int                          writes = 0;
+  int                          snoops = 0;
+  int                          frees = 0;
+  int                          drops = 0;
 
   rdc_wbb_fv u_fv (
       .i_clk            (clk),
@@ -68,10 +69,11 @@ module rdc_wbb_fv_tb;
   // Count the events seen
   always @(posedge clk) begin
     if (rst_n) begin
-      takes  += int'(ev_take);
+      takes += int'(ev_take);
       writes += int'(dm_b_valid);
       snoops += int'(snp_valid);
-      frees  += int'(u_fv.wake_any);
+      frees += int'(u_fv.wake_any);
+      drops += int'(u_fv.dm_wr_err);
     end
   end
 
@@ -121,18 +123,18 @@ module rdc_wbb_fv_tb;
       // Snoop entering the pipeline, its lookup and its action
       snp_op_valid = ($urandom_range(3) == 0);
       snp_op_ready = ($urandom_range(3) != 0);
-      snp_op_line  = BANK_LINE_W'($urandom_range(LINES - 1));
-      cam_line     = u_fv.snp_c2_r ? u_fv.snp_c2_line_r : BANK_LINE_W'($urandom_range(LINES - 1));
+      snp_op_line = BANK_LINE_W'($urandom_range(LINES - 1));
+      cam_line = u_fv.snp_c2_r ? u_fv.snp_c2_line_r : BANK_LINE_W'($urandom_range(LINES - 1));
       snp_valid    = u_fv.snp_c3_r && u_fv.snp_c3_cam_r.hit && !u_fv.snp_c3_cam_r.presented
                      && (u_fv.snp_c3_cam_r.kind != VICT_DM_WRITE)
                      && (u_fv.data_ok_r[u_fv.snp_c3_cam_r.idx]
                          || (u_fv.snp_c3_cam_r.kind == VICT_CLEAN_EVICT))
                      && ($urandom_range(3) != 0);
-      snp_op       = snp_op_e'($urandom_range(2));
+      snp_op = snp_op_e'($urandom_range(2));
 
       // Victim into a free entry
-      vict_valid   = 1'b0;
-      pick         = $urandom_range(WBBS - 1);
+      vict_valid = 1'b0;
+      pick = $urandom_range(WBBS - 1);
       if (!u_fv.live_r[pick] && ($urandom_range(2) == 0)) begin
         vict_valid = 1'b1;
         vict.idx   = WBB_W'(pick);
@@ -142,9 +144,9 @@ module rdc_wbb_fv_tb;
       end
 
       // Victim data for a live entry that waits for it
-      pick            = $urandom_range(WBBS - 1);
-      vict_data_idx   = WBB_W'(pick);
-      vict_data       = {16{$urandom}};
+      pick = $urandom_range(WBBS - 1);
+      vict_data_idx = WBB_W'(pick);
+      vict_data = {16{$urandom}};
       vict_data_valid = u_fv.live_r[pick] && !u_fv.data_ok_r[pick]
                         && (u_fv.kind_r[pick] != VICT_CLEAN_EVICT)
                         && !(snp_valid && (u_fv.snp_c3_cam_r.idx == WBB_W'(pick)))
@@ -152,10 +154,10 @@ module rdc_wbb_fv_tb;
 
       // Device-memory write channel
       dm_wr_ready = ($urandom_range(1) == 0);
-      pick        = $urandom_range(WBBS - 1);
-      dm_b_idx    = WBB_W'(pick);
-      dm_b_valid  = u_fv.dm_out_r[pick] && ($urandom_range(2) == 0);
-      dm_b_err    = ($urandom_range(1) == 0);
+      pick = $urandom_range(WBBS - 1);
+      dm_b_idx = WBB_W'(pick);
+      dm_b_valid = u_fv.dm_out_r[pick] && ($urandom_range(2) == 0);
+      dm_b_err = ($urandom_range(1) == 0);
 
       // Host request stage: one evict at a time, none of a snooped line
       ev_done = u_fv.ev_out_r && ($urandom_range(2) == 0);
@@ -163,9 +165,10 @@ module rdc_wbb_fv_tb;
       ev_take = u_fv.ev_valid && (!u_fv.ev_out_r || ev_done) && !u_fv.ev_line_snooped
                 && ($urandom_range(1) == 0);
     end
-    $display("rdc_wbb_fv_tb: %0d evicts, %0d write responses, %0d snoop actions, %0d frees", takes,
-             writes, snoops, frees);
-    if ((takes == 0) || (writes == 0) || (snoops == 0)) begin
+    $display(
+        "rdc_wbb_fv_tb: %0d evicts, %0d write responses, %0d snoop actions, %0d frees, %0d drops",
+        takes, writes, snoops, frees, drops);
+    if ((takes == 0) || (writes == 0) || (snoops == 0) || (drops == 0)) begin
       $display("FAIL rdc_wbb_fv_tb: an event kind never occurred");
     end else begin
       $display("PASS rdc_wbb_fv_tb: %0d cycles", CYCLES);

@@ -2,8 +2,9 @@
 # Run every formal proof and fail unless each one passes
 #
 # Usage: formal/run_formal.sh [proof ...], for example rdc_fifo or rdc_fifo:d3;
-# with no argument every proof below is run. A proof that fails, errors or
-# runs past its time limit fails the script.
+# with no argument every proof below is run, and then every harness in the
+# simulator. A proof that fails, errors or runs past its time limit fails the
+# script, and so does a harness that fails in the simulator.
 set -u
 cd "$(dirname "$0")/.."
 build=build/formal
@@ -19,9 +20,13 @@ proofs=(
   rdc_rr_arb:n3
   rdc_rr_arb:n5_grant
   rdc_spec_port:bmc
+  rdc_spec_port:cover
   rdc_wbb:bmc
+  rdc_wbb:cover
 )
+sim=1
 if [ $# -gt 0 ]; then
+  sim=0
   proofs=()
   for name in "$@"; do
     if [[ $name == *:* ]]; then
@@ -65,9 +70,31 @@ for proof in "${proofs[@]}"; do
   fi
 done
 
+# Run each harness under its random testbench in the simulator, where the
+# concurrent forms of the properties are checked
+benches=()
+if [ "$sim" -eq 1 ]; then
+  : "${SIM_RUN:?SIM_RUN must name the simulator command (see tools/tools.mk)}"
+  for flist in formal/*_fv_tb.f; do
+    top=$(basename "$flist" .f)
+    benches+=("$top")
+    echo "formal: $top started in the simulator"
+    $SIM_RUN -f "$flist" --top "$top" --seed 1 >"$build/$top.sim.log" 2>&1
+    status=$?
+    if [ "$status" -eq 0 ] && grep -q '^PASS' "$build/$top.sim.log" \
+        && ! grep -q '^FAIL' "$build/$top.sim.log"; then
+      echo "formal: $top PASS in the simulator"
+    else
+      echo "formal: $top FAIL in the simulator (exit $status), see $build/$top.sim.log"
+      failed+=("$top")
+    fi
+  done
+fi
+
+total=$((${#proofs[@]} + ${#benches[@]}))
 if [ ${#failed[@]} -eq 0 ]; then
-  echo "formal: PASS, ${#proofs[@]} proofs"
+  echo "formal: PASS, ${#proofs[@]} proofs and ${#benches[@]} simulations"
   exit 0
 fi
-echo "formal: FAIL, ${#failed[@]} of ${#proofs[@]} proofs: ${failed[*]}"
+echo "formal: FAIL, ${#failed[@]} of $total: ${failed[*]}"
 exit 1
