@@ -153,12 +153,15 @@ module rdc_spec_port_fv
 
   // Keep the MSHR space small: MSHRs 0 and 1 of banks 0 and 1
   am_alloc_small :
-  assume property (@(posedge i_clk) i_alloc_mshr[GMSHR_W-1:1] == '0 || i_alloc_mshr == GMSHR_W'(32) || i_alloc_mshr == GMSHR_W'(33));
+  assume property (@(posedge i_clk)
+    (i_alloc_mshr[GMSHR_W-1:1] == '0) || (i_alloc_mshr[GMSHR_W-1:1] == {BANK_W'(1), (MSHR_W - 1)'(0)}));
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_small
     am_commit_small :
-    assume property (@(posedge i_clk) i_commit_idx[b][MSHR_W-1:1] == '0 && (b < 2 || !i_commit_valid[b]));
+    assume property (@(posedge i_clk)
+      (i_commit_idx[b][MSHR_W-1:1] == '0) && ((b < 2) || !i_commit_valid[b]));
     am_squash_small :
-    assume property (@(posedge i_clk) i_squash_idx[b][MSHR_W-1:1] == '0 && (b < 2 || !i_squash_valid[b]));
+    assume property (@(posedge i_clk)
+      (i_squash_idx[b][MSHR_W-1:1] == '0) && ((b < 2) || !i_squash_valid[b]));
     for (genvar m = 2; m < MSHRS; m++) begin : g_mshr
       am_epoch_small :
       assume property (@(posedge i_clk) i_epoch[b][m] == '0);
