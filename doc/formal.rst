@@ -71,7 +71,8 @@ Proofs
      - Depth beyond 12 cycles. MSHRs other than 0 and 1 of banks 0 and 1,
        whose epochs are held at 0. Progress: that a resolved ID is emitted
        at all rests on the arbiter proof and the unit's own assertions. A
-       PDR run did not converge within 7 minutes.
+       PDR run did not converge within 7 minutes, and the bounded run slows
+       down quickly past 12 cycles.
    * - ``rdc_wbb`` (full size, 4 entries, bank 1)
      - Bounded, 9 cycles from reset (ABC BMC)
      - An evict is taken once, only from a live evict entry that no snoop
@@ -94,6 +95,10 @@ is committed and squashed by step 6. An evict is taken by step 3, a snoop
 cancels an entry by step 4, and a DirtyEvict snoop reads its data and an
 entry frees by step 5. A device-memory write dropped after its fifth failed
 try needs more than 9 cycles, so it is reached only in simulation.
+
+The whole run takes under two minutes on one core. The FIFO proof of depth 3
+takes about 12 s, the speculation ID proof about 25 s and the writeback
+buffer proof about 55 s, and every other task a few seconds.
 
 Contracts assumed
 -----------------
