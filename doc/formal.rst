@@ -96,6 +96,11 @@ cancels an entry by step 4, and a DirtyEvict snoop reads its data and an
 entry frees by step 5. A device-memory write dropped after its fifth failed
 try needs more than 9 cycles, so it is reached only in simulation.
 
+The properties were checked against two faults planted by hand in copies of
+the RTL. With the epoch compare of a new record in ``rdc_spec_port`` removed,
+``a_watch_kind`` and ``a_squash_first`` fail at step 6. With the snoop cancel
+no longer freeing a writeback entry, ``a_answered_frees`` fails at step 5.
+
 The whole run takes under two minutes on one core. The FIFO proof of depth 3
 takes about 12 s, the speculation ID proof about 25 s and the writeback
 buffer proof about 55 s, and every other task a few seconds.
