@@ -11,7 +11,7 @@ SLANG      ?= slang
 JOBS       ?= $(shell nproc)
 CI_JOBS    ?= 4
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model synth mutants clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model synth mutants formal clean
 
 all: ci
 
@@ -52,6 +52,10 @@ model:
 # Full-size synthesis and timing at 575 MHz
 synth:
 	tools/synth.sh
+
+# Formal proofs at small sizes
+formal:
+	formal/run_formal.sh
 
 # Planted-fault runs
 mutants:
