@@ -17,7 +17,7 @@ all: ci
 
 # The checks of CI share no files, so they run side by side
 ci:
-	$(MAKE) -j$(CI_JOBS) --no-print-directory lint elab test-unit test-top mutants
+	$(MAKE) -j$(CI_JOBS) --no-print-directory lint elab test-unit test-top mutants formal
 
 # Lint the shipped file list
 lint: lint-verilator lint-slang
