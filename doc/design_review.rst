@@ -44,7 +44,7 @@ First review
      - Protocol model. Unit test ``rdc_mshr_slice_tb``. Top-level test
        ``write_miss_poison`` (SnpInv on partial and full-line write misses).
        GO-Retry on a write miss and S upgrades have no directed top-level
-       test yet.
+       test, but occur in ``race_random``.
    * - R3
      - A host core holds a line of a region in M when the region flips to
        device bias. Only the device's S lines were upgraded, so a later
@@ -52,7 +52,9 @@ First review
      - high
      - The host-to-device walk sends RdOwnNoData for every line of the
        region that the device does not hold in E or M.
-     - Not built yet (bias flips).
+     - Top-level test ``flip_to_device`` (host-held lines in the region; the
+       host agent checks that it keeps no copy). Unit test
+       ``rdc_tag_bank_tb`` (line walk).
    * - R4
      - A host answer to a request from before a reset arrives on a reused
        tag after it. A commit during the reset walk.
@@ -68,7 +70,7 @@ First review
      - Read error: SLVERR to every merged requester, nothing installed.
        Write error: retried, then dropped with error flag, interrupt and
        captured address.
-     - Top-level test ``dmem_errors``. The flip part is not built yet.
+     - Top-level tests ``dmem_errors`` and ``flip_dm_write_error``.
    * - R6
      - An MSHR frees at GO, before late data, and the data lands in a
        reused MSHR. A poisoned miss resent at GO takes the first attempt's
@@ -90,8 +92,10 @@ First review
      - Requests held by a device-to-host flip fill the replay queue and
        stop the bank for every region.
      - high
-     - Holds use a per-bank hold list, released per set.
-     - Not built yet (bias flips).
+     - Held requests wait in their port slots with a wake condition of
+       their own, never in the bank, and are released per set (see F4).
+     - Top-level tests ``flip_to_host`` and
+       ``measure_flip_impact_to_host``.
    * - R9
      - Clean device-bias victims reach the host. A miss reads device memory
        while its dirty line is still being written there.
@@ -122,7 +126,7 @@ First review
      - medium
      - At most four speculative deliveries per MSHR per port. Squashes go
        ahead of commits.
-     - Not built yet (squash-to-replay measurement).
+     - Top-level measurement ``measure_squash_replay_hot``.
    * - R13
      - The logic allowance per stage does not close timing once flop
        overhead and wires are counted.
@@ -160,7 +164,8 @@ Second review
      - Requests to the region's unfinished sets are held from the start of
        the flip, and a set is done only after the region's MSHRs in it have
        drained and their fills have been walked.
-     - Not built yet (bias flips). Rule in ``interface.rst``.
+     - Replaced by F2: the misses outstanding at the commit drain before
+       the walk starts. Top-level test ``flip_to_host``.
    * - S3
      - During a host-to-device flip a DirtyEvict accepted by the host can
        still be in flight when the region becomes device-bias, so a device
@@ -169,7 +174,10 @@ Second review
      - While a region is TO_DEVICE its dirty victims are written to device
        memory. The host writes a dirty copy to device memory before it
        answers RdOwnNoData.
-     - Not built yet (bias flips). Rule in ``interface.rst``.
+     - Changed by F3: victims leave by their own bias, and the flip ends
+       only after the region's writeback entries have drained. Top-level
+       tests ``flip_to_device`` (evict lane stalled) and
+       ``reconfig_random``.
    * - S4
      - After GO-Retry the device cannot tell whether the retried attempt's
        data is still coming, so it either hangs or takes old data as the
@@ -191,9 +199,12 @@ Second review
      - Requests held during a device-to-host flip keep their response slots,
        so the slots fill and traffic to other regions stops.
      - high
-     - Dirty lines are written back in a first pass during which hits
-       continue. Requests are held only during a short second pass.
-     - Not built yet (bias flips). Rule in ``interface.rst``.
+     - Replaced by F4: one pass, held sets walked first, so a hold lasts
+       about one set walk. Traffic to a flipping region can still fill a
+       port's slots; host software must not access a region while it
+       flips.
+     - Top-level tests ``flip_to_host`` and
+       ``measure_flip_impact_to_host``.
 
 Review of the flip and range-operation design
 ---------------------------------------------
