@@ -44,7 +44,8 @@ First review
      - Protocol model. Unit test ``rdc_mshr_slice_tb``. Top-level test
        ``write_miss_poison`` (SnpInv on partial and full-line write misses).
        GO-Retry on a write miss and S upgrades have no directed top-level
-       test, but occur in ``race_random``.
+       test. ``race_random`` draws them at random (30 % writes, GO-Retry on
+       3 to 10 % of attempts) without counting them.
    * - R3
      - A host core holds a line of a region in M when the region flips to
        device bias. Only the device's S lines were upgraded, so a later
