@@ -444,8 +444,10 @@ SnpData or SnpCur   RspS, line stays S         RspI, no change
 
 A snoop that finds a miss whose GO has arrived but whose line is not yet
 installed waits for the install and is then answered from the tags. A snoop
-to a device-bias line answers RspI, changes nothing and sets the protocol
-error flag.
+to a line of a DEVICE region answers RspI, changes nothing and sets the
+protocol error flag. The state of the region decides, not the bias of the
+line: in a TO_HOST or TO_DEVICE region a device-bias line is snooped as in a
+HOST region.
 
 Poison and resend
 ~~~~~~~~~~~~~~~~~
@@ -773,7 +775,7 @@ RANGE_CMD      [5:0]      LOG2       log2 of the size in bytes, 6 to 52; smaller
 RANGE_CMD      [9:8]      OP         1 flush, 2 invalidate, 0 and 3 nothing
 RANGE_CMD      [31]       START      start the operation at the commit, cleared by that commit
 COMMIT         [0]        COMMIT     write 1 to commit
-ERR_STATUS     [0]        PROTOCOL   unexpected host message or snoop to a device-bias line
+ERR_STATUS     [0]        PROTOCOL   unexpected host message or snoop to a DEVICE region
 ERR_STATUS     [1]        REFUSED    a commit was refused
 ERR_STATUS     [2]        DM_READ    device-memory read error
 ERR_STATUS     [3]        DM_WRITE   device-memory write dropped after its last try
