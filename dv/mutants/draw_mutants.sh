@@ -31,7 +31,8 @@ candidates=$(for f in "$@"; do
   ' "$f"
 done | shuf --random-source="$seed_file")
 
-next_id=$(( $(tail -n +2 "$table" | wc -l) + 1 ))
+# Rows removed from the table leave their IDs unused
+next_id=$(( $(tail -n +2 "$table" | cut -f1 | tr -d M | sed 's/^0*//' | sort -n | tail -1) + 1 ))
 drawn=0
 
 # Fixed operator list, first that applies wins
