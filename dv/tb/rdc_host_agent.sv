@@ -148,6 +148,7 @@ module rdc_host_agent
   int line_tag[tb_laddr_t];
   view_e view[tb_laddr_t];
   bit core_shared[tb_laddr_t];
+  longint core_copy_cycle[tb_laddr_t];
   bit expect_clean_evict[tb_laddr_t];
   int grants[tb_laddr_t];
   bit core_busy[tb_laddr_t];
@@ -331,10 +332,24 @@ module rdc_host_agent
   // Host-held copies, for building flips and range operations around them
   function automatic void give_host_copy(tb_laddr_t line);
     core_shared[line] = 1'b1;
+    core_copy_cycle.delete(line);
   endfunction
 
   function automatic bit host_has_copy(tb_laddr_t line);
     return core_shared.exists(line) && core_shared[line];
+  endfunction
+
+  // Note a copy taken by a host core read; a copy it already held keeps its cycle
+  function automatic void take_core_copy(tb_laddr_t line, longint access_cycle);
+    if (!host_has_copy(line)) core_copy_cycle[line] = access_cycle;
+    core_shared[line] = 1'b1;
+  endfunction
+
+  // Cycle of the host core access that gave the host its copy, or -1 when the
+  // copy came from a grant rather than a core read
+  function automatic longint core_copy_since(tb_laddr_t line);
+    if (!host_has_copy(line) || !core_copy_cycle.exists(line)) return -1;
+    return core_copy_cycle[line];
   endfunction
 
   function automatic bit device_owns(tb_laddr_t line);
@@ -456,7 +471,7 @@ module rdc_host_agent
     if (view_of(line) == VIEW_OWNED) begin
       queue_snoop(current ? SNP_CUR : SNP_DATA, line, CORE_READ, '0, '0, cycle, -1, -1);
     end else begin
-      core_shared[line] = 1'b1;
+      take_core_copy(line, cycle);
     end
     return 1'b1;
   endfunction
@@ -477,6 +492,7 @@ module rdc_host_agent
       void'(core_read(line, chance(30)));
     end else if (!core_busy.exists(line)) begin
       core_shared[line] = 1'b0;
+      core_copy_cycle.delete(line);
     end
   endfunction
 
@@ -505,8 +521,11 @@ module rdc_host_agent
                ));
       return;
     end
-    if (view_of(line) == VIEW_OWNED && !(opcode != REQ_RD_SHARED && in_to_device_region(line)))
-    begin
+    if (view_of(
+            line
+        ) == VIEW_OWNED && !(opcode != REQ_RD_SHARED && in_to_device_region(
+            line
+        ))) begin
       tb_error($sformatf(
                "request %0d for line 0x%0h, which the device holds in E or M", opcode, line));
     end
@@ -539,6 +558,7 @@ module rdc_host_agent
     line_tag[line] = int'(tag);
     if (shared_percent > 0 && opcode == REQ_RD_SHARED && chance(shared_percent)) begin
       core_shared[line] = 1'b1;
+      core_copy_cycle.delete(line);
     end
   endfunction
 
@@ -608,7 +628,10 @@ module rdc_host_agent
     end else begin
       grants[line] = grants_of(line) + 1;
       view[line]   = (kind == GO_S) ? VIEW_S : VIEW_OWNED;
-      if (kind == GO_M) core_shared[line] = 1'b0;
+      if (kind == GO_M) begin
+        core_shared[line] = 1'b0;
+        core_copy_cycle.delete(line);
+      end
       if (attempts[tag].poisoned && kind != GO_S) expect_clean_evict[line] = 1'b1;
     end
     end_attempt_if_done(tag);
@@ -722,7 +745,9 @@ module rdc_host_agent
     if (opcode == RSP_I && !snoop.pending && grants_of(snoop.line) == snoop.grants_before) begin
       view[snoop.line] = VIEW_I;
     end
-    if (snoop.opcode == SNP_DATA && snoop.core_op == CORE_READ) core_shared[snoop.line] = 1'b1;
+    if (snoop.opcode == SNP_DATA && snoop.core_op == CORE_READ) begin
+      take_core_copy(snoop.line, snoop.accept_cycle);
+    end
 
     // Finish the core operation behind the snoop
     if (snoop.core_op == CORE_WRITE) begin

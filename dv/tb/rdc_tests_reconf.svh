@@ -46,6 +46,38 @@
     end
   end
 
+  // First RdOwnNoData of every line of a running host-to-device flip. The walk
+  // steps through each bank by address, so the request of a line the device
+  // never held shows how far the walk of its bank had come.
+  longint reconf_walk_request[tb_laddr_t];
+
+  always @(posedge clk) begin
+    if (rst_n && req_rd_valid && req_rd_ready && req_rd_opcode == REQ_RD_OWN_NO_DATA &&
+        u_host.in_to_device_region(
+            req_rd_addr
+        ) && !reconf_walk_request.exists(
+            req_rd_addr
+        )) begin
+      reconf_walk_request[req_rd_addr] = cycle;
+    end
+  end
+
+  // Cycle the walk had passed a line by: the first request for the nearest line
+  // below it in its bank that is outside the pool, or -1 when none was seen
+  function automatic longint reconf_walk_passed(tb_laddr_t line);
+    bit in_pool[tb_laddr_t];
+    tb_laddr_t below;
+    foreach (reconf_pool[index]) in_pool[line_of(reconf_pool[index])] = 1'b1;
+    below = line;
+    while (below[14:2] != '0) begin
+      below = below - tb_laddr_t'(4);
+      if (!in_pool.exists(below)) begin
+        return reconf_walk_request.exists(below) ? reconf_walk_request[below] : -1;
+      end
+    end
+    return -1;
+  endfunction
+
   // Trace the ports in a window of cycles (+RECONF_TRACE=first,last)
   longint reconf_trace_first = -1;
   longint reconf_trace_last = -1;
@@ -360,8 +392,11 @@
     start_cycle = cycle;
     if (changes) begin
       reconf_state[region] = to_device ? BIAS_CODE_TO_DEVICE : BIAS_CODE_TO_HOST;
-      bias_shadow[region] = to_device;
-      if (to_device) u_host.to_device_region = region;
+      bias_shadow[region]  = to_device;
+      if (to_device) begin
+        reconf_walk_request.delete();
+        u_host.to_device_region = region;
+      end
       if (!to_device) begin
         device_bias[region] = 1'b0;
         u_host.forget_lines(region_line(region, 0), REGION_LINES);
@@ -376,16 +411,31 @@
     reconf_wait(region, what, start_cycle);
     reconf_idle = 12;
 
-    // The host keeps no copy of a line of a region it handed over
+    // The host keeps no copy of a line of a region it handed over. A host core
+    // read of a line after the walk had passed it is the host's own access
+    // during the flip, so the copy it took may stay.
     if (changes && to_device) begin
       int copies;
       copies = 0;
       foreach (reconf_pool[index]) begin
         tb_laddr_t line;
+        longint access_cycle;
+        longint passed_cycle;
         line = line_of(reconf_pool[index]);
         if (reconf_region_of(reconf_pool[index]) == region && u_host.host_has_copy(line)) begin
-          if (copies < 4) $display("%s: the host still holds line 0x%0h", what, line);
-          copies++;
+          access_cycle = u_host.core_copy_since(line);
+          passed_cycle = reconf_walk_passed(line);
+          if (access_cycle >= start_cycle && passed_cycle >= 0 && access_cycle > passed_cycle) begin
+            $display(
+                "%s: the host keeps line 0x%0h, read by a host core at %0d after the walk passed it by %0d",
+                what, line, access_cycle, passed_cycle);
+          end else begin
+            if (copies < 4) begin
+              $display("%s: the host still holds line 0x%0h (core read at %0d, walk passed by %0d)",
+                       what, line, access_cycle, passed_cycle);
+            end
+            copies++;
+          end
         end
       end
       expect_count("lines of the region the host still holds after the flip", copies, 0);
