@@ -161,9 +161,14 @@ registers and at macro pins:
   slots. Host software must not access a flipping region. If it does, a
   port's slots can fill with held requests until their sets are walked.
 - `make ci` is above its ten-minute aim. Its longest step is the Verilator
-  build of the top-level testbench, whose front end now takes tens of CPU
-  minutes (the test sequences grew with the race and reconfiguration
-  tests). The time of the last CI run is given below.
+  build of the top-level testbench, whose front end alone took more than
+  20 CPU minutes once the race and reconfiguration tests were added, with
+  or without the unique-X options. Before they were added, a full CI run on
+  a clean clone took 34 minutes on a shared, heavily loaded 8-core machine.
+  With them, the other checks of `make ci` (lint, synthesis lint, unit
+  tests in both simulators, top-level tests in the four-state simulator,
+  planted faults and formal proofs) passed within 12 minutes on the same
+  machine, while the Verilator build was still running.
 - Coverage (line and branch, 90 %) is not set up. The speculation ID and
   writeback buffer proofs of `make formal` are bounded (12 and 9 cycles)
   and cover parts of their units, as [doc/formal.rst](doc/formal.rst) says.
