@@ -162,8 +162,7 @@ registers and at macro pins:
   port's slots can fill with held requests until their sets are walked.
 - `make ci` is above its ten-minute aim. Its longest step is the Verilator
   build of the top-level testbench, whose front end alone took more than
-  20 CPU minutes once the race and reconfiguration tests were added, with
-  or without the unique-X options. Before they were added, a full CI run on
+  20 CPU minutes once the race and reconfiguration tests were added. Before they were added, a full CI run on
   a clean clone took 34 minutes on a shared, heavily loaded 8-core machine.
   With them, the other checks of `make ci` (lint, synthesis lint, unit
   tests in both simulators, top-level tests in the four-state simulator,
