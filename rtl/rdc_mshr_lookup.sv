@@ -238,20 +238,14 @@ module rdc_mshr_lookup
   assign o_snp_drop_ev   = (drop_ev && i_snp_chk_valid) ? snp_match : '0;
 
   // Compare every MSHR line, and the one allocated now, with the operation's base and mask
-  function automatic logic in_op(input logic [BANK_LINE_W-1:0] line,
-                                 input logic [LINE_ADDR_W-1:0] base,
-                                 input logic [LINE_ADDR_W-1:0] mask);
-    return (({line, BANK} ^ base) & mask) == '0;
-  endfunction
-
   always_comb begin
     for (int i = 0; i < MSHRS; i++) begin
       valid[i]     = i_ctl[i].phase != PH_IDLE;
       stay[i]      = valid[i] && !i_free_now[i];
       alloc_sel[i] = i_alloc_valid && i_alloc_idx == MSHR_W'(i);
-      op_match[i]  = in_op(i_info[i].line, i_op_base, i_op_mask);
+      op_match[i]  = walk_match({i_info[i].line, BANK}, i_op_base, i_op_mask);
     end
-    alloc_match = in_op(i_alloc_line, i_op_base, i_op_mask);
+    alloc_match = walk_match({i_alloc_line, BANK}, i_op_base, i_op_mask);
   end
 
   // Mark the matching MSHRs while the snapshot is open; a mark clears when its MSHR frees

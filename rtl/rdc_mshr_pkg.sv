@@ -8,10 +8,6 @@ package rdc_mshr_pkg;
   localparam int OUT_CNT_W = 3;
   localparam int BACKOFF_W = $clog2(RETRY_BACKOFF + 1);
 
-  // Walker quota limits of WALK_QUOTA
-  localparam int WALK_MAX = 4;
-  localparam int WALK_CNT_W = $clog2(WALK_MAX + 1);
-
   typedef enum logic [2:0] {
     PH_IDLE    = 3'd0,
     PH_SEND    = 3'd1,
@@ -68,15 +64,5 @@ package rdc_mshr_pkg;
     logic                   write;
     logic [STRB_W-1:0]      mask;
   } info_t;
-
-  // Quota as the walker uses it: 0 is taken as 1 and values above the limit as the limit
-  function automatic logic [WALK_CNT_W-1:0] walk_limit(input logic [2:0] quota);
-    if (quota == '0) begin
-      return WALK_CNT_W'(1);
-    end else if (int'(quota) > WALK_MAX) begin
-      return WALK_CNT_W'(WALK_MAX);
-    end
-    return WALK_CNT_W'(quota);
-  endfunction
 
 endpackage

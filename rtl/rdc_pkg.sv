@@ -392,6 +392,26 @@ package rdc_pkg;
     logic [1:0]             range_op;
   } op_cmd_t;
 
+  // Walker resources per bank: WALK_QUOTA 0 is taken as 1, values above WALK_MAX as WALK_MAX
+  localparam int WALK_MAX = 4;
+  localparam int WALK_CNT_W = $clog2(WALK_MAX + 1);
+
+  function automatic logic [WALK_CNT_W-1:0] walk_limit(input logic [2:0] quota);
+    if (quota == '0) begin
+      return WALK_CNT_W'(1);
+    end else if (int'(quota) > WALK_MAX) begin
+      return WALK_CNT_W'(WALK_MAX);
+    end
+    return WALK_CNT_W'(quota);
+  endfunction
+
+  // Line address inside an operation's range: equal to base where the mask bit is 1
+  function automatic logic walk_match(input logic [LINE_ADDR_W-1:0] line,
+                                      input logic [LINE_ADDR_W-1:0] base,
+                                      input logic [LINE_ADDR_W-1:0] mask);
+    return ((line ^ base) & mask) == '0;
+  endfunction
+
   // Event counts per cycle for the counters
   typedef struct packed {
     logic [NUM_PORTS-1:0] hit;

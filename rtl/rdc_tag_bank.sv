@@ -1031,7 +1031,7 @@ module rdc_tag_bank
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
       chk_left[w] = walk_acts(row[w].state, walk_op) && !rsv[w] &&
-          (((({row[w].tag, c3_op_r.line[SET_W-1:0], BANK} ^ i_walk.base) & i_walk.mask)) == '0);
+          walk_match({row[w].tag, c3_op_r.line[SET_W-1:0], BANK}, i_walk.base, i_walk.mask);
     end
   end
 

@@ -77,13 +77,6 @@ module rdc_tag_bank_walk
   logic        [     SET_W-1:0]            set_nxt;
   logic        [  NUM_WAYS-1:0]            cand;
 
-  // Compare a line with base where the mask bit is 1
-  function automatic logic in_range(input logic [BANK_LINE_W-1:0] line,
-                                    input logic [LINE_ADDR_W-1:0] base,
-                                    input logic [LINE_ADDR_W-1:0] mask);
-    return ((({line, BANK} ^ base) & mask) == '0);
-  endfunction
-
   assign set_walk = op_r != WALK_TO_DEVICE;
   assign seq_end = seq_r[SET_W];
 
@@ -250,14 +243,14 @@ module rdc_tag_bank_walk
     for (int w = 0; w < NUM_WAYS; w++) begin
       cand[w] = (i_row[w].state != LINE_I) &&
                 ((op_r != WALK_FLUSH) || (i_row[w].state == LINE_M)) &&
-                in_range({i_row[w].tag, i_line[SET_W-1:0]}, i_walk.base, i_walk.mask);
+                walk_match({i_row[w].tag, i_line[SET_W-1:0], BANK}, i_walk.base, i_walk.mask);
     end
   end
 
   assign o_cand = cand;
 
   always_ff @(posedge i_clk) begin
-    o_line_match <= in_range(i_line, i_walk.base, i_walk.mask);
+    o_line_match <= walk_match({i_line, BANK}, i_walk.base, i_walk.mask);
   end
 
   // ---------------------------------------------------------------------------

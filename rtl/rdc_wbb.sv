@@ -64,8 +64,6 @@ module rdc_wbb
 );
 
   localparam int TRIES_W = $clog2(DM_WRITE_TRIES + 1);
-  localparam int WALK_MAX = 4;
-  localparam int WALK_CNT_W = $clog2(WBBS + 1);
 
   typedef enum logic [1:0] {
     ENTRY_FREE = 2'd0,
@@ -290,18 +288,11 @@ module rdc_wbb
       logic [BANK_LINE_W-1:0] line;
       line = (i_vict_valid && i_vict.idx == WBB_W'(i)) ? i_vict.line : line_r[i];
       valid_nxt[i] = !free_vec[i];
-      match_nxt[i] = valid_nxt[i] && ((({line, BANK} ^ i_walk.base) & i_walk.mask) == '0);
+      match_nxt[i] = valid_nxt[i] && walk_match({line, BANK}, i_walk.base, i_walk.mask);
       walk_count = walk_count + WALK_CNT_W'(state_r[i] != ENTRY_FREE && walk_r[i]);
       walk_count_nxt = walk_count_nxt + WALK_CNT_W'(valid_nxt[i] && walk_nxt[i]);
     end
-    // Quota 0 is taken as 1, and values above the limit as the limit
-    if (i_walk_quota == '0) begin
-      walk_quota = WALK_CNT_W'(1);
-    end else if (int'(i_walk_quota) > WALK_MAX) begin
-      walk_quota = WALK_CNT_W'(WALK_MAX);
-    end else begin
-      walk_quota = WALK_CNT_W'(i_walk_quota);
-    end
+    walk_quota = walk_limit(i_walk_quota);
   end
 
   always_ff @(posedge i_clk) begin
