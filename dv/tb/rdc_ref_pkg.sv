@@ -168,18 +168,19 @@ package rdc_ref_pkg;
   localparam stamp_t REF_OLD_STATE = 512;
 
   // Byte helpers, kept out of loops to keep the compiled model small
-  function automatic bit [7:0] byte_of(input data_t data, input int index);
+  function automatic bit [7:0] byte_of(input data_t data,
+                                       input int index);  /*verilator no_inline_task*/
     return data[8*index+:8];
   endfunction
 
-  function automatic data_t strb_mask(input strb_t strb);
+  function automatic data_t strb_mask(input strb_t strb);  /*verilator no_inline_task*/
     data_t mask;
     for (int b = 0; b < REF_STRB_W; b++) mask[8*b+:8] = {8{strb[b]}};
     return mask;
   endfunction
 
   function automatic data_t merge_bytes(input data_t old_data, input data_t new_data,
-                                        input strb_t strb);
+                                        input strb_t strb);  /*verilator no_inline_task*/
     data_t mask = strb_mask(strb);
     return (old_data & ~mask) | (new_data & mask);
   endfunction
@@ -225,16 +226,14 @@ package rdc_ref_pkg;
     extern function void axi_w(input int port, input logic [REF_DATA_W-1:0] data,
                                input logic [REF_STRB_W-1:0] strb, input logic last);
     extern function void axi_b(input int port, input int unsigned id, input logic [1:0] resp);
-    extern function void spec_event(input int port, input logic [5:0] spec_id,
-                                    input logic squash);
+    extern function void spec_event(input int port, input logic [5:0] spec_id, input logic squash);
 
     // Host coherence port
     extern function void host_rd_present(input int opcode, input logic [REF_LINE_W-1:0] line,
                                          input logic [7:0] tag);
     extern function void host_rd_req(input int opcode, input logic [REF_LINE_W-1:0] line,
                                      input logic [7:0] tag);
-    extern function void host_ev_present(input int opcode,
-                                         input logic [REF_LINE_W-1:0] line);
+    extern function void host_ev_present(input int opcode, input logic [REF_LINE_W-1:0] line);
     extern function void host_ev_req(input int opcode, input logic [REF_LINE_W-1:0] line,
                                      input logic [REF_DATA_W-1:0] data);
     extern function void host_go(input logic [7:0] tag, input int kind);
@@ -249,8 +248,8 @@ package rdc_ref_pkg;
     extern function void dm_r(input int unsigned id, input logic [REF_DATA_W-1:0] data,
                               input logic [1:0] resp);
     extern function void dm_aw(input int unsigned id, input logic [REF_ADDR_W-1:0] addr);
-    extern function void dm_w(input logic [REF_DATA_W-1:0] data,
-                              input logic [REF_STRB_W-1:0] strb, input logic last);
+    extern function void dm_w(input logic [REF_DATA_W-1:0] data, input logic [REF_STRB_W-1:0] strb,
+                              input logic last);
     extern function void dm_b(input int unsigned id, input logic [1:0] resp);
 
     // Registers
@@ -267,58 +266,58 @@ package rdc_ref_pkg;
     extern function void report();
 
     // Lines and attempts
-    line_rec    lines[line_t];
-    attempt_rec tags[bit [7:0]];
+    line_rec            lines                    [     line_t];
+    attempt_rec         tags[bit                                [7:0]];
 
     // Lookup port state
-    rd_burst    rd_q[REF_PORTS][$];
-    wr_burst    aw_q[REF_PORTS][$];
-    wr_burst    b_q[REF_PORTS][$];
-    data_t      w_early_data[REF_PORTS][$];
-    strb_t      w_early_strb[REF_PORTS][$];
-    bit         w_early_last[REF_PORTS][$];
-    stamp_t     w_early_t[REF_PORTS][$];
-    spec_rec    spec[REF_PORTS][REF_SPEC_IDS];
+    rd_burst            rd_q                     [  REF_PORTS]         [           $];
+    wr_burst            aw_q                     [  REF_PORTS]         [           $];
+    wr_burst            b_q                      [  REF_PORTS]         [           $];
+    data_t              w_early_data             [  REF_PORTS]         [           $];
+    strb_t              w_early_strb             [  REF_PORTS]         [           $];
+    bit                 w_early_last             [  REF_PORTS]         [           $];
+    stamp_t             w_early_t                [  REF_PORTS]         [           $];
+    spec_rec            spec                     [  REF_PORTS]         [REF_SPEC_IDS];
 
     // Host and device-memory state
-    snoop_rec   snoop_q[$];
-    dm_rec      dm_rd_out[int unsigned];
-    dm_rec      dm_aw_q[$];
-    data_t      dm_w_early[$];
-    dm_rec      dm_wr_out[int unsigned];
-    bit         ev_presented;
-    line_t      ev_line;
+    snoop_rec           snoop_q                  [          $];
+    dm_rec              dm_rd_out[int unsigned];
+    dm_rec              dm_aw_q                  [          $];
+    data_t              dm_w_early               [          $];
+    dm_rec              dm_wr_out[int unsigned];
+    bit                 ev_presented;
+    line_t              ev_line;
 
     // Register state
-    bit [31:0]  shadow_reg[int unsigned];
-    bit [31:0]  live_reg[int unsigned];
-    bit [1:0]   bias_live[REF_REGIONS];
-    bit         bias_shadow[REF_REGIONS];
-    bit         in_reset;
-    bit         init_seen;
-    bit         op_busy;
-    bit         op_is_flip;
-    int         flip_region;
-    bit         flip_target;
-    bit         refused_flag;
-    bit         protocol_cause;
-    bit         dm_read_cause;
-    bit         dm_write_cause;
-    bit         err_line_valid;
-    line_t      err_line;
+    bit          [31:0] shadow_reg[int unsigned];
+    bit          [31:0] live_reg[int unsigned];
+    bit          [ 1:0] bias_live                [REF_REGIONS];
+    bit                 bias_shadow              [REF_REGIONS];
+    bit                 in_reset;
+    bit                 init_seen;
+    bit                 op_busy;
+    bit                 op_is_flip;
+    int                 flip_region;
+    bit                 flip_target;
+    bit                 refused_flag;
+    bit                 protocol_cause;
+    bit                 dm_read_cause;
+    bit                 dm_write_cause;
+    bit                 err_line_valid;
+    line_t              err_line;
 
     // Counts
-    int unsigned line_count[REF_PORTS];
-    int unsigned squash_count;
-    int unsigned retry_count;
-    int unsigned n_reads_checked;
-    int unsigned n_commits;
-    int unsigned n_squashes;
-    int unsigned n_writes;
-    int unsigned n_host_reqs;
-    int unsigned n_evicts;
-    int unsigned n_snoops;
-    int unsigned n_dm;
+    int unsigned        line_count               [  REF_PORTS];
+    int unsigned        squash_count;
+    int unsigned        retry_count;
+    int unsigned        n_reads_checked;
+    int unsigned        n_commits;
+    int unsigned        n_squashes;
+    int unsigned        n_writes;
+    int unsigned        n_host_reqs;
+    int unsigned        n_evicts;
+    int unsigned        n_snoops;
+    int unsigned        n_dm;
 
     // Internals
     extern function stamp_t now();
@@ -333,18 +332,16 @@ package rdc_ref_pkg;
     extern function void burst_lines(input logic [REF_ADDR_W-1:0] addr, input logic [7:0] len,
                                      input logic [1:0] burst, ref line_t lines_out[$]);
     extern function bit value_ok(input line_rec ls, input data_t data, input stamp_t dev_lo,
-                                 input stamp_t dev_hi, input stamp_t host_lo,
-                                 input stamp_t host_hi, input int port, input stamp_t rs,
-                                 output string why);
+                                 input stamp_t dev_hi, input stamp_t host_lo, input stamp_t host_hi,
+                                 input int port, input stamp_t rs, output string why);
     extern function bit byte_ok(input line_rec ls, input int b, input bit [7:0] got,
-                                input stamp_t dev_lo, input stamp_t dev_hi,
-                                input stamp_t host_lo, input stamp_t host_hi, input int port,
-                                input stamp_t rs);
+                                input stamp_t dev_lo, input stamp_t dev_hi, input stamp_t host_lo,
+                                input stamp_t host_hi, input int port, input stamp_t rs);
     extern function string byte_why(input line_rec ls, input int b, input bit [7:0] got);
     extern function void check_value(input string what, input line_t line, input data_t data,
                                      input stamp_t dev_lo, input stamp_t dev_hi,
-                                     input stamp_t host_lo, input stamp_t host_hi,
-                                     input int port, input stamp_t rs);
+                                     input stamp_t host_lo, input stamp_t host_hi, input int port,
+                                     input stamp_t rs);
     extern function void add_write(input line_rec ls, input wr_rec rec);
     extern function void revert_to_home(input line_rec ls);
     extern function void writes_delivered(input line_rec ls, input data_t data);
@@ -356,8 +353,8 @@ package rdc_ref_pkg;
     extern function void set_state(input line_rec ls, input int state);
     extern function void end_attempt(input attempt_rec a);
     extern function void rd_check(input attempt_rec a);
-    extern function bit spec_value_ok(input line_rec ls, input attempt_rec a,
-                                      input spec_rec s, input int port, output string why);
+    extern function bit spec_value_ok(input line_rec ls, input attempt_rec a, input spec_rec s,
+                                      input int port, output string why);
     extern function void attach_w(input int port, input data_t data, input strb_t strb,
                                   input bit last, input stamp_t t);
     extern function void attach_dm_w(input data_t data);
@@ -373,19 +370,19 @@ package rdc_ref_pkg;
     localparam int OP_FLIP = 1;
     localparam int OP_FLUSH = 2;
     localparam int OP_INVAL = 3;
-    int         op_kind;
-    stamp_t     op_start_t;
-    line_t      op_base_line;
-    line_t      op_line_mask;
-    bit         op_owed[line_t];
-    bit         op_owned[line_t];
-    bit         op_lost;
-    stamp_t     op_lost_t;
-    stamp_t     op_busy_read_t;
-    bit         op_fail_sure;
-    bit         op_fail_expected;
-    bit         op_done_flag;
-    bit         op_done_stale;
+    int          op_kind;
+    stamp_t      op_start_t;
+    line_t       op_base_line;
+    line_t       op_line_mask;
+    bit          op_owed          [line_t];
+    bit          op_owned         [line_t];
+    bit          op_lost;
+    stamp_t      op_lost_t;
+    stamp_t      op_busy_read_t;
+    bit          op_fail_sure;
+    bit          op_fail_expected;
+    bit          op_done_flag;
+    bit          op_done_stale;
     int unsigned n_op_writebacks;
     extern function bit in_region(input line_t line, input int region);
     extern function bit in_op_range(input line_t line);
@@ -430,22 +427,22 @@ package rdc_ref_pkg;
 
   // One attempt of a read-type request
   class attempt_rec;
-    int          opcode;
-    bit [7:0]    tag;
-    line_t       line;
-    stamp_t      req_t;
-    bit          accepted;
-    bit          upgrade;
-    bit          go_seen;
-    int          go_kind;
-    stamp_t      go_t;
-    bit          data_seen;
-    stamp_t      data_time;
-    data_t       host_data;
-    bit          poisoned;
-    bit          retried;
-    bit          ended;
-    bit [1:0]    region_bias;
+    int           opcode;
+    bit     [7:0] tag;
+    line_t        line;
+    stamp_t       req_t;
+    bit           accepted;
+    bit           upgrade;
+    bit           go_seen;
+    int           go_kind;
+    stamp_t       go_t;
+    bit           data_seen;
+    stamp_t       data_time;
+    data_t        host_data;
+    bit           poisoned;
+    bit           retried;
+    bit           ended;
+    bit     [1:0] region_bias;
   endclass
 
   // Everything known about one line
@@ -456,7 +453,7 @@ package rdc_ref_pkg;
     bit         base_known;
     data_t      base_data;
     stamp_t     base_t;
-    wr_rec      hist[$];
+    wr_rec      hist           [$];
     bit         home_known;
     data_t      home_data;
 
@@ -470,13 +467,13 @@ package rdc_ref_pkg;
     int         wr_inflight;
     bit         wr_since_clean;
     attempt_rec cur;
-    attempt_rec attempts[$];
+    attempt_rec attempts       [$];
 
     // Evicts and device memory
     stamp_t     evict_t;
     int         evict_op;
     stamp_t     dm_done_t;
-    stamp_t     dm_err_t[$];
+    stamp_t     dm_err_t       [$];
     int         dm_reads;
     int         dm_writes;
     int         dm_fails;
@@ -495,7 +492,7 @@ package rdc_ref_pkg;
     int          beat;
     bit          unsup;
     stamp_t      rs;
-    line_t       lines[$];
+    line_t       lines [$];
   endclass
 
   // Write burst awaiting W beats and B
@@ -505,8 +502,8 @@ package rdc_ref_pkg;
     int          beats;
     bit          unsup;
     stamp_t      aw_t;
-    line_t       lines[$];
-    wr_rec       recs[$];
+    line_t       lines    [$];
+    wr_rec       recs     [$];
     line_t       rec_lines[$];
   endclass
 
@@ -567,7 +564,7 @@ package rdc_ref_pkg;
   endfunction
 
   function void rdc_ref::reset_begin();
-    in_reset = 1;
+    in_reset  = 1;
     init_seen = 0;
 
     // Drop everything in flight
@@ -622,18 +619,27 @@ package rdc_ref_pkg;
 
   function void rdc_ref::reset_regs();
     int unsigned offsets[$];
-    offsets = '{REF_REG_CTRL, REF_REG_HDM_BASE_LO, REF_REG_HDM_BASE_HI, REF_REG_PORT_PART,
-                REF_REG_WALK_QUOTA, REF_REG_FLIP_CMD, REF_REG_RANGE_BASE_LO,
-                REF_REG_RANGE_BASE_HI, REF_REG_RANGE_CMD, REF_REG_IRQ_EN};
+    offsets = '{
+        REF_REG_CTRL,
+        REF_REG_HDM_BASE_LO,
+        REF_REG_HDM_BASE_HI,
+        REF_REG_PORT_PART,
+        REF_REG_WALK_QUOTA,
+        REF_REG_FLIP_CMD,
+        REF_REG_RANGE_BASE_LO,
+        REF_REG_RANGE_BASE_HI,
+        REF_REG_RANGE_CMD,
+        REF_REG_IRQ_EN
+    };
     for (int i = 0; i < REF_PARTS; i++) offsets.push_back(REF_REG_WAY_MASK0 + 4 * i);
     shadow_reg.delete();
     live_reg.delete();
     foreach (offsets[i]) begin
       shadow_reg[offsets[i]] = reg_reset(offsets[i]);
-      live_reg[offsets[i]] = reg_reset(offsets[i]);
+      live_reg[offsets[i]]   = reg_reset(offsets[i]);
     end
     for (int r = 0; r < REF_REGIONS; r++) begin
-      bias_live[r] = REF_BIAS_HOST;
+      bias_live[r]   = REF_BIAS_HOST;
       bias_shadow[r] = 0;
     end
     op_busy = 0;
@@ -652,7 +658,7 @@ package rdc_ref_pkg;
     err_line_valid = 0;
     for (int p = 0; p < REF_PORTS; p++) line_count[p] = 0;
     squash_count = 0;
-    retry_count = 0;
+    retry_count  = 0;
   endfunction
 
   function void rdc_ref::mem_init(input logic [REF_ADDR_W-1:0] addr,
@@ -670,12 +676,17 @@ package rdc_ref_pkg;
                                     input logic [REF_DATA_W-1:0] data,
                                     input logic [REF_STRB_W-1:0] strb);
     line_rec ls = get_line(addr[REF_ADDR_W-1:6]);
-    wr_rec rec = new();
+    wr_rec   rec = new();
 
     // Check that the host side may write
     if (ls.state != REF_ST_I)
-      fail($sformatf("testbench: host_write to %s while the device may hold it (state %0d)",
-                     line_str(ls.line), ls.state));
+      fail($sformatf(
+           "testbench: host_write to %s while the device may hold it (state %0d)",
+           line_str(
+               ls.line
+           ),
+           ls.state
+           ));
 
     ls.home_data = merge_bytes(ls.home_data, data, strb);
     ls.home_known = 1;
@@ -785,7 +796,7 @@ package rdc_ref_pkg;
   function void rdc_ref::set_state(input line_rec ls, input int state);
     if ((ls.state == REF_ST_E || ls.state == REF_ST_M) && state != REF_ST_E && state != REF_ST_M)
       ls.own_end_t = now();
-    ls.state = state;
+    ls.state   = state;
     ls.state_t = now();
   endfunction
 
@@ -837,9 +848,8 @@ package rdc_ref_pkg;
   // read instead (GO for a speculative delivery).
 
   function bit rdc_ref::value_ok(input line_rec ls, input data_t data, input stamp_t dev_lo,
-                                 input stamp_t dev_hi, input stamp_t host_lo,
-                                 input stamp_t host_hi, input int port, input stamp_t rs,
-                                 output string why);
+                                 input stamp_t dev_hi, input stamp_t host_lo, input stamp_t host_hi,
+                                 input int port, input stamp_t rs, output string why);
     why = "";
     for (int b = 0; b < REF_STRB_W; b++) begin
       if (!byte_ok(ls, b, byte_of(data, b), dev_lo, dev_hi, host_lo, host_hi, port, rs)) begin
@@ -858,9 +868,8 @@ package rdc_ref_pkg;
   endfunction
 
   function bit rdc_ref::byte_ok(input line_rec ls, input int b, input bit [7:0] got,
-                                input stamp_t dev_lo, input stamp_t dev_hi,
-                                input stamp_t host_lo, input stamp_t host_hi, input int port,
-                                input stamp_t rs);
+                                input stamp_t dev_lo, input stamp_t dev_hi, input stamp_t host_lo,
+                                input stamp_t host_hi, input int port, input stamp_t rs);
     stamp_t threshold = 0;
     bit covered = ls.base_known;
 
@@ -894,13 +903,24 @@ package rdc_ref_pkg;
   function string rdc_ref::byte_why(input line_rec ls, input int b, input bit [7:0] got);
     string why;
     int shown = 0;
-    why = $sformatf("byte %0d is 0x%02h, base 0x%02h (known %0d)", b, got,
-                    byte_of(ls.base_data, b), ls.base_known);
+    why = $sformatf(
+        "byte %0d is 0x%02h, base 0x%02h (known %0d)",
+        b,
+        got,
+        byte_of(
+            ls.base_data, b
+        ),
+        ls.base_known
+    );
     for (int i = ls.hist.size() - 1; i >= 0 && shown < 4; i--) begin
       wr_rec r = ls.hist[i];
       if (r.strb[b]) begin
-        why = {why, $sformatf(", write 0x%02h port %0d [%0d..%0d]", byte_of(r.data, b),
-                              r.port, r.t_start, r.t_end)};
+        why = {
+          why,
+          $sformatf(
+              ", write 0x%02h port %0d [%0d..%0d]", byte_of(r.data, b), r.port, r.t_start, r.t_end
+          )
+        };
         shown++;
       end
     end
@@ -909,13 +929,12 @@ package rdc_ref_pkg;
 
   function void rdc_ref::check_value(input string what, input line_t line, input data_t data,
                                      input stamp_t dev_lo, input stamp_t dev_hi,
-                                     input stamp_t host_lo, input stamp_t host_hi,
-                                     input int port, input stamp_t rs);
-    string why;
+                                     input stamp_t host_lo, input stamp_t host_hi, input int port,
+                                     input stamp_t rs);
+    string   why;
     line_rec ls = get_line(line);
     if (!value_ok(ls, data, dev_lo, dev_hi, host_lo, host_hi, port, rs, why))
-      fail($sformatf("%s of %s returned a value no write explains: %s", what, line_str(line),
-                     why));
+      fail($sformatf("%s of %s returned a value no write explains: %s", what, line_str(line), why));
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -959,8 +978,14 @@ package rdc_ref_pkg;
 
     // Check framing
     if (last !== (b.beat == b.len))
-      fail($sformatf("RLAST %0b on beat %0d of a %0d-beat read, port %0d ID 0x%0h", last,
-                     b.beat, b.len + 1, port, id));
+      fail($sformatf(
+           "RLAST %0b on beat %0d of a %0d-beat read, port %0d ID 0x%0h",
+           last,
+           b.beat,
+           b.len + 1,
+           port,
+           id
+           ));
 
     // Check the response
     if (b.unsup) begin
@@ -968,8 +993,8 @@ package rdc_ref_pkg;
         fail($sformatf("unsupported read burst answered %0d, port %0d", resp, port));
     end else if (resp === 2'(REF_RESP_SLVERR)) begin
       if (!dm_error_in(ls, b.rs))
-        fail($sformatf("SLVERR for %s on port %0d without a device-memory read error",
-                       line_str(line), port));
+        fail($sformatf(
+             "SLVERR for %s on port %0d without a device-memory read error", line_str(line), port));
     end else if (resp !== 2'(REF_RESP_OKAY)) begin
       fail($sformatf("RRESP %0d on port %0d", resp, port));
     end else if ($isunknown(data)) begin
@@ -977,12 +1002,10 @@ package rdc_ref_pkg;
     end else if (ruser[6] === 1'b1) begin
       spec_rec s = spec[port][ruser[5:0]];
       if (s.valid)
-        fail($sformatf("port %0d reused speculation ID %0d before its event", port,
-                       ruser[5:0]));
+        fail($sformatf("port %0d reused speculation ID %0d before its event", port, ruser[5:0]));
       // A beat of a host fill from before a flip to device can still leave after it
       if (bias_of(line) == REF_BIAS_DEVICE && !host_filled(ls))
-        fail($sformatf("speculative beat for device-bias %s on port %0d", line_str(line),
-                       port));
+        fail($sformatf("speculative beat for device-bias %s on port %0d", line_str(line), port));
       s.valid = 1;
       s.line = line;
       s.data = data;
@@ -991,8 +1014,8 @@ package rdc_ref_pkg;
       spec_limit_take(port, int'(ruser[5:0]), line);
     end else begin
       if (ruser !== 7'd0) fail($sformatf("RUSER 0x%0h on a final beat, port %0d", ruser, port));
-      check_value($sformatf("read on port %0d", port), line, data, b.rs, now(), b.rs, now(),
-                  port, b.rs);
+      check_value($sformatf("read on port %0d", port), line, data, b.rs, now(), b.rs, now(), port,
+                  b.rs);
       n_reads_checked++;
     end
 
@@ -1042,16 +1065,21 @@ package rdc_ref_pkg;
   function void rdc_ref::attach_w(input int port, input data_t data, input strb_t strb,
                                   input bit last, input stamp_t t);
     wr_burst b = aw_q[port][0];
-    line_t line = b.lines[b.beats];
+    line_t   line = b.lines[b.beats];
 
     if (last != (b.beats == b.len))
-      fail($sformatf("testbench: WLAST %0b on beat %0d of a %0d-beat write, port %0d", last,
-                     b.beats, b.len + 1, port));
+      fail($sformatf(
+           "testbench: WLAST %0b on beat %0d of a %0d-beat write, port %0d",
+           last,
+           b.beats,
+           b.len + 1,
+           port
+           ));
 
     // Record the line write as in flight
     if (!b.unsup && strb != '0) begin
       line_rec ls = get_line(line);
-      wr_rec rec = new();
+      wr_rec   rec = new();
       rec.data = data;
       rec.strb = strb;
       rec.t_start = (t > b.aw_t) ? t : b.aw_t;
@@ -1106,7 +1134,7 @@ package rdc_ref_pkg;
     // Complete the line writes
     foreach (b.recs[i]) begin
       line_rec ls = get_line(b.rec_lines[i]);
-      wr_rec rec = b.recs[i];
+      wr_rec   rec = b.recs[i];
       rec.t_end = now();
       ls.wr_inflight--;
       if (resp === 2'(REF_RESP_SLVERR) && dm_error_in(ls, b.aw_t)) rec.definite = 0;
@@ -1117,14 +1145,19 @@ package rdc_ref_pkg;
         if (bias_of(ls.line) == REF_BIAS_DEVICE) ls.dev_line = 1;
         if (ls.state == REF_ST_E || ls.state == REF_ST_M || !is_host_bias(ls.line)) ls.dirty = 1;
         else if (ls.own_end_t < rec.t_start)
-          fail($sformatf("write to %s on port %0d completed while the device held it in %0d",
-                         line_str(ls.line), port, ls.state));
+          fail($sformatf(
+               "write to %s on port %0d completed while the device held it in %0d",
+               line_str(
+                   ls.line
+               ),
+               port,
+               ls.state
+               ));
       end
     end
   endfunction
 
-  function void rdc_ref::spec_event(input int port, input logic [5:0] spec_id,
-                                    input logic squash);
+  function void rdc_ref::spec_event(input int port, input logic [5:0] spec_id, input logic squash);
     spec_rec s = spec[port][spec_id];
     line_rec ls;
     attempt_rec a;
@@ -1133,17 +1166,17 @@ package rdc_ref_pkg;
     string value_why;
 
     if (!s.valid) begin
-      fail($sformatf("sideband event on port %0d for speculation ID %0d with no beat", port,
-                     spec_id));
+      fail($sformatf("sideband event on port %0d for speculation ID %0d with no beat", port, spec_id
+           ));
       return;
     end
     s.valid = 0;
     spec_limit_give(port, int'(spec_id), squash);
-    trace($sformatf("%s port %0d ID %0d %s", squash ? "squash" : "commit", port, spec_id,
-                    line_str(s.line)));
+    trace($sformatf(
+          "%s port %0d ID %0d %s", squash ? "squash" : "commit", port, spec_id, line_str(s.line)));
     if (s.tr == now())
-      fail($sformatf("sideband event on port %0d ID %0d in the cycle of its R beat", port,
-                     spec_id));
+      fail($sformatf("sideband event on port %0d ID %0d in the cycle of its R beat", port, spec_id
+           ));
     if (squash) begin
       squash_cause_check(port, spec_id, s);
       n_squashes++;
@@ -1179,8 +1212,7 @@ package rdc_ref_pkg;
     end
     if (a == null) begin
       if (candidates == 0) why = "with no host data delivered before the beat";
-      fail($sformatf("commit on port %0d ID %0d for %s %s", port, spec_id, line_str(s.line),
-                     why));
+      fail($sformatf("commit on port %0d ID %0d for %s %s", port, spec_id, line_str(s.line), why));
       return;
     end
     n_reads_checked++;
@@ -1196,8 +1228,10 @@ package rdc_ref_pkg;
       bit ok = a.data_seen && byte_of(a.host_data, b) == got;
       foreach (ls.hist[i]) begin
         wr_rec r = ls.hist[i];
-        if (!ok && !r.host && r.strb[b] && byte_of(r.data, b) == got && r.t_start <= s.tr &&
-            r.t_end >= a.req_t && !(r.port == port && r.aw_t > s.rs))
+        if (!ok && !r.host && r.strb[b] && byte_of(
+                r.data, b
+            ) == got && r.t_start <= s.tr && r.t_end >= a.req_t &&
+                !(r.port == port && r.aw_t > s.rs))
           ok = 1;
       end
       if (!ok) ok = byte_ok(ls, b, got, s.rs, s.tr, a.go_t, a.go_t, port, s.rs);
@@ -1228,17 +1262,29 @@ package rdc_ref_pkg;
         now() > op_start_t + REF_OLD_STATE)
       fail($sformatf("RdShared for %s during a host-to-device flip", line_str(a.line)));
     if (ls.cur != null)
-      fail($sformatf("second read-type request for %s (tags 0x%02h, 0x%02h)", line_str(a.line),
-                     ls.cur.tag, a.tag));
+      fail($sformatf(
+           "second read-type request for %s (tags 0x%02h, 0x%02h)",
+           line_str(
+               a.line
+           ),
+           ls.cur.tag,
+           a.tag
+           ));
     if (ls.owe_clean)
-      fail($sformatf("request for %s before the CleanEvict of its poisoned grant",
-                     line_str(a.line)));
+      fail($sformatf("request for %s before the CleanEvict of its poisoned grant", line_str(a.line)
+           ));
     if (!lenient) begin
-      if (ls.dirty) fail($sformatf("request for %s, which the device holds dirty",
-                                   line_str(a.line)));
+      if (ls.dirty)
+        fail($sformatf("request for %s, which the device holds dirty", line_str(a.line)));
       else if (ls.state == REF_ST_E || ls.state == REF_ST_M)
-        fail($sformatf("request %0d for %s, which the device holds in %s", a.opcode,
-                       line_str(a.line), ls.state == REF_ST_E ? "E" : "M"));
+        fail($sformatf(
+             "request %0d for %s, which the device holds in %s",
+             a.opcode,
+             line_str(
+                 a.line
+             ),
+             ls.state == REF_ST_E ? "E" : "M"
+             ));
     end
 
     // An S line is either upgraded or was dropped silently
@@ -1262,11 +1308,10 @@ package rdc_ref_pkg;
     a.line = line;
     a.req_t = now();
     a.accepted = 0;
-    if (tags.exists(tag))
-      fail($sformatf("host tag 0x%02h reused before its attempt ended", tag));
+    if (tags.exists(tag)) fail($sformatf("host tag 0x%02h reused before its attempt ended", tag));
     if (snoop_pending(line))
-      fail($sformatf("read-type request for %s presented while its snoop is unanswered",
-                     line_str(line)));
+      fail($sformatf(
+           "read-type request for %s presented while its snoop is unanswered", line_str(line)));
     rd_check(a);
   endfunction
 
@@ -1300,12 +1345,11 @@ package rdc_ref_pkg;
     if (ls.cur == a) ls.cur = null;
   endfunction
 
-  function void rdc_ref::host_ev_present(input int opcode,
-                                         input logic [REF_LINE_W-1:0] line);
+  function void rdc_ref::host_ev_present(input int opcode, input logic [REF_LINE_W-1:0] line);
     if (!ev_presented || ev_line != line) begin
       if (snoop_pending(line))
-        fail($sformatf("evict %0d for %s presented while its snoop is unanswered", opcode,
-                       line_str(line)));
+        fail($sformatf(
+             "evict %0d for %s presented while its snoop is unanswered", opcode, line_str(line)));
     end
     ev_presented = 1;
     ev_line = line;
@@ -1328,20 +1372,22 @@ package rdc_ref_pkg;
 
     if (opcode == REF_DIRTY_EVICT) begin
       if ((!owned || ls.owe_clean) && !lenient)
-        fail($sformatf("DirtyEvict of %s, which the device does not own (state %0d)",
-                       line_str(line), ls.state));
+        fail($sformatf(
+             "DirtyEvict of %s, which the device does not own (state %0d)", line_str(line), ls.state
+             ));
       else if (!modified(ls) && ls.state != REF_ST_M && !lenient)
         fail($sformatf("DirtyEvict of unmodified %s", line_str(line)));
-      if ($isunknown(data)) fail($sformatf("unknown bits in DirtyEvict data of %s",
-                                          line_str(line)));
+      if ($isunknown(data))
+        fail($sformatf("unknown bits in DirtyEvict data of %s", line_str(line)));
       else check_value("DirtyEvict", line, data, now(), now(), now(), now(), -1, now());
       ls.home_known = 1;
-      ls.home_data = data;
+      ls.home_data  = data;
       writes_delivered(ls, data);
     end else begin
       if (!owned && !lenient)
-        fail($sformatf("CleanEvict of %s, which the device does not own (state %0d)",
-                       line_str(line), ls.state));
+        fail($sformatf(
+             "CleanEvict of %s, which the device does not own (state %0d)", line_str(line), ls.state
+             ));
       else if (!ls.owe_clean && ls.state == REF_ST_M)
         fail($sformatf("CleanEvict of %s held in M loses its data", line_str(line)));
       else if (!ls.owe_clean && ls.dirty)
@@ -1351,7 +1397,7 @@ package rdc_ref_pkg;
     set_state(ls, REF_ST_I);
     ls.owe_clean = 0;
     mark_clean(ls);
-    ls.evict_t = now() + 1;
+    ls.evict_t  = now() + 1;
     ls.evict_op = opcode;
   endfunction
 
@@ -1427,7 +1473,7 @@ package rdc_ref_pkg;
       ls.base_t = 0;
       if (!ls.home_known) begin
         ls.home_known = 1;
-        ls.home_data = data;
+        ls.home_data  = data;
       end
     end
     if (a.go_seen) end_attempt(a);
@@ -1435,7 +1481,7 @@ package rdc_ref_pkg;
 
   function void rdc_ref::snoop(input int opcode, input logic [REF_LINE_W-1:0] line,
                                input logic [7:0] id);
-    line_rec ls = get_line(line);
+    line_rec  ls = get_line(line);
     snoop_rec s = new();
 
     n_snoops++;
@@ -1473,12 +1519,12 @@ package rdc_ref_pkg;
       fail($sformatf("snoop response 0x%02h with no snoop outstanding", id));
       return;
     end
-    s = snoop_q.pop_front();
+    s  = snoop_q.pop_front();
     ls = get_line(s.line);
     trace($sformatf("snoop response %0d ID 0x%02h for %s", opcode, id, line_str(s.line)));
     if (s.id != int'(id))
-      fail($sformatf("snoop response ID 0x%02h, expected 0x%02h (responses in snoop order)",
-                     id, s.id));
+      fail($sformatf(
+           "snoop response ID 0x%02h, expected 0x%02h (responses in snoop order)", id, s.id));
 
     // Work out the legal responses
     evicted = ls.evict_t > s.t || ls.dm_done_t > s.t;
@@ -1520,20 +1566,31 @@ package rdc_ref_pkg;
 
     if (!((opcode == REF_RSP_I && allow_i) || (opcode == REF_RSP_S && allow_s) ||
           (opcode == REF_RSP_FWD_M && allow_m))) begin
-      fail($sformatf("snoop %0d to %s answered %0d; state %0d%s%s%s%s, allowed I%0b S%0b FwdM%0b",
-                     s.opcode, line_str(s.line), opcode, s.state, s.dirty ? " dirty" : "",
-                     s.pending ? " request outstanding" : "", s.owe_clean ? " poisoned grant" : "",
-                     evicted ? " evicted since" : "", allow_i, allow_s, allow_m));
+      fail($sformatf(
+           "snoop %0d to %s answered %0d; state %0d%s%s%s%s, allowed I%0b S%0b FwdM%0b",
+           s.opcode,
+           line_str(
+               s.line
+           ),
+           opcode,
+           s.state,
+           s.dirty ? " dirty" : "",
+           s.pending ? " request outstanding" : "",
+           s.owe_clean ? " poisoned grant" : "",
+           evicted ? " evicted since" : "",
+           allow_i,
+           allow_s,
+           allow_m
+           ));
     end
 
     // Check forwarded data
     if (opcode == REF_RSP_FWD_M) begin
       writeback_seen(ls, "RspFwdM");
-      if ($isunknown(data)) fail($sformatf("unknown bits in RspFwdM data of %s",
-                                          line_str(s.line)));
+      if ($isunknown(data)) fail($sformatf("unknown bits in RspFwdM data of %s", line_str(s.line)));
       else check_value("RspFwdM", s.line, data, s.t, now(), s.t, now(), -1, s.t);
       ls.home_known = 1;
-      ls.home_data = data;
+      ls.home_data  = data;
       writes_delivered(ls, data);
       mark_clean(ls);
     end
@@ -1568,15 +1625,14 @@ package rdc_ref_pkg;
   // Device-memory port
 
   function void rdc_ref::dm_ar(input int unsigned id, input logic [REF_ADDR_W-1:0] addr);
-    line_t line = addr[REF_ADDR_W-1:6];
+    line_t   line = addr[REF_ADDR_W-1:6];
     line_rec ls = get_line(line);
-    dm_rec r = new();
+    dm_rec   r = new();
 
     n_dm++;
     if (in_reset) fail("device-memory read during reset");
     if (addr[5:0] != 0) fail($sformatf("device-memory read address 0x%0h not line aligned", addr));
-    if (is_host_bias(line))
-      fail($sformatf("device-memory read of host-bias %s", line_str(line)));
+    if (is_host_bias(line)) fail($sformatf("device-memory read of host-bias %s", line_str(line)));
     if (dm_rd_out.exists(id)) fail($sformatf("device-memory read ID 0x%0h in use", id));
     if (ls.dm_writes > 0 || ls.dm_fails > 0)
       fail($sformatf("device-memory read of %s while its write is outstanding", line_str(line)));
@@ -1589,7 +1645,7 @@ package rdc_ref_pkg;
 
   function void rdc_ref::dm_r(input int unsigned id, input logic [REF_DATA_W-1:0] data,
                               input logic [1:0] resp);
-    dm_rec r;
+    dm_rec   r;
     line_rec ls;
     if (!dm_rd_out.exists(id)) begin
       fail($sformatf("testbench: device-memory R with ID 0x%0h not outstanding", id));
@@ -1617,23 +1673,21 @@ package rdc_ref_pkg;
       ls.base_t = 0;
       if (!ls.home_known) begin
         ls.home_known = 1;
-        ls.home_data = data;
+        ls.home_data  = data;
       end
     end
     mark_clean(ls);
   endfunction
 
   function void rdc_ref::dm_aw(input int unsigned id, input logic [REF_ADDR_W-1:0] addr);
-    line_t line = addr[REF_ADDR_W-1:6];
+    line_t   line = addr[REF_ADDR_W-1:6];
     line_rec ls = get_line(line);
-    dm_rec r = new();
+    dm_rec   r = new();
 
     n_dm++;
     if (in_reset) fail("device-memory write during reset");
-    if (addr[5:0] != 0)
-      fail($sformatf("device-memory write address 0x%0h not line aligned", addr));
-    if (is_host_bias(line))
-      fail($sformatf("device-memory write of host-bias %s", line_str(line)));
+    if (addr[5:0] != 0) fail($sformatf("device-memory write address 0x%0h not line aligned", addr));
+    if (is_host_bias(line)) fail($sformatf("device-memory write of host-bias %s", line_str(line)));
     if (dm_wr_out.exists(id)) fail($sformatf("device-memory write ID 0x%0h in use", id));
     foreach (dm_aw_q[i]) begin
       if (dm_aw_q[i].id == id) fail($sformatf("device-memory write ID 0x%0h in use", id));
@@ -1646,8 +1700,8 @@ package rdc_ref_pkg;
     while (dm_w_early.size() > 0 && dm_aw_q.size() > 0) attach_dm_w(dm_w_early.pop_front());
   endfunction
 
-  function void rdc_ref::dm_w(input logic [REF_DATA_W-1:0] data,
-                              input logic [REF_STRB_W-1:0] strb, input logic last);
+  function void rdc_ref::dm_w(input logic [REF_DATA_W-1:0] data, input logic [REF_STRB_W-1:0] strb,
+                              input logic last);
     if (strb !== '1) fail("device-memory write strobes not all ones");
     if (last !== 1'b1) fail("device-memory WLAST not set");
     if ($isunknown(data)) fail("unknown bits in device-memory write data");
@@ -1656,7 +1710,7 @@ package rdc_ref_pkg;
   endfunction
 
   function void rdc_ref::attach_dm_w(input data_t data);
-    dm_rec r = dm_aw_q.pop_front();
+    dm_rec   r = dm_aw_q.pop_front();
     line_rec ls = get_line(r.line);
     r.data = data;
 
@@ -1678,7 +1732,7 @@ package rdc_ref_pkg;
   endfunction
 
   function void rdc_ref::dm_b(input int unsigned id, input logic [1:0] resp);
-    dm_rec r;
+    dm_rec   r;
     line_rec ls;
     if (!dm_wr_out.exists(id)) begin
       fail($sformatf("testbench: device-memory B with ID 0x%0h not outstanding", id));
@@ -1714,7 +1768,7 @@ package rdc_ref_pkg;
     if (ls.wb_inflight > 0) ls.wb_inflight--;
     if (op_busy) n_op_writebacks++;
     ls.home_known = 1;
-    ls.home_data = r.data;
+    ls.home_data  = r.data;
     mark_clean(ls);
     ls.dm_done_t = now() + 1;
 
@@ -1748,8 +1802,7 @@ package rdc_ref_pkg;
   function bit [31:0] rdc_ref::reg_reset(input int unsigned addr);
     if (addr == REF_REG_CTRL) return 32'h1;
     if (addr == REF_REG_WALK_QUOTA) return 32'h2;
-    if (addr >= REF_REG_WAY_MASK0 && addr < REF_REG_WAY_MASK0 + 4 * REF_PARTS)
-      return 32'h0000_FFFF;
+    if (addr >= REF_REG_WAY_MASK0 && addr < REF_REG_WAY_MASK0 + 4 * REF_PARTS) return 32'h0000_FFFF;
     return 32'h0;
   endfunction
 
@@ -1795,7 +1848,7 @@ package rdc_ref_pkg;
         if (strb[0] && data[1]) begin
           for (int p = 0; p < REF_PORTS; p++) line_count[p] = 0;
           squash_count = 0;
-          retry_count = 0;
+          retry_count  = 0;
         end
       end
       REF_REG_COMMIT: if (strb[0] && data[0]) do_commit();
@@ -1887,8 +1940,9 @@ package rdc_ref_pkg;
     // The host keeps no copy of a region it handed over
     if (flip_target) begin
       foreach (lines[l]) begin
-        if (lines[l].line[22:15] == flip_region[7:0] && bias_of(lines[l].line) == REF_BIAS_DEVICE)
-        begin
+        if (lines[l].line[22:15] == flip_region[7:0] && bias_of(
+                lines[l].line
+            ) == REF_BIAS_DEVICE) begin
           lines[l].state = REF_ST_I;
           lines[l].owe_clean = 0;
         end
@@ -1951,8 +2005,7 @@ package rdc_ref_pkg;
             bit ok = got == bias_live[r];
             if (op_busy && op_is_flip && r == flip_region)
               ok = ok || got == (flip_target ? REF_BIAS_DEVICE : REF_BIAS_HOST);
-            if (!ok) fail($sformatf("bias entry %0d read %0d, expected %0d", r, got,
-                                    bias_live[r]));
+            if (!ok) fail($sformatf("bias entry %0d read %0d, expected %0d", r, got, bias_live[r]));
           end
         end else begin
           exact = 0;
@@ -1960,11 +2013,11 @@ package rdc_ref_pkg;
       end
     endcase
 
-    if (slverr !== !mapped) fail($sformatf("APB read of 0x%03h answered PSLVERR %0b", addr,
-                                           slverr));
+    if (slverr !== !mapped)
+      fail($sformatf("APB read of 0x%03h answered PSLVERR %0b", addr, slverr));
     if (exact && data !== expect_value)
-      fail($sformatf("APB read of 0x%03h returned 0x%08h, expected 0x%08h", addr, data,
-                     expect_value));
+      fail($sformatf("APB read of 0x%03h returned 0x%08h, expected 0x%08h", addr, data, expect_value
+           ));
   endfunction
 
   function void rdc_ref::check_counters(input int unsigned hit[REF_PORTS],
@@ -1972,8 +2025,13 @@ package rdc_ref_pkg;
                                         input int unsigned squash, input int unsigned retry);
     for (int p = 0; p < REF_PORTS; p++) begin
       if (hit[p] + miss[p] != line_count[p])
-        fail($sformatf("port %0d counted %0d hits and %0d misses for %0d line requests", p,
-                       hit[p], miss[p], line_count[p]));
+        fail($sformatf(
+             "port %0d counted %0d hits and %0d misses for %0d line requests",
+             p,
+             hit[p],
+             miss[p],
+             line_count[p]
+             ));
     end
     if (squash != squash_count)
       fail($sformatf("SQUASH counted %0d, expected %0d", squash, squash_count));
@@ -2022,8 +2080,12 @@ package rdc_ref_pkg;
           c.ids.push_back(i);
           c.resolved.push_back(0);
           c.stale.push_back(0);
-          c.detail = {c.detail, $sformatf(" port %0d ID %0d (read at %0t, R at %0t)", p, i,
-                                          spec[p][i].rs, spec[p][i].tr)};
+          c.detail = {
+            c.detail,
+            $sformatf(
+                " port %0d ID %0d (read at %0t, R at %0t)", p, i, spec[p][i].rs, spec[p][i].tr
+            )
+          };
         end
       end
     end
@@ -2052,8 +2114,15 @@ package rdc_ref_pkg;
       end
       if (!done) continue;
       if (current > REF_SPEC_PER_MISS)
-        fail($sformatf("%0d speculative beats of %s were open, more than the %0d merged requests of a miss:%s",
-                       current, line_str(c.line), REF_SPEC_PER_MISS, c.detail));
+        fail($sformatf(
+             "%0d speculative beats of %s were open, more than the %0d merged requests of a miss:%s",
+             current,
+             line_str(
+                 c.line
+             ),
+             REF_SPEC_PER_MISS,
+             c.detail
+             ));
       limit_checks.delete(k);
     end
   endfunction
@@ -2103,8 +2172,14 @@ package rdc_ref_pkg;
         return;
     end
     if (ls.attempts.size() < REF_ATTEMPT_HIST)
-      fail($sformatf("squash on port %0d ID %0d for %s, which no SnpInv or GO-Retry discarded",
-                     port, spec_id, line_str(s.line)));
+      fail($sformatf(
+           "squash on port %0d ID %0d for %s, which no SnpInv or GO-Retry discarded",
+           port,
+           spec_id,
+           line_str(
+               s.line
+           )
+           ));
   endfunction
 
   // State the model believes the device holds a line in
@@ -2118,10 +2193,10 @@ package rdc_ref_pkg;
 
   function void rdc_ref::check_end(input bit expect_clean);
     for (int p = 0; p < REF_PORTS; p++) begin
-      if (rd_q[p].size() > 0) fail($sformatf("port %0d has %0d reads unanswered", p,
-                                             rd_q[p].size()));
-      if (b_q[p].size() > 0) fail($sformatf("port %0d has %0d writes unanswered", p,
-                                            b_q[p].size()));
+      if (rd_q[p].size() > 0)
+        fail($sformatf("port %0d has %0d reads unanswered", p, rd_q[p].size()));
+      if (b_q[p].size() > 0)
+        fail($sformatf("port %0d has %0d writes unanswered", p, b_q[p].size()));
       for (int i = 0; i < REF_SPEC_IDS; i++) begin
         if (spec[p][i].valid)
           fail($sformatf("port %0d speculation ID %0d never committed or squashed", p, i));
@@ -2183,8 +2258,12 @@ package rdc_ref_pkg;
 
     if (flip) begin
       op_kind = OP_FLIP;
-      op_base_line = {live_reg[REF_REG_HDM_BASE_HI][19:0], live_reg[REF_REG_HDM_BASE_LO][31:29],
-                      flip_region[7:0], 15'd0};
+      op_base_line = {
+        live_reg[REF_REG_HDM_BASE_HI][19:0],
+        live_reg[REF_REG_HDM_BASE_LO][31:29],
+        flip_region[7:0],
+        15'd0
+      };
       op_line_mask = line_t'(15'h7FFF);
 
       // Device to host writes back every dirty device-bias line of the region
@@ -2222,8 +2301,12 @@ package rdc_ref_pkg;
         end
       end
     end
-    trace($sformatf("operation %0d starts: %0d dirty lines owed, %0d owned lines", op_kind,
-                    op_owed.num(), op_owned.num()));
+    trace($sformatf(
+          "operation %0d starts: %0d dirty lines owed, %0d owned lines",
+          op_kind,
+          op_owed.num(),
+          op_owned.num()
+          ));
   endfunction
 
   function void rdc_ref::op_finish();
@@ -2240,8 +2323,12 @@ package rdc_ref_pkg;
       end
     end
     if (missing > 0)
-      fail($sformatf("operation %0d ended with %0d dirty lines never written back (first %s)",
-                     op_kind, missing, first));
+      fail($sformatf(
+           "operation %0d ended with %0d dirty lines never written back (first %s)",
+           op_kind,
+           missing,
+           first
+           ));
 
     // Invalidate leaves no host grant behind
     foreach (op_owned[l]) begin
@@ -2252,8 +2339,8 @@ package rdc_ref_pkg;
       end
     end
     if (kept > 0)
-      fail($sformatf("invalidate ended with %0d lines still held in E or M (first %s)", kept,
-                     first));
+      fail($sformatf("invalidate ended with %0d lines still held in E or M (first %s)", kept, first
+           ));
 
     // Record the outcome for STATUS.OP_FAIL
     op_fail_expected = op_lost;
@@ -2276,22 +2363,32 @@ package rdc_ref_pkg;
   // A dirty value leaves the cache; never while an earlier writeback of it is in flight
   function void rdc_ref::writeback_seen(input line_rec ls, input string what);
     if (ls.wb_inflight > 0)
-      fail($sformatf("%s of %s while its device-memory write is still in flight", what,
-                     line_str(ls.line)));
+      fail($sformatf(
+           "%s of %s while its device-memory write is still in flight", what, line_str(ls.line)));
   endfunction
 
   function void rdc_ref::flip_rd_check(input attempt_rec a);
     line_rec ls = get_line(a.line);
     if (a.region_bias == REF_BIAS_TO_HOST && ls.dev_line &&
         (ls.dirty || ls.wb_inflight > 0 || ls.dm_writes > 0))
-      fail($sformatf("request %0d for %s before its device-bias copy reached device memory",
-                     a.opcode, line_str(a.line)));
+      fail($sformatf(
+           "request %0d for %s before its device-bias copy reached device memory",
+           a.opcode,
+           line_str(
+               a.line
+           )
+           ));
   endfunction
 
   function void rdc_ref::flip_ev_check(input line_rec ls, input int opcode);
     if (ls.dev_line && !ls.owe_clean && !ls.bias_unsure)
-      fail($sformatf("%s of %s, a device-bias line", opcode == REF_DIRTY_EVICT ? "DirtyEvict" :
-                     "CleanEvict", line_str(ls.line)));
+      fail($sformatf(
+           "%s of %s, a device-bias line",
+           opcode == REF_DIRTY_EVICT ? "DirtyEvict" : "CleanEvict",
+           line_str(
+               ls.line
+           )
+           ));
   endfunction
 
   function void rdc_ref::flip_dm_check(input line_rec ls);
@@ -2342,8 +2439,8 @@ package rdc_ref_pkg;
       fail("IRQ_STATUS.OP_DONE set with no operation ended");
     if (!data[4] && op_done_flag) fail("IRQ_STATUS.OP_DONE clear after an operation ended");
     if (data[1] !== refused_flag)
-      fail($sformatf("IRQ_STATUS bit 1 read %0b, ERR_STATUS.REFUSED is %0b", data[1],
-                     refused_flag));
+      fail($sformatf("IRQ_STATUS bit 1 read %0b, ERR_STATUS.REFUSED is %0b", data[1], refused_flag
+           ));
   endfunction
 
   // Dirty lines of a range as the model sees them

@@ -237,7 +237,12 @@ module rdc_tb;
       .o_irq           (irq)
   );
 
-  // Lookup engines
+  // Host model for the tests
+  rdc_host_pkg::rdc_host_model host;
+
+  // Lookup engines, and their models for the tests
+  rdc_lookup_pkg::rdc_lookup_model #(AXI_ID_W) lookup[NUM_PORTS];
+
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     rdc_lookup_bfm #(
         .PORT(port),
@@ -389,11 +394,11 @@ module rdc_tb;
     rst_n_q <= rst_n;
     cycles_since_reset <= rst_n ? cycles_since_reset + 1 : 0;
     if (cycle >= max_cycles) begin
-      g_port[0].u_lookup.dump();
-      g_port[1].u_lookup.dump();
-      g_port[2].u_lookup.dump();
-      g_port[3].u_lookup.dump();
-      u_host.dump();
+      lookup[0].dump();
+      lookup[1].dump();
+      lookup[2].dump();
+      lookup[3].dump();
+      host.dump();
       $display("FAIL %s", test_name);
       $fatal(1, "watchdog: test %s still running after %0d cycles", test_name, max_cycles);
     end
@@ -499,6 +504,12 @@ module rdc_tb;
     end
   end
 
+  // Never present a read-type request and an evict of one line together
+  a_rd_ev_same_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(req_rd_valid && req_ev_valid && req_rd_addr == req_ev_addr))
+  else tb_error("read-type request and evict of one line presented together");
+
   a_irq_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
   else tb_error("o_irq unknown");
@@ -519,6 +530,11 @@ module rdc_tb;
     if ($value$plusargs("MAX_CYCLES=%d", cycles_arg)) max_cycles = cycles_arg;
     else max_cycles = DEFAULT_MAX_CYCLES;
     $display("RUN %s seed %0d", test_name, seed);
+    host = u_host.model;
+    lookup[0] = g_port[0].u_lookup.model;
+    lookup[1] = g_port[1].u_lookup.model;
+    lookup[2] = g_port[2].u_lookup.model;
+    lookup[3] = g_port[3].u_lookup.model;
     ref_model = new();
     ref_model.verbose = $test$plusargs("REF_VERBOSE");
     ref_model.quiet = 1'b1;

@@ -1,1500 +1,1558 @@
 // Reconfiguration tests, included in rdc_tb
 
-  localparam logic [51:0] OP_HDM_BASE = 52'h0_4000_0000;
-  localparam int REGION_LINES = 32768;
-  localparam int OP_FLUSH_CODE = 1;
-  localparam int OP_INVAL_CODE = 2;
-  localparam int FLIP_TIMEOUT = 200000;
+localparam logic [51:0] OP_HDM_BASE = 52'h0_4000_0000;
+localparam int REGION_LINES = 32768;
+localparam int OP_FLUSH_CODE = 1;
+localparam int OP_INVAL_CODE = 2;
+localparam int FLIP_TIMEOUT = 200000;
 
-  // Region whose requests must never reach the host request channel
-  int op_watch_region = -1;
-  int op_flip_region = -1;
-  bit op_flip_to_device;
-  logic op_watch_hit;
+// Region whose requests must never reach the host request channel
+int   op_watch_region = -1;
+int   op_flip_region = -1;
+bit   op_flip_to_device;
+logic op_watch_hit;
 
-  assign op_watch_hit = op_watch_region >= 0 && req_rd_valid &&
+assign op_watch_hit = op_watch_region >= 0 && req_rd_valid &&
       req_rd_addr[LINE_ADDR_W-1:23] == hdm_base[ADDR_W-1:HDM_WINDOW_LSB] &&
       req_rd_addr[22:15] == 8'(op_watch_region);
 
-  a_no_host_request_device_region :
-  assert property (@(posedge clk) disable iff (!rst_n) !op_watch_hit)
-  else
-    tb_error($sformatf("request %0d for line 0x%0h of device-bias region %0d on the host channel",
-                       req_rd_opcode, req_rd_addr, op_watch_region));
+a_no_host_request_device_region :
+assert property (@(posedge clk) disable iff (!rst_n) !op_watch_hit)
+else
+  tb_error($sformatf(
+           "request %0d for line 0x%0h of device-bias region %0d on the host channel",
+           req_rd_opcode,
+           req_rd_addr,
+           op_watch_region
+           ));
 
-  // Address helpers
-  function automatic tb_laddr_t region_line(int region, int index);
-    return line_of(region_addr(region, index));
-  endfunction
+// Address helpers
+function automatic tb_laddr_t region_line(int region, int index);
+  return line_of(region_addr(region, index));
+endfunction
 
-  function automatic int region_of_line(tb_laddr_t line);
-    return int'(line[22:15]);
-  endfunction
+function automatic int region_of_line(tb_laddr_t line);  /*verilator no_inline_task*/
+  return int'(line[22:15]);
+endfunction
 
-  // Log counts from a position on
-  function automatic int requests_since(tb_laddr_t line, int from, int opcode = -1);
-    int count;
-    count = 0;
-    for (int index = from; index < u_host.request_log.size(); index++) begin
-      if (u_host.request_log[index].line == line &&
-          (opcode < 0 || u_host.request_log[index].opcode == 2'(opcode))) begin
-        count++;
-      end
+// Log counts from a position on
+function automatic int requests_since(tb_laddr_t line, int from, int opcode = -1);
+  int count;
+  count = 0;
+  for (int index = from; index < host.request_log.size(); index++) begin
+    if (host.request_log[index].line == line &&
+          (opcode < 0 || host.request_log[index].opcode == 2'(opcode))) begin
+      count++;
     end
-    return count;
-  endfunction
+  end
+  return count;
+endfunction
 
-  function automatic int evicts_since(tb_laddr_t line, int from, int opcode = -1);
-    int count;
-    count = 0;
-    for (int index = from; index < u_host.evict_log.size(); index++) begin
-      if (u_host.evict_log[index].line == line &&
-          (opcode < 0 || u_host.evict_log[index].opcode == 1'(opcode))) begin
-        count++;
-      end
+function automatic int evicts_since(tb_laddr_t line, int from, int opcode = -1);
+  int count;
+  count = 0;
+  for (int index = from; index < host.evict_log.size(); index++) begin
+    if (host.evict_log[index].line == line &&
+          (opcode < 0 || host.evict_log[index].opcode == 1'(opcode))) begin
+      count++;
     end
-    return count;
-  endfunction
+  end
+  return count;
+endfunction
 
-  // Device-memory transfers of a line from a log position on; writes count once they succeed
-  function automatic int dm_since(tb_laddr_t line, int from, bit write, bit with_errors = 1'b0);
-    int count;
-    count = 0;
-    for (int index = from; index < u_dmem.log_q.size(); index++) begin
-      if (u_dmem.log_q[index].line == line && u_dmem.log_q[index].write == write &&
+// Device-memory transfers of a line from a log position on; writes count once they succeed
+function automatic int dm_since(tb_laddr_t line, int from, bit write, bit with_errors = 1'b0);
+  int count;
+  count = 0;
+  for (int index = from; index < u_dmem.log_q.size(); index++) begin
+    if (u_dmem.log_q[index].line == line && u_dmem.log_q[index].write == write &&
           (with_errors || !u_dmem.log_q[index].error)) begin
-        count++;
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+// Set up the window, the walker quota and a clean interrupt state
+task automatic op_setup(int quota);
+  hdm_alias = 1'b1;
+  set_hdm_base(OP_HDM_BASE);
+  reg_write(REG_WALK_QUOTA, 32'(quota));
+  commit();
+  reg_write(REG_IRQ_STATUS, 32'h10);
+endtask
+
+// Check that the commit starting an operation was taken
+task automatic expect_started(string what);
+  logic [31:0] flags;
+  reg_read(REG_ERR_STATUS, flags);
+  if (flags[ERR_REFUSED]) begin
+    tb_error($sformatf("the commit starting the %s was refused", what));
+    reg_write(REG_ERR_STATUS, 32'h2);
+  end
+endtask
+
+// Start a flip and update the bias mirrors
+task automatic flip_start(int region, bit to_device);
+  reg_write(REG_FLIP_CMD, {1'b1, 22'd0, to_device, 8'(region)});
+  commit();
+  expect_started("flip");
+  bias_shadow[region] = to_device;
+  op_flip_region = region;
+  op_flip_to_device = to_device;
+  if (to_device) host.to_device_region = region;
+  if (!to_device) begin
+    device_bias[region] = 1'b0;
+    if (op_watch_region == region) op_watch_region = -1;
+    host.forget_lines(region_line(region, 0), REGION_LINES);
+  end
+  $display("%0d: flip of region %0d to %s committed", cycle, region, pick(to_device, "device",
+                                                                          "host"));
+endtask
+
+// Start a range operation
+task automatic range_start(tb_addr_t base, int log2_bytes, int op);
+  reg_write(REG_RANGE_BASE_LO, {base[31:6], 6'd0});
+  reg_write(REG_RANGE_BASE_HI, {12'd0, base[51:32]});
+  reg_write(REG_RANGE_CMD, {1'b1, 21'd0, 2'(op), 2'd0, 6'(log2_bytes)});
+  commit();
+  expect_started("range operation");
+  op_flip_region = -1;
+  $display("%0d: range %s of 2^%0d bytes at 0x%0h committed", cycle, pick(
+           op == OP_FLUSH_CODE, "flush", "invalidate"), log2_bytes, base);
+endtask
+
+// Poll STATUS until the operation ends; a host-to-device flip then makes its region device-bias
+task automatic op_wait(output longint cycles, input int limit = FLIP_TIMEOUT,
+                       input bit quiet = 1'b0);
+  logic [31:0] status;
+  longint start_cycle;
+  start_cycle = cycle;
+  cycles = -1;
+  while (cycle - start_cycle < longint'(limit)) begin
+    reg_read(REG_STATUS, status);
+    if (!status[STATUS_BUSY]) begin
+      cycles = cycle - start_cycle;
+      break;
+    end
+    repeat (4) @(posedge clk);
+  end
+  if (cycles < 0) begin
+    tb_error($sformatf("operation still busy after %0d cycles", limit));
+    return;
+  end
+  if (op_flip_region >= 0 && op_flip_to_device) begin
+    device_bias[op_flip_region] = 1'b1;
+    op_watch_region = op_flip_region;
+    host.to_device_region = -1;
+  end
+  if (!quiet) $display("%0d: operation ended after %0d cycles", cycle, cycles);
+endtask
+
+// Saturating read traffic to preloaded lines; the per-port loop keeps 32 requests queued
+bit op_stream_stop;
+
+task automatic hit_stream(int port, int lines);
+  int index;
+  index = 0;
+  while (!op_stream_stop) begin
+    while (port_outstanding(port) >= 32 && !op_stream_stop) @(posedge clk);
+    if (op_stream_stop) break;
+    void'(read_req(port, index % 256, tb_addr_t'(trand(lines)) * LINE_BYTES));
+    index++;
+  end
+endtask
+
+function automatic longint beats_now();
+  longint beats;
+  beats = 0;
+  for (int port = 0; port < NUM_PORTS; port++) beats += port_stat(port, "beats");
+  return beats;
+endfunction
+
+// Host-to-device flip with host-held copies, misses outstanding at the
+// commit, a stalled evict and traffic to the region and to other regions
+
+task automatic test_flip_to_device();
+  int region;
+  tb_addr_t pool[$];
+  int owner[$];
+  tb_laddr_t core_lines[$];
+  tb_addr_t e_lines[$];
+  tb_addr_t m_lines[$];
+  tb_addr_t s_lines[$];
+  tb_addr_t host_only[$];
+  tb_addr_t pending[$];
+  tb_addr_t region_rw[$];
+  tb_addr_t snooped[$];
+  tb_line_t m_values[$];
+  tb_addr_t victim;
+  tb_line_t data;
+  bit owned_at_commit[tb_laddr_t];
+  bit open_at_commit[tb_laddr_t];
+  bit asked[tb_laddr_t];
+  int pending_handles[$];
+  int pending_ports[$];
+  int requests_before;
+  int request_index;
+  int evict_index;
+  int dm_index;
+  int missing;
+  int copies;
+  int not_owned;
+  longint flip_cycles;
+  bit presented;
+  start(600000);
+  region = 5;
+  op_setup(4);
+  set_host_latency(2, 6, 2, 50);
+  u_dmem.min_latency = 2;
+  u_dmem.max_latency = 12;
+
+  // Lines of the region held E, M and S, and lines only the host holds
+  for (int index = 0; index < 16; index++) begin
+    e_lines.push_back(region_addr(region, 100 + 5 * index));
+    m_lines.push_back(region_addr(region, 2000 + 7 * index));
+    s_lines.push_back(region_addr(region, 4000 + 11 * index));
+    host_only.push_back(region_addr(region, 6000 + 13 * index));
+    m_values.push_back(value_pattern(3000 + index));
+  end
+  for (int index = 0; index < 4; index++) begin
+    snooped.push_back(region_addr(region, 14000 + 5 * index));
+  end
+  foreach (e_lines[index]) read_line(index % 4, e_lines[index], data);
+  foreach (m_lines[index]) begin
+    if (index % 2 == 0) write_line(index % 4, m_lines[index], m_values[index]);
+    else write_line(index % 4, m_lines[index], m_values[index], random_strobe());
+  end
+  foreach (s_lines[index]) begin
+    host.give_host_copy(line_of(s_lines[index]));
+    read_line(index % 4, s_lines[index], data);
+  end
+  foreach (host_only[index]) host.give_host_copy(line_of(host_only[index]));
+  for (int index = 0; index < 64; index++) begin
+    region_rw.push_back(region_addr(region, 10000 + index));
+  end
+
+  // A dirty line of the region leaves on a stalled evict lane
+  victim = region_addr(region, 12000);
+  write_line(0, victim, value_pattern(3100));
+  host.ev_ready_percent = 0;
+  presented = 1'b0;
+  for (int way = 0; way < 24 && !presented; way++) begin
+    read_line(1, make_addr(3000 + way, set_of(line_of(victim)), bank_of(line_of(victim))), data);
+    repeat (4) @(posedge clk);
+    presented = req_ev_valid && req_ev_addr == line_of(victim);
+  end
+  if (!presented) tb_error("the DirtyEvict of the region's victim was never presented");
+
+  // Misses to the region outstanding at the commit
+  host.hold_responses = 1'b1;
+  requests_before = host.request_log.size();
+  for (int index = 0; index < 12; index++) begin
+    tb_addr_t line;
+    line = region_addr(region, 8000 + 3 * index);
+    pending.push_back(line);
+    pending_ports.push_back(index % 4);
+    if (index < 8) pending_handles.push_back(read_req(index % 4, 40 + index, line));
+    else if (index < 10)
+      pending_handles.push_back(write_req(index % 4, 40 + index, line, value_pattern(3200 + index)
+                                ));
+    else
+      pending_handles.push_back(
+          write_req(index % 4, 40 + index, line, value_pattern(3200 + index), random_strobe()));
+  end
+  while (host.request_log.size() < requests_before + 12) @(posedge clk);
+
+  // Other-region traffic, then the flip
+  build_pool(6, 12, 0, 0, pool, owner, core_lines);
+  traffic_stop = 1'b0;
+  fork
+    port_traffic(0, 100000, pool, owner, 30, 20, 0, 12);
+    port_traffic(1, 100000, pool, owner, 30, 20, 0, 12);
+    port_traffic(2, 100000, pool, owner, 30, 20, 0, 12);
+    port_traffic(3, 100000, pool, owner, 30, 20, 0, 12);
+    begin
+      repeat (40) @(posedge clk);
+      for (int index = 0; index < REGION_LINES; index++) begin
+        tb_laddr_t line;
+        line = region_line(region, index);
+        if (host.device_owns(line)) owned_at_commit[line] = 1'b1;
+        if (host.attempt_open(line)) open_at_commit[line] = 1'b1;
       end
-    end
-    return count;
-  endfunction
+      request_index = host.request_log.size();
+      evict_index = host.evict_log.size();
+      dm_index = u_dmem.log_q.size();
+      flip_start(region, 1'b1);
 
-  // Set up the window, the walker quota and a clean interrupt state
-  task automatic op_setup(int quota);
-    hdm_alias = 1'b1;
-    set_hdm_base(OP_HDM_BASE);
-    reg_write(REG_WALK_QUOTA, 32'(quota));
-    commit();
-    reg_write(REG_IRQ_STATUS, 32'h10);
-  endtask
+      // Release the held misses and the evict lane while the flip drains
+      repeat (60) @(posedge clk);
+      host.hold_responses = 1'b0;
+      repeat (300) @(posedge clk);
+      host.ev_ready_percent = 100;
 
-  // Check that the commit starting an operation was taken
-  task automatic expect_started(string what);
-    logic [31:0] flags;
-    reg_read(REG_ERR_STATUS, flags);
-    if (flags[ERR_REFUSED]) begin
-      tb_error($sformatf("the commit starting the %s was refused", what));
-      reg_write(REG_ERR_STATUS, 32'h2);
-    end
-  endtask
-
-  // Start a flip and update the bias mirrors
-  task automatic flip_start(int region, bit to_device);
-    reg_write(REG_FLIP_CMD, {1'b1, 22'd0, to_device, 8'(region)});
-    commit();
-    expect_started("flip");
-    bias_shadow[region] = to_device;
-    op_flip_region = region;
-    op_flip_to_device = to_device;
-    if (to_device) u_host.to_device_region = region;
-    if (!to_device) begin
-      device_bias[region] = 1'b0;
-      if (op_watch_region == region) op_watch_region = -1;
-      u_host.forget_lines(region_line(region, 0), REGION_LINES);
-    end
-    $display("%0d: flip of region %0d to %s committed", cycle, region,
-             pick(to_device, "device", "host"));
-  endtask
-
-  // Start a range operation
-  task automatic range_start(tb_addr_t base, int log2_bytes, int op);
-    reg_write(REG_RANGE_BASE_LO, {base[31:6], 6'd0});
-    reg_write(REG_RANGE_BASE_HI, {12'd0, base[51:32]});
-    reg_write(REG_RANGE_CMD, {1'b1, 21'd0, 2'(op), 2'd0, 6'(log2_bytes)});
-    commit();
-    expect_started("range operation");
-    op_flip_region = -1;
-    $display("%0d: range %s of 2^%0d bytes at 0x%0h committed", cycle,
-             pick(op == OP_FLUSH_CODE, "flush", "invalidate"), log2_bytes, base);
-  endtask
-
-  // Poll STATUS until the operation ends; a host-to-device flip then makes its region device-bias
-  task automatic op_wait(output longint cycles, input int limit = FLIP_TIMEOUT,
-                         input bit quiet = 1'b0);
-    logic [31:0] status;
-    longint start_cycle;
-    start_cycle = cycle;
-    cycles = -1;
-    while (cycle - start_cycle < longint'(limit)) begin
-      reg_read(REG_STATUS, status);
-      if (!status[STATUS_BUSY]) begin
-        cycles = cycle - start_cycle;
-        break;
-      end
-      repeat (4) @(posedge clk);
-    end
-    if (cycles < 0) begin
-      tb_error($sformatf("operation still busy after %0d cycles", limit));
-      return;
-    end
-    if (op_flip_region >= 0 && op_flip_to_device) begin
-      device_bias[op_flip_region] = 1'b1;
-      op_watch_region = op_flip_region;
-      u_host.to_device_region = -1;
-    end
-    if (!quiet) $display("%0d: operation ended after %0d cycles", cycle, cycles);
-  endtask
-
-  // Saturating read traffic to preloaded lines; the per-port loop keeps 32 requests queued
-  bit op_stream_stop;
-
-  task automatic hit_stream(int port, int lines);
-    int index;
-    index = 0;
-    while (!op_stream_stop) begin
-      while (port_outstanding(port) >= 32 && !op_stream_stop) @(posedge clk);
-      if (op_stream_stop) break;
-      void'(read_req(port, index % 256, tb_addr_t'(trand(lines)) * LINE_BYTES));
-      index++;
-    end
-  endtask
-
-  function automatic longint beats_now();
-    longint beats;
-    beats = 0;
-    for (int port = 0; port < NUM_PORTS; port++) beats += port_stat(port, "beats");
-    return beats;
-  endfunction
-
-  // Host-to-device flip with host-held copies, misses outstanding at the
-  // commit, a stalled evict and traffic to the region and to other regions
-
-  task automatic test_flip_to_device();
-    int region;
-    tb_addr_t pool[$];
-    int owner[$];
-    tb_laddr_t core_lines[$];
-    tb_addr_t e_lines[$];
-    tb_addr_t m_lines[$];
-    tb_addr_t s_lines[$];
-    tb_addr_t host_only[$];
-    tb_addr_t pending[$];
-    tb_addr_t region_rw[$];
-    tb_addr_t snooped[$];
-    tb_line_t m_values[$];
-    tb_addr_t victim;
-    tb_line_t data;
-    bit owned_at_commit[tb_laddr_t];
-    bit open_at_commit[tb_laddr_t];
-    bit asked[tb_laddr_t];
-    int pending_handles[$];
-    int pending_ports[$];
-    int requests_before;
-    int request_index;
-    int evict_index;
-    int dm_index;
-    int missing;
-    int copies;
-    int not_owned;
-    longint flip_cycles;
-    bit presented;
-    start(600000);
-    region = 5;
-    op_setup(4);
-    set_host_latency(2, 6, 2, 50);
-    u_dmem.min_latency = 2;
-    u_dmem.max_latency = 12;
-
-    // Lines of the region held E, M and S, and lines only the host holds
-    for (int index = 0; index < 16; index++) begin
-      e_lines.push_back(region_addr(region, 100 + 5 * index));
-      m_lines.push_back(region_addr(region, 2000 + 7 * index));
-      s_lines.push_back(region_addr(region, 4000 + 11 * index));
-      host_only.push_back(region_addr(region, 6000 + 13 * index));
-      m_values.push_back(value_pattern(3000 + index));
-    end
-    for (int index = 0; index < 4; index++) begin
-      snooped.push_back(region_addr(region, 14000 + 5 * index));
-    end
-    foreach (e_lines[index]) read_line(index % 4, e_lines[index], data);
-    foreach (m_lines[index]) begin
-      if (index % 2 == 0) write_line(index % 4, m_lines[index], m_values[index]);
-      else write_line(index % 4, m_lines[index], m_values[index], random_strobe());
-    end
-    foreach (s_lines[index]) begin
-      u_host.give_host_copy(line_of(s_lines[index]));
-      read_line(index % 4, s_lines[index], data);
-    end
-    foreach (host_only[index]) u_host.give_host_copy(line_of(host_only[index]));
-    for (int index = 0; index < 64; index++) begin
-      region_rw.push_back(region_addr(region, 10000 + index));
-    end
-
-    // A dirty line of the region leaves on a stalled evict lane
-    victim = region_addr(region, 12000);
-    write_line(0, victim, value_pattern(3100));
-    u_host.ev_ready_percent = 0;
-    presented = 1'b0;
-    for (int way = 0; way < 24 && !presented; way++) begin
-      read_line(1, make_addr(3000 + way, set_of(line_of(victim)), bank_of(line_of(victim))), data);
-      repeat (4) @(posedge clk);
-      presented = req_ev_valid && req_ev_addr == line_of(victim);
-    end
-    if (!presented) tb_error("the DirtyEvict of the region's victim was never presented");
-
-    // Misses to the region outstanding at the commit
-    u_host.hold_responses = 1'b1;
-    requests_before = u_host.request_log.size();
-    for (int index = 0; index < 12; index++) begin
-      tb_addr_t line;
-      line = region_addr(region, 8000 + 3 * index);
-      pending.push_back(line);
-      pending_ports.push_back(index % 4);
-      if (index < 8) pending_handles.push_back(read_req(index % 4, 40 + index, line));
-      else if (index < 10)
-        pending_handles.push_back(write_req(index % 4, 40 + index, line,
-                                            value_pattern(3200 + index)));
-      else
-        pending_handles.push_back(write_req(index % 4, 40 + index, line,
-                                            value_pattern(3200 + index), random_strobe()));
-    end
-    while (u_host.request_log.size() < requests_before + 12) @(posedge clk);
-
-    // Other-region traffic, then the flip
-    build_pool(6, 12, 0, 0, pool, owner, core_lines);
-    traffic_stop = 1'b0;
-    fork
-      port_traffic(0, 100000, pool, owner, 30, 20, 0, 12);
-      port_traffic(1, 100000, pool, owner, 30, 20, 0, 12);
-      port_traffic(2, 100000, pool, owner, 30, 20, 0, 12);
-      port_traffic(3, 100000, pool, owner, 30, 20, 0, 12);
-      begin
-        repeat (40) @(posedge clk);
-        for (int index = 0; index < REGION_LINES; index++) begin
-          tb_laddr_t line;
-          line = region_line(region, index);
-          if (u_host.device_owns(line)) owned_at_commit[line] = 1'b1;
-          if (u_host.attempt_open(line)) open_at_commit[line] = 1'b1;
-        end
-        request_index = u_host.request_log.size();
-        evict_index = u_host.evict_log.size();
-        dm_index = u_dmem.log_q.size();
-        flip_start(region, 1'b1);
-
-        // Release the held misses and the evict lane while the flip drains
-        repeat (60) @(posedge clk);
-        u_host.hold_responses = 1'b0;
-        repeat (300) @(posedge clk);
-        u_host.ev_ready_percent = 100;
-
-        // Traffic to the region while it flips, one writer per line
-        for (int round = 0; round < 4; round++) begin
-          foreach (region_rw[index]) begin
-            int port;
-            port = index % 4;
-            if (tchance(40)) begin
-              void'(write_req(port, 60 + index % 8, region_rw[index], value_pattern(
-                              trand(32'hffff_ffff)), tchance(50) ? '1 : random_strobe()));
-            end else begin
-              void'(read_req((port + round) % 4, 70 + index % 8, region_rw[index]));
-            end
-          end
-          repeat (500) @(posedge clk);
-        end
-
-        // A host core shares lines the flip has filled; a port then writes them
-        foreach (snooped[index]) begin
-          tb_laddr_t line;
-          line = line_of(snooped[index]);
-          read_line(index % 4, snooped[index], data);
-          if (!u_host.core_read(line, 1'b0)) tb_error("host core read of a region line not queued");
-          while (u_host.core_pending(line)) @(posedge clk);
-          write_line(index % 4, snooped[index], value_pattern(3300 + index));
-          if (u_host.host_has_copy(line)) begin
-            tb_error($sformatf("host still shares line 0x%0h after a write during the flip", line));
-          end
-        end
-        op_wait(flip_cycles);
-        traffic_stop = 1'b1;
-      end
-    join
-    foreach (pending_handles[index]) wait_txn(pending_ports[index], pending_handles[index]);
-    wait_quiet(100000);
-    $display("flip_to_device: flip took %0d cycles, %0d host requests since the commit",
-             flip_cycles, u_host.request_log.size() - request_index);
-
-    // The host keeps no copy and sees every line it had not granted taken with an ownership
-    // request; a miss open at the commit is drained first and its grant may need none
-    for (int index = request_index; index < u_host.request_log.size(); index++) begin
-      if (u_host.request_log[index].opcode != REQ_RD_SHARED) begin
-        asked[u_host.request_log[index].line] = 1'b1;
-      end
-    end
-    missing = 0;
-    copies = 0;
-    not_owned = 0;
-    for (int index = 0; index < REGION_LINES; index++) begin
-      tb_laddr_t line;
-      line = region_line(region, index);
-      if (!owned_at_commit.exists(line) && !open_at_commit.exists(line) && !asked.exists(line))
-      begin
-        if (missing < 4) $display("flip_to_device: no ownership request for line 0x%0h", line);
-        missing++;
-      end
-      if (u_host.host_has_copy(line)) copies++;
-      if (!u_host.device_owns(line)) not_owned++;
-    end
-    expect_count("lines of the region taken without an ownership request", missing, 0);
-    expect_count("lines of the region the host still holds", copies, 0);
-    expect_count("lines of the region the host has not handed over", not_owned, 0);
-    expect_count("DirtyEvicts of the stalled victim", evicts_since(line_of(victim), evict_index,
-                                                                  int'(EV_DIRTY)), 1);
-    foreach (e_lines[index]) begin
-      if (asked.exists(line_of(e_lines[index])) && owned_at_commit.exists(line_of(e_lines[index])))
-        tb_error($sformatf("ownership request for line 0x%0h, held in E at the commit",
-                           line_of(e_lines[index])));
-    end
-
-    // After the flip every miss to the region goes to device memory
-    requests_before = u_host.request_log.size();
-    dm_index = u_dmem.log_q.size();
-    foreach (e_lines[index]) begin
-      expect_line(index % 4, e_lines[index], sb_value(line_of(e_lines[index])),
-                  "E line after the flip");
-    end
-    foreach (m_lines[index]) begin
-      expect_line(index % 4, m_lines[index], sb_value(line_of(m_lines[index])),
-                  "M line after the flip");
-    end
-    foreach (s_lines[index]) begin
-      expect_line(index % 4, s_lines[index], sb_value(line_of(s_lines[index])),
-                  "S line after the flip");
-    end
-    foreach (host_only[index]) expect_line(index % 4, host_only[index], sb_value(line_of(
-                                           host_only[index])), "host-held line after the flip");
-    foreach (pending[index]) begin
-      expect_line(index % 4, pending[index], sb_value(line_of(pending[index])),
-                  "line missed across the commit");
-    end
-    expect_line(2, victim, value_pattern(3100), "victim evicted across the flip");
-    foreach (region_rw[index]) void'(read_req(index % 4, 80, region_rw[index]));
-    wait_quiet();
-    expect_count("host requests after the flip", u_host.request_log.size() - requests_before, 0);
-    if (dm_since(line_of(host_only[0]), dm_index, 1'b0) != 1) begin
-      tb_error("a line the device did not hold was not read from device memory after the flip");
-    end
-
-    // Dirty lines of the region now leave to device memory
-    evict_index = u_host.evict_log.size();
-    dm_index = u_dmem.log_q.size();
-    range_start(region_addr(region, 0), REGION_LSB, OP_FLUSH_CODE);
-    op_wait(flip_cycles);
-    wait_quiet();
-    foreach (m_lines[index]) begin
-      expect_count($sformatf("device-memory writes of M line %0d", index), dm_since(
-                   line_of(m_lines[index]), dm_index, 1'b1), 1);
-    end
-    expect_count("host evicts of the device-bias region", u_host.evict_log.size() - evict_index, 0);
-    foreach (m_lines[index]) begin
-      if (device_mem_read(line_of(m_lines[index])) !== sb_value(line_of(m_lines[index]))) begin
-        tb_error($sformatf("device memory does not hold M line %0d after the flush", index));
-      end
-    end
-    foreach (m_lines[index]) expect_line(1, m_lines[index], sb_value(line_of(m_lines[index])),
-                                         "M line after the flush");
-    wait_quiet();
-  endtask
-
-  // Device-to-host flip with dirty device-bias lines and held requests
-
-  task automatic test_flip_to_host();
-    int region;
-    tb_addr_t pool[$];
-    int owner[$];
-    tb_laddr_t core_lines[$];
-    tb_addr_t dirty_lines[$];
-    tb_addr_t clean_lines[$];
-    tb_addr_t fresh_lines[$];
-    tb_line_t data;
-    int handles[$];
-    int ports[$];
-    int dm_index;
-    int evict_index;
-    int request_index;
-    int commit_request_index;
-    longint flip_cycles;
-    longint commit_cycle;
-    int held;
-    start(400000);
-    region = 6;
-    op_setup(1);
-    set_region_bias(region, 1'b1);
-    set_host_latency(2, 8, 2, 50);
-    u_dmem.min_latency = 40;
-    u_dmem.max_latency = 80;
-
-    // Dirty and clean device-bias lines
-    for (int index = 0; index < 48; index++) begin
-      dirty_lines.push_back(region_addr(region, 16 * index + 3));
-      clean_lines.push_back(region_addr(region, 16 * index + 9));
-      fresh_lines.push_back(region_addr(region, 16 * index + 12));
-    end
-    foreach (dirty_lines[index]) begin
-      if (index % 3 == 0) write_line(index % 4, dirty_lines[index], value_pattern(4000 + index),
-                                     random_strobe());
-      else write_line(index % 4, dirty_lines[index], value_pattern(4000 + index));
-      if (index % 5 == 0) write_line(index % 4, dirty_lines[index], value_pattern(4100 + index),
-                                     random_strobe());
-    end
-    foreach (clean_lines[index]) read_line(index % 4, clean_lines[index], data);
-
-    // Other-region traffic, the flip, and traffic to the region while it flips
-    build_pool(6, 12, 0, 0, pool, owner, core_lines);
-    traffic_stop = 1'b0;
-    dm_index = u_dmem.log_q.size();
-    evict_index = u_host.evict_log.size();
-    fork
-      port_traffic(0, 100000, pool, owner, 30, 20, 0, 12);
-      port_traffic(1, 100000, pool, owner, 30, 20, 0, 12);
-      port_traffic(2, 100000, pool, owner, 30, 20, 0, 12);
-      port_traffic(3, 100000, pool, owner, 30, 20, 0, 12);
-      begin
-        repeat (40) @(posedge clk);
-        flip_start(region, 1'b0);
-        commit_cycle = cycle;
-        commit_request_index = u_host.request_log.size();
-        foreach (dirty_lines[index]) begin
+      // Traffic to the region while it flips, one writer per line
+      for (int round = 0; round < 4; round++) begin
+        foreach (region_rw[index]) begin
           int port;
           port = index % 4;
-          if (index % 4 == 1) begin
-            handles.push_back(write_req(port, 90, dirty_lines[index], value_pattern(4200 + index),
-                                        random_strobe()));
+          if (tchance(40)) begin
+            void'(write_req(
+                port,
+                60 + index % 8,
+                region_rw[index],
+                value_pattern(
+                    trand(32'hffff_ffff)
+                ),
+                tchance(
+                    50) ? '1 : random_strobe()
+            ));
           end else begin
-            handles.push_back(read_req((port + 1) % 4, 91, dirty_lines[index]));
-            port = (port + 1) % 4;
+            void'(read_req((port + round) % 4, 70 + index % 8, region_rw[index]));
           end
-          ports.push_back(port);
         end
-        foreach (clean_lines[index]) begin
-          handles.push_back(read_req(index % 4, 92, clean_lines[index]));
-          ports.push_back(index % 4);
+        repeat (500) @(posedge clk);
+      end
+
+      // A host core shares lines the flip has filled; a port then writes them
+      foreach (snooped[index]) begin
+        tb_laddr_t line;
+        line = line_of(snooped[index]);
+        read_line(index % 4, snooped[index], data);
+        if (!host.core_read(line, 1'b0)) tb_error("host core read of a region line not queued");
+        while (host.core_pending(line)) @(posedge clk);
+        write_line(index % 4, snooped[index], value_pattern(3300 + index));
+        if (host.host_has_copy(line)) begin
+          tb_error($sformatf("host still shares line 0x%0h after a write during the flip", line));
         end
-        foreach (fresh_lines[index]) begin
-          if (index % 2 == 0) begin
-            handles.push_back(write_req(index % 4, 93, fresh_lines[index], value_pattern(
-                                        4300 + index)));
-          end else begin
-            handles.push_back(read_req(index % 4, 94, fresh_lines[index]));
-          end
-          ports.push_back(index % 4);
+      end
+      op_wait(flip_cycles);
+      traffic_stop = 1'b1;
+    end
+  join
+  foreach (pending_handles[index]) wait_txn(pending_ports[index], pending_handles[index]);
+  wait_quiet(100000);
+  $display("flip_to_device: flip took %0d cycles, %0d host requests since the commit", flip_cycles,
+           host.request_log.size() - request_index);
+
+  // The host keeps no copy and sees every line it had not granted taken with an ownership
+  // request; a miss open at the commit is drained first and its grant may need none
+  for (int index = request_index; index < host.request_log.size(); index++) begin
+    if (host.request_log[index].opcode != REQ_RD_SHARED) begin
+      asked[host.request_log[index].line] = 1'b1;
+    end
+  end
+  missing = 0;
+  copies = 0;
+  not_owned = 0;
+  for (int index = 0; index < REGION_LINES; index++) begin
+    tb_laddr_t line;
+    line = region_line(region, index);
+    if (!owned_at_commit.exists(line) && !open_at_commit.exists(line) && !asked.exists(line)) begin
+      if (missing < 4) $display("flip_to_device: no ownership request for line 0x%0h", line);
+      missing++;
+    end
+    if (host.host_has_copy(line)) copies++;
+    if (!host.device_owns(line)) not_owned++;
+  end
+  expect_count("lines of the region taken without an ownership request", missing, 0);
+  expect_count("lines of the region the host still holds", copies, 0);
+  expect_count("lines of the region the host has not handed over", not_owned, 0);
+  expect_count("DirtyEvicts of the stalled victim", evicts_since(
+               line_of(victim), evict_index, int'(EV_DIRTY)), 1);
+  foreach (e_lines[index]) begin
+    if (asked.exists(line_of(e_lines[index])) && owned_at_commit.exists(line_of(e_lines[index])))
+      tb_error($sformatf(
+               "ownership request for line 0x%0h, held in E at the commit", line_of(e_lines[index])
+               ));
+  end
+
+  // After the flip every miss to the region goes to device memory
+  requests_before = host.request_log.size();
+  dm_index = u_dmem.log_q.size();
+  foreach (e_lines[index]) begin
+    expect_line(index % 4, e_lines[index], sb_value(line_of(e_lines[index])),
+                "E line after the flip");
+  end
+  foreach (m_lines[index]) begin
+    expect_line(index % 4, m_lines[index], sb_value(line_of(m_lines[index])),
+                "M line after the flip");
+  end
+  foreach (s_lines[index]) begin
+    expect_line(index % 4, s_lines[index], sb_value(line_of(s_lines[index])),
+                "S line after the flip");
+  end
+  foreach (host_only[index])
+    expect_line(index % 4, host_only[index], sb_value(line_of(host_only[index])),
+                "host-held line after the flip");
+  foreach (pending[index]) begin
+    expect_line(index % 4, pending[index], sb_value(line_of(pending[index])),
+                "line missed across the commit");
+  end
+  expect_line(2, victim, value_pattern(3100), "victim evicted across the flip");
+  foreach (region_rw[index]) void'(read_req(index % 4, 80, region_rw[index]));
+  wait_quiet();
+  expect_count("host requests after the flip", host.request_log.size() - requests_before, 0);
+  if (dm_since(line_of(host_only[0]), dm_index, 1'b0) != 1) begin
+    tb_error("a line the device did not hold was not read from device memory after the flip");
+  end
+
+  // Dirty lines of the region now leave to device memory
+  evict_index = host.evict_log.size();
+  dm_index = u_dmem.log_q.size();
+  range_start(region_addr(region, 0), REGION_LSB, OP_FLUSH_CODE);
+  op_wait(flip_cycles);
+  wait_quiet();
+  foreach (m_lines[index]) begin
+    expect_count($sformatf("device-memory writes of M line %0d", index), dm_since(
+                 line_of(m_lines[index]), dm_index, 1'b1), 1);
+  end
+  expect_count("host evicts of the device-bias region", host.evict_log.size() - evict_index, 0);
+  foreach (m_lines[index]) begin
+    if (device_mem_read(line_of(m_lines[index])) !== sb_value(line_of(m_lines[index]))) begin
+      tb_error($sformatf("device memory does not hold M line %0d after the flush", index));
+    end
+  end
+  foreach (m_lines[index])
+    expect_line(1, m_lines[index], sb_value(line_of(m_lines[index])), "M line after the flush");
+  wait_quiet();
+endtask
+
+// Device-to-host flip with dirty device-bias lines and held requests
+
+task automatic test_flip_to_host();
+  int region;
+  tb_addr_t pool[$];
+  int owner[$];
+  tb_laddr_t core_lines[$];
+  tb_addr_t dirty_lines[$];
+  tb_addr_t clean_lines[$];
+  tb_addr_t fresh_lines[$];
+  tb_line_t data;
+  int handles[$];
+  int ports[$];
+  int dm_index;
+  int evict_index;
+  int request_index;
+  int commit_request_index;
+  longint flip_cycles;
+  longint commit_cycle;
+  int held;
+  start(400000);
+  region = 6;
+  op_setup(1);
+  set_region_bias(region, 1'b1);
+  set_host_latency(2, 8, 2, 50);
+  u_dmem.min_latency = 40;
+  u_dmem.max_latency = 80;
+
+  // Dirty and clean device-bias lines
+  for (int index = 0; index < 48; index++) begin
+    dirty_lines.push_back(region_addr(region, 16 * index + 3));
+    clean_lines.push_back(region_addr(region, 16 * index + 9));
+    fresh_lines.push_back(region_addr(region, 16 * index + 12));
+  end
+  foreach (dirty_lines[index]) begin
+    if (index % 3 == 0)
+      write_line(index % 4, dirty_lines[index], value_pattern(4000 + index), random_strobe());
+    else write_line(index % 4, dirty_lines[index], value_pattern(4000 + index));
+    if (index % 5 == 0)
+      write_line(index % 4, dirty_lines[index], value_pattern(4100 + index), random_strobe());
+  end
+  foreach (clean_lines[index]) read_line(index % 4, clean_lines[index], data);
+
+  // Other-region traffic, the flip, and traffic to the region while it flips
+  build_pool(6, 12, 0, 0, pool, owner, core_lines);
+  traffic_stop = 1'b0;
+  dm_index = u_dmem.log_q.size();
+  evict_index = host.evict_log.size();
+  fork
+    port_traffic(0, 100000, pool, owner, 30, 20, 0, 12);
+    port_traffic(1, 100000, pool, owner, 30, 20, 0, 12);
+    port_traffic(2, 100000, pool, owner, 30, 20, 0, 12);
+    port_traffic(3, 100000, pool, owner, 30, 20, 0, 12);
+    begin
+      repeat (40) @(posedge clk);
+      flip_start(region, 1'b0);
+      commit_cycle = cycle;
+      commit_request_index = host.request_log.size();
+      foreach (dirty_lines[index]) begin
+        int port;
+        port = index % 4;
+        if (index % 4 == 1) begin
+          handles.push_back(
+              write_req(port, 90, dirty_lines[index], value_pattern(4200 + index), random_strobe()
+              ));
+        end else begin
+          handles.push_back(read_req((port + 1) % 4, 91, dirty_lines[index]));
+          port = (port + 1) % 4;
         end
-        op_wait(flip_cycles);
-        traffic_stop = 1'b1;
+        ports.push_back(port);
       end
-    join
-    held = 0;
-    foreach (handles[index]) begin
-      wait_txn(ports[index], handles[index]);
-      if (txn_done_cycle(ports[index], handles[index]) - commit_cycle > 200) held++;
+      foreach (clean_lines[index]) begin
+        handles.push_back(read_req(index % 4, 92, clean_lines[index]));
+        ports.push_back(index % 4);
+      end
+      foreach (fresh_lines[index]) begin
+        if (index % 2 == 0) begin
+          handles.push_back(write_req(index % 4, 93, fresh_lines[index], value_pattern(4300 + index)
+                            ));
+        end else begin
+          handles.push_back(read_req(index % 4, 94, fresh_lines[index]));
+        end
+        ports.push_back(index % 4);
+      end
+      op_wait(flip_cycles);
+      traffic_stop = 1'b1;
     end
-    wait_quiet(100000);
-    $display("flip_to_host: flip took %0d cycles, %0d of %0d region requests finished late",
-             flip_cycles, held, handles.size());
+  join
+  held = 0;
+  foreach (handles[index]) begin
+    wait_txn(ports[index], handles[index]);
+    if (txn_done_cycle(ports[index], handles[index]) - commit_cycle > 200) held++;
+  end
+  wait_quiet(100000);
+  $display("flip_to_host: flip took %0d cycles, %0d of %0d region requests finished late",
+           flip_cycles, held, handles.size());
 
-    // Each dirty line reached device memory exactly once, and nothing reached the host
-    foreach (dirty_lines[index]) begin
-      expect_count($sformatf("device-memory writes of dirty line %0d", index), dm_since(
-                   line_of(dirty_lines[index]), dm_index, 1'b1), 1);
+  // Each dirty line reached device memory exactly once, and nothing reached the host
+  foreach (dirty_lines[index]) begin
+    expect_count($sformatf("device-memory writes of dirty line %0d", index), dm_since(
+                 line_of(dirty_lines[index]), dm_index, 1'b1), 1);
+  end
+  foreach (clean_lines[index]) begin
+    expect_count($sformatf("device-memory writes of clean line %0d", index), dm_since(
+                 line_of(clean_lines[index]), dm_index, 1'b1), 0);
+  end
+  for (int index = evict_index; index < host.evict_log.size(); index++) begin
+    if (region_of_line(
+            host.evict_log[index].line
+        ) == region && in_hdm_window(
+            host.evict_log[index].line
+        )) begin
+      tb_error($sformatf(
+               "evict of line 0x%0h reached the host during the flip", host.evict_log[index].line));
     end
-    foreach (clean_lines[index]) begin
-      expect_count($sformatf("device-memory writes of clean line %0d", index), dm_since(
-                   line_of(clean_lines[index]), dm_index, 1'b1), 0);
+  end
+
+  // Host-bias afterwards: misses go to the host and dirty lines leave with DirtyEvict
+  request_index = host.request_log.size();
+  dm_index = u_dmem.log_q.size();
+  foreach (clean_lines[index]) begin
+    expect_line((index + 2) % 4, clean_lines[index], sb_value(line_of(clean_lines[index])),
+                "clean line after the flip");
+  end
+  foreach (dirty_lines[index]) begin
+    expect_line((index + 2) % 4, dirty_lines[index], sb_value(line_of(dirty_lines[index])),
+                "dirty line after the flip");
+  end
+  for (int index = 0; index < u_dmem.log_q.size() - dm_index; index++) begin
+    if (region_of_line(u_dmem.log_q[dm_index+index].line) == region) begin
+      tb_error($sformatf(
+               "device-memory transfer of line 0x%0h after the flip to host",
+               u_dmem.log_q[dm_index+index].line
+               ));
     end
-    for (int index = evict_index; index < u_host.evict_log.size(); index++) begin
-      if (region_of_line(u_host.evict_log[index].line) == region &&
-          in_hdm_window(u_host.evict_log[index].line)) begin
-        tb_error($sformatf("evict of line 0x%0h reached the host during the flip",
-                           u_host.evict_log[index].line));
+  end
+  foreach (clean_lines[index]) begin
+    expect_count("host requests for a clean line since the flip's commit", requests_since(
+                 line_of(clean_lines[index]), commit_request_index), 1);
+  end
+  foreach (dirty_lines[index]) begin
+    expect_count("host requests for a dirty line since the flip's commit", requests_since(
+                 line_of(dirty_lines[index]), commit_request_index), 1);
+  end
+  evict_index = host.evict_log.size();
+  write_line(0, fresh_lines[1], value_pattern(4400));
+  range_start(fresh_lines[1], 6, OP_FLUSH_CODE);
+  op_wait(flip_cycles);
+  wait_quiet();
+  expect_count("DirtyEvicts of a written line after the flip", evicts_since(
+               line_of(fresh_lines[1]), evict_index, int'(EV_DIRTY)), 1);
+  expect_line(3, fresh_lines[1], value_pattern(4400), "line flushed after the flip");
+endtask
+
+// Device-memory write errors while a device-to-host flip writes lines back
+
+task automatic test_flip_dm_write_error();
+  int region;
+  tb_addr_t retried;
+  tb_addr_t dropped;
+  tb_addr_t others[$];
+  tb_line_t data;
+  logic [31:0] value;
+  int dm_index;
+  longint flip_cycles;
+  start(200000);
+  region = 7;
+  op_setup(2);
+  set_region_bias(region, 1'b1);
+  u_dmem.min_latency = 4;
+  u_dmem.max_latency = 20;
+  reg_write(REG_IRQ_EN, 32'h0000_0018);
+
+  // Dirty lines, two of them with write errors
+  retried = region_addr(region, 33);
+  dropped = region_addr(region, 70);
+  write_line(0, retried, value_pattern(5000));
+  write_line(1, dropped, value_pattern(5001));
+  for (int index = 0; index < 8; index++) begin
+    others.push_back(region_addr(region, 200 + 9 * index));
+    write_line(index % 4, others[index], value_pattern(5010 + index), random_strobe());
+  end
+  u_dmem.write_errors_left[line_of(retried)] = DM_WRITE_RETRIES - 1;
+  u_dmem.write_errors_left[line_of(dropped)] = DM_WRITE_RETRIES + 1;
+  if (irq !== 1'b0) tb_error("o_irq set before the flip");
+
+  // Flip to host; the dropped line fails the operation
+  dm_index = u_dmem.log_q.size();
+  flip_start(region, 1'b0);
+  op_wait(flip_cycles);
+  wait_quiet();
+  expect_count("tries of the retried line", dm_since(line_of(retried), dm_index, 1'b1, 1'b1),
+               DM_WRITE_RETRIES);
+  expect_count("successful writes of the retried line", dm_since(line_of(retried), dm_index, 1'b1),
+               1);
+  expect_count("tries of the dropped line", dm_since(line_of(dropped), dm_index, 1'b1, 1'b1),
+               DM_WRITE_RETRIES + 1);
+  foreach (others[index]) begin
+    expect_count("writes of the other dirty lines", dm_since(line_of(others[index]), dm_index, 1'b1
+                 ), 1);
+  end
+  reg_read(REG_STATUS, value);
+  if (value[2:0] !== 3'b101)
+    tb_error($sformatf("STATUS 0x%0h after a failed flip, expected 0x5", value));
+  expect_error_flags(32'h8, "after a write dropped during the flip");
+  reg_expect(REG_ERR_ADDR_LO, {dropped[31:6], 6'd0});
+  reg_expect(REG_ERR_ADDR_HI, {12'd0, dropped[51:32]});
+  reg_read(REG_IRQ_STATUS, value);
+  if (value[4:0] !== 5'h18) tb_error($sformatf("IRQ_STATUS 0x%0h after a failed flip", value));
+  if (irq !== 1'b1) tb_error("o_irq clear after a failed flip");
+  reg_read(REG_BIAS0 + 12'(4 * (region / 16)), value);
+  if (value[2*(region%16)+:2] !== BIAS_CODE_HOST) tb_error("region not HOST after a failed flip");
+
+  // The lost line reads its old value from the host side; the others their written ones
+  sb_forget(line_of(dropped));
+  expect_line(2, retried, value_pattern(5000), "retried line after the flip");
+  read_line(3, dropped, data);
+  if (data !== device_mem_read(line_of(dropped))) tb_error("dropped line does not read memory");
+  foreach (others[index])
+    expect_line(index % 4, others[index], sb_value(line_of(others[index])),
+                "other line after the flip");
+
+  // Clearing the flags drops the interrupt; the next operation clears OP_FAIL
+  clear_error_flags();
+  reg_write(REG_IRQ_STATUS, 32'h10);
+  repeat (2) @(posedge clk);
+  if (irq !== 1'b0) tb_error("o_irq still set after clearing the flags");
+  range_start(retried, 6, OP_FLUSH_CODE);
+  op_wait(flip_cycles);
+  reg_read(REG_STATUS, value);
+  if (value[STATUS_OP_FAIL] !== 1'b0) begin
+    tb_error("STATUS.OP_FAIL not cleared by the next operation");
+  end
+  reg_write(REG_IRQ_STATUS, 32'h10);
+  wait_quiet();
+endtask
+
+// Range flush and invalidate of one line, 4 KiB, 2 MiB and the whole space
+
+// Wait for the round's own traffic; other ports may still be running
+task automatic range_settle();
+  if (traffic_stop) wait_quiet();
+  else repeat (100) @(posedge clk);
+endtask
+
+task automatic range_round(int round, bit invalidate);
+  tb_addr_t base;
+  int log2_bytes;
+  int region;
+  tb_addr_t dirty_in[$];
+  tb_addr_t clean_in[$];
+  tb_addr_t shared_in[$];
+  tb_addr_t dirty_out[$];
+  tb_addr_t missing_in[$];
+  tb_line_t data;
+  int miss_handles[$];
+  int evict_index;
+  int dm_index;
+  int request_index;
+  int dm_reads_before;
+  int requests_before;
+  longint op_cycles;
+  int op;
+  op = invalidate ? OP_INVAL_CODE : OP_FLUSH_CODE;
+
+  // Choose the range and its lines
+  case (round)
+    0: begin
+      log2_bytes = 6;
+      base = make_addr(2000, 50, 1);
+      dirty_in.push_back(base);
+      dirty_out.push_back(base - tb_addr_t'(LINE_BYTES));
+      dirty_out.push_back(base + tb_addr_t'(LINE_BYTES));
+    end
+    1: begin
+      log2_bytes = 12;
+      region = 3;
+      base = region_addr(region, 256);
+      dirty_in.push_back(base);
+      dirty_in.push_back(base + 5 * LINE_BYTES);
+      dirty_in.push_back(base + 17 * LINE_BYTES);
+      dirty_in.push_back(base + 63 * LINE_BYTES);
+      clean_in.push_back(base + 2 * LINE_BYTES);
+      clean_in.push_back(base + 30 * LINE_BYTES);
+      missing_in.push_back(base + 40 * LINE_BYTES);
+      missing_in.push_back(base + 41 * LINE_BYTES);
+      dirty_out.push_back(base - tb_addr_t'(LINE_BYTES));
+      dirty_out.push_back(base + 64 * LINE_BYTES);
+    end
+    2: begin
+      log2_bytes = 21;
+      region = 9;
+      base = region_addr(region, 0);
+      for (int index = 0; index < 6; index++) begin
+        dirty_in.push_back(region_addr(region, 5 + 1301 * index));
+        clean_in.push_back(region_addr(region, 9 + 1301 * index));
+        shared_in.push_back(region_addr(region, 14 + 1301 * index));
+      end
+      dirty_in.push_back(region_addr(region, REGION_LINES - 1));
+      missing_in.push_back(region_addr(region, 700));
+      missing_in.push_back(region_addr(region, 701));
+      missing_in.push_back(region_addr(region, 20000));
+      dirty_out.push_back(region_addr(region - 1, REGION_LINES - 1));
+      dirty_out.push_back(region_addr(region + 1, 0));
+    end
+    default: begin
+      log2_bytes = 52;
+      base = '0;
+      dirty_in.push_back(make_addr(2100, 60, 2));
+      dirty_in.push_back(make_addr(2101, 61, 3));
+      dirty_in.push_back(region_addr(3, 1000));
+      clean_in.push_back(make_addr(2102, 62, 0));
+      clean_in.push_back(region_addr(3, 1001));
+      shared_in.push_back(make_addr(2103, 63, 1));
+      missing_in.push_back(make_addr(2104, 64, 1));
+      missing_in.push_back(region_addr(3, 1002));
+    end
+  endcase
+  $display("range %s round %0d: 2^%0d bytes at 0x%0h", pick(invalidate, "invalidate", "flush"),
+           round, log2_bytes, base);
+
+  // Load the lines
+  foreach (dirty_in[index]) begin
+    write_line(index % 4, dirty_in[index], value_pattern(6000 + 100 * round + index),
+               (index % 2 != 0) ? random_strobe() : '1);
+  end
+  foreach (dirty_out[index])
+    write_line(index % 4, dirty_out[index], value_pattern(6050 + 100 * round + index));
+  foreach (clean_in[index]) read_line(index % 4, clean_in[index], data);
+  foreach (shared_in[index]) begin
+    host.give_host_copy(line_of(shared_in[index]));
+    read_line(index % 4, shared_in[index], data);
+  end
+  range_settle();
+
+  // Misses to the range outstanding at the commit
+  evict_index = host.evict_log.size();
+  dm_index = u_dmem.log_q.size();
+  request_index = host.request_log.size();
+  host.hold_responses = 1'b1;
+  u_dmem.min_latency = 150;
+  u_dmem.max_latency = 150;
+  foreach (missing_in[index])
+    miss_handles.push_back(read_req(index % 4, 20 + index, missing_in[index]));
+  repeat (30) @(posedge clk);
+  range_start(base, log2_bytes, op);
+  repeat (40) @(posedge clk);
+  host.hold_responses = 1'b0;
+  op_wait(op_cycles);
+  foreach (miss_handles[index]) wait_txn(index % 4, miss_handles[index]);
+  u_dmem.min_latency = 4;
+  u_dmem.max_latency = 20;
+  range_settle();
+
+  // Writebacks exactly once for dirty lines in the range, none outside
+  foreach (dirty_in[index]) begin
+    int writebacks;
+    tb_laddr_t line;
+    line = line_of(dirty_in[index]);
+    writebacks = evicts_since(line, evict_index, int'(EV_DIRTY)) + dm_since(line, dm_index, 1'b1);
+    expect_count($sformatf("writebacks of dirty line 0x%0h in the range", line), writebacks, 1);
+    if (is_device_bias(line)) begin
+      expect_count("DirtyEvicts of a device-bias line", evicts_since(line, evict_index), 0);
+    end
+  end
+  foreach (dirty_out[index]) begin
+    tb_laddr_t line;
+    line = line_of(dirty_out[index]);
+    expect_count($sformatf("writebacks of dirty line 0x%0h outside the range", line), evicts_since(
+                 line, evict_index) + dm_since(line, dm_index, 1'b1), 0);
+  end
+  foreach (clean_in[index]) begin
+    tb_laddr_t line;
+    line = line_of(clean_in[index]);
+    expect_count($sformatf("CleanEvicts of clean line 0x%0h", line), evicts_since(
+                 line, evict_index, int'(EV_CLEAN)), (invalidate && !is_device_bias(line)) ? 1 : 0);
+    expect_count("device-memory writes of a clean line", dm_since(line, dm_index, 1'b1), 0);
+  end
+  foreach (shared_in[index]) begin
+    expect_count("evicts of an S line", evicts_since(line_of(shared_in[index]), evict_index), 0);
+  end
+
+  // Values afterwards; invalidated and written-back lines miss, kept lines hit
+  foreach (dirty_in[index]) begin
+    tb_laddr_t line;
+    line = line_of(dirty_in[index]);
+    requests_before = requests_since(line, 0);
+    dm_reads_before = dm_since(line, 0, 1'b0);
+    expect_line((index + 1) % 4, dirty_in[index], sb_value(line), "dirty line after the operation");
+    expect_count($sformatf("fetches of written-back line 0x%0h", line), requests_since(line, 0
+                 ) + dm_since(line, 0, 1'b0) - requests_before - dm_reads_before, 1);
+  end
+  foreach (clean_in[index]) begin
+    tb_laddr_t line;
+    line = line_of(clean_in[index]);
+    requests_before = requests_since(line, 0);
+    dm_reads_before = dm_since(line, 0, 1'b0);
+    expect_line((index + 1) % 4, clean_in[index], sb_value(line), "clean line after the operation");
+    expect_count($sformatf("fetches of clean line 0x%0h", line), requests_since(line, 0) + dm_since(
+                 line, 0, 1'b0) - requests_before - dm_reads_before, invalidate ? 1 : 0);
+  end
+  foreach (shared_in[index]) begin
+    tb_laddr_t line;
+    line = line_of(shared_in[index]);
+    requests_before = requests_since(line, 0);
+    expect_line((index + 1) % 4, shared_in[index], sb_value(line), "S line after the operation");
+    expect_count($sformatf("fetches of S line 0x%0h", line), requests_since(line, 0
+                 ) - requests_before, invalidate ? 1 : 0);
+  end
+  foreach (missing_in[index]) begin
+    expect_line((index + 1) % 4, missing_in[index], sb_value(line_of(missing_in[index])),
+                "line missed across the commit");
+  end
+  foreach (dirty_out[index]) begin
+    expect_line((index + 1) % 4, dirty_out[index], sb_value(line_of(dirty_out[index])),
+                "dirty line outside the range");
+  end
+  range_settle();
+
+  // After the whole space nothing is left dirty
+  if (log2_bytes == 52) begin
+    ref_model.check_end(1'b1);
+    ref_sync();
+  end
+endtask
+
+task automatic test_range_op(bit invalidate);
+  tb_addr_t pool[$];
+  int owner[$];
+  tb_laddr_t core_lines[$];
+  start(400000);
+  op_setup(2);
+  set_region_bias(3, 1'b1);
+  set_host_latency(4, 20, 8, 50);
+
+  // Traffic elsewhere runs through the three bounded rounds
+  build_pool(4, 12, 0, 0, pool, owner, core_lines);
+  for (int index = 0; index < pool.size(); index++)
+    pool[index] = pool[index] + tb_addr_t'(52'h0_2000_0000);
+  traffic_stop = 1'b0;
+  fork
+    port_traffic(0, 100000, pool, owner, 30, 20, 0, 8);
+    port_traffic(1, 100000, pool, owner, 30, 20, 0, 8);
+    begin
+      for (int round = 0; round < 3; round++) range_round(round, invalidate);
+      traffic_stop = 1'b1;
+    end
+  join
+  wait_quiet();
+  range_round(3, invalidate);
+endtask
+
+// Way masks shrinking under a pending fill, and partition changes under traffic
+
+task automatic set_part(int port, int part);
+  logic [31:0] value;
+  reg_read(REG_PORT_PART, value);
+  value[4*port+:3] = 3'(part);
+  reg_write(REG_PORT_PART, value);
+endtask
+
+task automatic test_way_mask_change();
+  tb_addr_t lines[$];
+  tb_addr_t later[$];
+  tb_addr_t pending_line;
+  tb_addr_t pool[$];
+  int owner[$];
+  tb_laddr_t core_lines[$];
+  tb_line_t data;
+  int handle;
+  int evict_index;
+  int survivors;
+  int evicted;
+  int set;
+  int bank;
+  start(300000);
+  set_host_latency(4, 12, 4, 50);
+  set  = 77;
+  bank = 2;
+
+  // Port 1 fills ways 0 to 14 of one set through partition 1
+  set_part(1, 1);
+  reg_write(REG_WAY_MASK0 + 12'd4, 32'h0000_7fff);
+  commit();
+  for (int index = 0; index < 15; index++) begin
+    lines.push_back(make_addr(4000 + index, set, bank));
+    read_line(1, lines[index], data);
+  end
+
+  // A miss reserves way 15, then the mask drops that way before the fill
+  reg_write(REG_WAY_MASK0 + 12'd4, 32'h0000_8000);
+  commit();
+  evict_index = host.evict_log.size();
+  host.hold_responses = 1'b1;
+  pending_line = make_addr(4015, set, bank);
+  handle = read_req(1, 5, pending_line);
+  while (requests_since(line_of(pending_line), 0) == 0) @(posedge clk);
+  repeat (10) @(posedge clk);
+  reg_write(REG_WAY_MASK0 + 12'd4, 32'h0000_00ff);
+  commit();
+  repeat (20) @(posedge clk);
+  host.hold_responses = 1'b0;
+  wait_txn(1, handle);
+  wait_quiet();
+  expect_count("evicts when the pending fill completes", host.evict_log.size() - evict_index, 0);
+  lines.push_back(pending_line);
+
+  // Lines in removed ways stay readable
+  foreach (lines[index]) begin
+    int previous;
+    previous = requests_since(line_of(lines[index]), 0);
+    expect_line(0, lines[index], host_mem_read(line_of(lines[index])), "line after the shrink");
+    expect_count("requests for a line still cached", requests_since(line_of(lines[index]), 0
+                 ) - previous, 0);
+  end
+
+  // New misses of partition 1 replace only ways 0 to 7
+  for (int index = 0; index < 24; index++) begin
+    later.push_back(make_addr(4100 + index, set, bank));
+    read_line(1, later[index], data);
+  end
+  wait_quiet();
+  survivors = 0;
+  evicted   = 0;
+  foreach (lines[index]) begin
+    int evicts;
+    evicts = evicts_since(line_of(lines[index]), evict_index);
+    if (evicts == 0) survivors++;
+    else evicted++;
+    if (evicts > 1) tb_error("a line evicted twice");
+  end
+  expect_count("lines of ways 8 to 15 kept", survivors, 8);
+  expect_count("lines of ways 0 to 7 replaced", evicted, 8);
+  if (evicts_since(line_of(pending_line), evict_index) != 0) begin
+    tb_error("the fill completed outside its reserved way 15");
+  end
+
+  // Partition and mask changes under traffic from every port
+  reg_write(REG_WAY_MASK0 + 12'd4, 32'hffff);
+  build_pool(6, 24, 0, 0, pool, owner, core_lines);
+  traffic_stop = 1'b0;
+  fork
+    port_traffic(0, 100000, pool, owner, 35, 20, 0, 16);
+    port_traffic(1, 100000, pool, owner, 35, 20, 0, 16);
+    port_traffic(2, 100000, pool, owner, 35, 20, 0, 16);
+    port_traffic(3, 100000, pool, owner, 35, 20, 0, 16);
+    begin
+      for (int round = 0; round < 12; round++) begin
+        repeat (150 + trand(200)) @(posedge clk);
+        reg_write(REG_PORT_PART, {16'd0, 4'(trand(8)), 4'(trand(8)), 4'(trand(8)), 4'(trand(8))});
+        for (int part = 0; part < 8; part++) begin
+          logic [15:0] mask;
+          mask = 16'(trand(32'hffff)) | (16'd1 << trand(16));
+          reg_write(REG_WAY_MASK0 + 12'(4 * part), {16'd0, mask});
+        end
+        commit();
+        expect_error_flags(32'h0, "commit of new masks");
+      end
+      traffic_stop = 1'b1;
+    end
+  join
+  wait_quiet(100000);
+
+  // Read everything back through a one-way partition
+  reg_write(REG_PORT_PART, 32'h0000_0000);
+  reg_write(REG_WAY_MASK0, 32'h0000_0001);
+  commit();
+  foreach (pool[index]) void'(read_req(index % 4, 0, pool[index]));
+  wait_quiet();
+  for (int part = 0; part < 8; part++) reg_write(REG_WAY_MASK0 + 12'(4 * part), 32'hffff);
+  commit();
+endtask
+
+// Registers at the top level
+
+task automatic test_regs_all();
+  logic [31:0] value;
+  logic slave_error;
+  logic [11:0] rw_addr[$];
+  logic [31:0] rw_mask[$];
+  logic [11:0] ro_addr[$];
+  logic [11:0] unmapped[$];
+  tb_line_t data;
+  tb_addr_t line;
+  longint op_cycles;
+  int evict_index;
+  int unsigned hits[NUM_PORTS];
+  int unsigned misses[NUM_PORTS];
+  longint commit_done;
+  int timed[3];
+  int early;
+  int late;
+  start(200000);
+
+  // During the reset walk: identification, INIT_DONE clear, commits refused
+  reset_dut();
+  reg_expect(REG_ID, ID_VALUE);
+  reg_read(REG_STATUS, value);
+  if (value[STATUS_INIT_DONE] !== 1'b0) tb_error("STATUS.INIT_DONE set during the reset walk");
+  reg_write(REG_WAY_MASK0, 32'h0000_00ff);
+  commit();
+  wait_init_done();
+  expect_error_flags(32'h2, "commit during the reset walk");
+  reg_expect(REG_WAY_MASK0, 32'h0000_00ff);
+  reg_write(REG_WAY_MASK0, 32'h0000_ffff);
+  clear_error_flags();
+
+  // Reset values
+  reg_expect(REG_ID, ID_VALUE);
+  reg_expect(REG_VERSION, VERSION_VALUE);
+  reg_expect(REG_CTRL, 32'h1);
+  reg_expect(REG_STATUS, 32'h1);
+  reg_expect(REG_HDM_BASE_LO, 32'h0);
+  reg_expect(REG_HDM_BASE_HI, 32'h0);
+  reg_expect(REG_PORT_PART, 32'h0);
+  reg_expect(REG_WALK_QUOTA, 32'h2);
+  for (int part = 0; part < 8; part++) reg_expect(REG_WAY_MASK0 + 12'(4 * part), 32'hffff);
+  reg_expect(REG_FLIP_CMD, 32'h0);
+  reg_expect(REG_RANGE_BASE_LO, 32'h0);
+  reg_expect(REG_RANGE_BASE_HI, 32'h0);
+  reg_expect(REG_RANGE_CMD, 32'h0);
+  reg_expect(REG_COMMIT, 32'h0);
+  reg_expect(REG_ERR_STATUS, 32'h0);
+  reg_expect(REG_ERR_ADDR_LO, 32'h0);
+  reg_expect(REG_ERR_ADDR_HI, 32'h0);
+  reg_expect(REG_IRQ_EN, 32'h0);
+  reg_expect(REG_IRQ_STATUS, 32'h0);
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    reg_expect(REG_HIT_P0 + 12'(4 * port), 32'h0);
+    reg_expect(REG_MISS_P0 + 12'(4 * port), 32'h0);
+  end
+  reg_expect(REG_SQUASH, 32'h0);
+  reg_expect(REG_RETRY, 32'h0);
+  for (int word = 0; word < 16; word++) reg_expect(REG_BIAS0 + 12'(4 * word), 32'h0);
+  if (irq !== 1'b0) tb_error("o_irq set after reset");
+
+  // Read-write fields: all ones, zeros, single bytes
+  rw_addr = '{
+      REG_CTRL,
+      REG_HDM_BASE_LO,
+      REG_HDM_BASE_HI,
+      REG_PORT_PART,
+      REG_WALK_QUOTA,
+      REG_FLIP_CMD,
+      REG_RANGE_BASE_LO,
+      REG_RANGE_BASE_HI,
+      REG_RANGE_CMD,
+      REG_IRQ_EN
+  };
+  rw_mask = '{
+      32'h1,
+      32'he000_0000,
+      32'h000f_ffff,
+      32'h0000_7777,
+      32'h7,
+      32'h8000_01ff,
+      32'hffff_ffc0,
+      32'h000f_ffff,
+      32'h8000_033f,
+      32'h1f
+  };
+  for (int part = 0; part < 8; part++) begin
+    rw_addr.push_back(REG_WAY_MASK0 + 12'(4 * part));
+    rw_mask.push_back(32'hffff);
+  end
+  foreach (rw_addr[index]) begin
+    logic [31:0] previous;
+    reg_read(rw_addr[index], previous);
+    reg_write(rw_addr[index], 32'hffff_ffff);
+    reg_expect(rw_addr[index], rw_mask[index]);
+    reg_write(rw_addr[index], 32'h0);
+    reg_expect(rw_addr[index], 32'h0);
+    for (int lane = 0; lane < 4; lane++) begin
+      u_apb.write(rw_addr[index], 32'hffff_ffff, 4'(1 << lane));
+      reg_expect(rw_addr[index], rw_mask[index] & (32'hff << (8 * lane)));
+      reg_write(rw_addr[index], 32'h0);
+    end
+    reg_write(rw_addr[index], previous);
+    reg_expect(rw_addr[index], previous);
+  end
+
+  // Read-only registers ignore writes, COMMIT reads 0, IRQ_EN and the shadow bias
+  ro_addr = '{
+      REG_ID,
+      REG_VERSION,
+      REG_STATUS,
+      REG_ERR_ADDR_LO,
+      REG_ERR_ADDR_HI,
+      REG_SQUASH,
+      REG_RETRY
+  };
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    ro_addr.push_back(REG_HIT_P0 + 12'(4 * port));
+    ro_addr.push_back(REG_MISS_P0 + 12'(4 * port));
+  end
+  foreach (ro_addr[index]) begin
+    logic [31:0] previous;
+    reg_read(ro_addr[index], previous);
+    reg_write(ro_addr[index], 32'hffff_ffff);
+    reg_expect(ro_addr[index], previous);
+  end
+  reg_write(REG_COMMIT, 32'h0);
+  reg_expect(REG_COMMIT, 32'h0);
+  expect_error_flags(32'h0, "COMMIT written 0");
+
+  // Unmapped and unaligned addresses read 0, ignore writes and answer PSLVERR
+  unmapped = '{
+      12'h054,
+      12'h058,
+      12'h05c,
+      12'h06c,
+      12'h078,
+      12'h07c,
+      12'h0a8,
+      12'h0fc,
+      12'h140,
+      12'h200,
+      12'h800,
+      12'hffc,
+      12'h001,
+      12'h002,
+      12'h103,
+      12'h01b
+  };
+  foreach (unmapped[index]) begin
+    u_apb.transfer(1'b1, unmapped[index], 32'hffff_ffff, 4'hf, value, slave_error);
+    if (slave_error !== 1'b1)
+      tb_error($sformatf("write to 0x%0h not answered PSLVERR", unmapped[index]));
+    u_apb.transfer(1'b0, unmapped[index], '0, '0, value, slave_error);
+    if (slave_error !== 1'b1 || value !== '0) begin
+      tb_error($sformatf("read of 0x%0h gave 0x%0h PSLVERR %0b", unmapped[index], value, slave_error
+               ));
+    end
+  end
+  expect_error_flags(32'h0, "unmapped accesses");
+
+  // Bias words: writes go to the shadow, reads show the live state
+  set_hdm_base(OP_HDM_BASE);
+  reg_write(REG_BIAS0 + 12'd4, 32'hffff_ffff);
+  reg_expect(REG_BIAS0 + 12'd4, 32'h0);
+  commit();
+  reg_expect(REG_BIAS0 + 12'd4, 32'h5555_5555);
+  reg_write(REG_HDM_BASE_LO, 32'h2000_0000);
+  commit();
+  expect_error_flags(32'h2, "HDM_BASE change with device regions live");
+  clear_error_flags();
+  reg_write(REG_HDM_BASE_LO, {OP_HDM_BASE[31:29], 29'd0});
+  reg_write(REG_BIAS0 + 12'd4, 32'h0);
+  commit();
+  reg_expect(REG_BIAS0 + 12'd4, 32'h0);
+  expect_error_flags(32'h0, "bias restored");
+
+  // Shadow copies take effect only at the commit: port 3 to a one-way partition
+  reg_write(REG_WAY_MASK0 + 12'd8, 32'h0000_0001);
+  set_part(3, 2);
+  evict_index = host.evict_log.size();
+  for (int index = 0; index < 6; index++) read_line(3, make_addr(5000 + index, 30, 0), data);
+  wait_quiet();
+  expect_count("evicts before the commit", host.evict_log.size() - evict_index, 0);
+  commit();
+  evict_index = host.evict_log.size();
+  for (int index = 0; index < 6; index++) read_line(3, make_addr(5100 + index, 31, 0), data);
+  wait_quiet();
+  expect_count("evicts after the commit", host.evict_log.size() - evict_index, 5);
+
+  // Requests accepted in the cycle of the COMMIT write keep the old
+  // partition; from the cycle after it they take the new one
+  for (int index = 0; index < 3; index++) begin
+    read_line(3, make_addr(5200 + index, 32 + index, 1), data);
+  end
+  set_part(3, 0);
+  commit();
+  set_part(3, 2);
+  evict_index = host.evict_log.size();
+  @(posedge clk);
+  fork
+    begin
+      u_apb.write(REG_COMMIT, 32'd1);
+      commit_done = cycle;
+    end
+    begin
+      for (int index = 0; index < 3; index++) begin
+        @(negedge clk);
+        timed[index] = read_req(3, 1 + index, make_addr(5210 + index, 32 + index, 1));
       end
     end
+  join
+  for (int index = 0; index < 3; index++) wait_txn(3, timed[index]);
+  wait_quiet();
+  $display("regs_all: COMMIT completed at cycle %0d, ARs accepted at %0d, %0d and %0d", commit_done,
+           txn_ar_cycle(3, timed[0]), txn_ar_cycle(3, timed[1]), txn_ar_cycle(3, timed[2]));
+  for (int index = 0; index < 3; index++) begin
+    if (txn_ar_cycle(3, timed[index]) != commit_done + longint'(index)) begin
+      tb_error("testbench could not place the ARs in the cycles around the COMMIT write");
+    end
+    expect_count($sformatf("evicts of the way-0 line for the AR %0d cycles after the COMMIT", index
+                 ), evicts_since(line_of(make_addr(5200 + index, 32 + index, 1)), evict_index),
+                 index >= 1 ? 1 : 0);
+  end
+  set_part(3, 0);
+  reg_write(REG_WAY_MASK0 + 12'd8, 32'h0000_ffff);
+  commit();
 
-    // Host-bias afterwards: misses go to the host and dirty lines leave with DirtyEvict
-    request_index = u_host.request_log.size();
-    dm_index = u_dmem.log_q.size();
-    foreach (clean_lines[index]) begin
-      expect_line((index + 2) % 4, clean_lines[index], sb_value(line_of(clean_lines[index])),
-                  "clean line after the flip");
-    end
-    foreach (dirty_lines[index]) begin
-      expect_line((index + 2) % 4, dirty_lines[index], sb_value(line_of(dirty_lines[index])),
-                  "dirty line after the flip");
-    end
-    for (int index = 0; index < u_dmem.log_q.size() - dm_index; index++) begin
-      if (region_of_line(u_dmem.log_q[dm_index+index].line) == region) begin
-        tb_error($sformatf("device-memory transfer of line 0x%0h after the flip to host",
-                           u_dmem.log_q[dm_index+index].line));
-      end
-    end
-    foreach (clean_lines[index]) begin
-      expect_count("host requests for a clean line since the flip's commit", requests_since(
-                   line_of(clean_lines[index]), commit_request_index), 1);
-    end
-    foreach (dirty_lines[index]) begin
-      expect_count("host requests for a dirty line since the flip's commit", requests_since(
-                   line_of(dirty_lines[index]), commit_request_index), 1);
-    end
-    evict_index = u_host.evict_log.size();
-    write_line(0, fresh_lines[1], value_pattern(4400));
-    range_start(fresh_lines[1], 6, OP_FLUSH_CODE);
-    op_wait(flip_cycles);
-    wait_quiet();
-    expect_count("DirtyEvicts of a written line after the flip", evicts_since(line_of(
-                 fresh_lines[1]), evict_index, int'(EV_DIRTY)), 1);
-    expect_line(3, fresh_lines[1], value_pattern(4400), "line flushed after the flip");
-  endtask
+  // Refusals: empty way mask, both START bits
+  reg_write(REG_WAY_MASK0 + 12'd20, 32'h0);
+  commit();
+  expect_error_flags(32'h2, "commit with an empty way mask");
+  reg_write(REG_WAY_MASK0 + 12'd20, 32'hffff);
+  clear_error_flags();
+  reg_write(REG_FLIP_CMD, 32'h8000_0002);
+  reg_write(REG_RANGE_CMD, 32'h8000_0206);
+  commit();
+  expect_error_flags(32'h2, "commit with both START bits");
+  reg_expect(REG_FLIP_CMD, 32'h8000_0002);
+  reg_expect(REG_RANGE_CMD, 32'h8000_0206);
+  reg_write(REG_FLIP_CMD, 32'h0);
+  reg_write(REG_RANGE_CMD, 32'h0);
+  clear_error_flags();
 
-  // Device-memory write errors while a device-to-host flip writes lines back
+  // BUSY during an operation, refusal while busy, OP_DONE and the interrupt
+  reg_write(REG_IRQ_EN, 32'h10);
+  reg_write(REG_RANGE_BASE_LO, 32'h0);
+  reg_write(REG_RANGE_BASE_HI, 32'h0);
+  reg_write(REG_RANGE_CMD, 32'h8000_0234);
+  commit();
+  reg_read(REG_STATUS, value);
+  if (value[STATUS_BUSY] !== 1'b1) tb_error("STATUS.BUSY clear right after the commit");
+  reg_expect(REG_RANGE_CMD, 32'h0000_0234);
+  reg_write(REG_WAY_MASK0 + 12'd4, 32'h00f0);
+  commit();
+  expect_error_flags(32'h2, "commit while busy");
+  reg_read(REG_STATUS, value);
+  reg_read(REG_IRQ_STATUS, value);
+  if (value[IRQ_OP_DONE] && irq !== 1'b1) tb_error("o_irq clear with OP_DONE set and enabled");
+  op_flip_region = -1;
+  op_wait(op_cycles);
+  reg_read(REG_IRQ_STATUS, value);
+  if (value[IRQ_OP_DONE] !== 1'b1) tb_error("IRQ_STATUS.OP_DONE clear after the operation");
+  if (irq !== 1'b1) tb_error("o_irq clear with OP_DONE set and enabled");
+  reg_write(REG_IRQ_STATUS, 32'h10);
+  repeat (2) @(posedge clk);
+  if (irq !== 1'b0) tb_error("o_irq still set after OP_DONE was cleared");
+  reg_expect(REG_IRQ_STATUS, 32'h2);
+  clear_error_flags();
+  reg_expect(REG_IRQ_STATUS, 32'h0);
+  reg_write(REG_WAY_MASK0 + 12'd4, 32'hffff);
+  reg_write(REG_IRQ_EN, 32'h0);
 
-  task automatic test_flip_dm_write_error();
-    int region;
-    tb_addr_t retried;
-    tb_addr_t dropped;
-    tb_addr_t others[$];
-    tb_line_t data;
-    logic [31:0] value;
-    int dm_index;
-    longint flip_cycles;
-    start(200000);
-    region = 7;
-    op_setup(2);
+  // A flip to the bias the region has ends at once and clears START
+  reg_write(REG_FLIP_CMD, 32'h8000_0004);
+  commit();
+  reg_expect(REG_FLIP_CMD, 32'h0000_0004);
+  op_wait(op_cycles, 2000);
+  reg_write(REG_IRQ_STATUS, 32'h10);
+
+  // Counters: per-port hits and misses, CNT_EN and CNT_CLR
+  reg_write(REG_CTRL, 32'h3);
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    for (int index = 0; index <= port; index++) begin
+      line = make_addr(5300 + 8 * port + index, 40 + port, index % 4);
+      read_line(port, line, data);
+      read_line(port, line, data);
+    end
+    read_line(port, make_addr(5300 + 8 * port, 40 + port, 0), data);
+    write_line(port, make_addr(5300 + 8 * port, 40 + port, 0), value_pattern(5400 + port));
+    write_line(port, make_addr(5390 + port, 50 + port, 3), value_pattern(5500 + port),
+               random_strobe());
+    hits[port]   = port + 3;
+    misses[port] = port + 2;
+  end
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    reg_expect(REG_HIT_P0 + 12'(4 * port), hits[port]);
+    reg_expect(REG_MISS_P0 + 12'(4 * port), misses[port]);
+  end
+  check_model_counters();
+  reg_write(REG_CTRL, 32'h0);
+  read_line(0, make_addr(5300, 40, 0), data);
+  read_line(1, make_addr(5600, 41, 0), data);
+  reg_expect(REG_HIT_P0, hits[0]);
+  reg_expect(REG_MISS_P0 + 12'd4, misses[1]);
+  reg_write(REG_CTRL, 32'h1);
+
+  // Squashes and retries counted against the model
+  set_host_latency(20, 20, 10, 100, 5);
+  host.retry_percent = 100;
+  host.retry_data_percent = 100;
+  line = make_addr(5700, 60, 2);
+  early = read_req(0, 3, line);
+  late = read_req(1, 3, line);
+  while (requests_since(line_of(line), 0) < 3) @(posedge clk);
+  host.retry_percent = 0;
+  wait_txn(0, early);
+  wait_txn(1, late);
+  wait_quiet();
+  check_model_counters();
+  reg_read(REG_RETRY, value);
+  if (value < 3) tb_error($sformatf("RETRY counted %0d after three GO-Retry", value));
+  reg_read(REG_SQUASH, value);
+  if (value == 0) tb_error("SQUASH counted nothing after squashed deliveries");
+  reg_write(REG_CTRL, 32'h3);
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    reg_expect(REG_HIT_P0 + 12'(4 * port), 32'h0);
+    reg_expect(REG_MISS_P0 + 12'(4 * port), 32'h0);
+  end
+  reg_expect(REG_SQUASH, 32'h0);
+  reg_expect(REG_RETRY, 32'h0);
+  reg_expect(REG_CTRL, 32'h1);
+endtask
+
+// Hit throughput to other regions with and without a flip running
+
+task automatic measure_flip_impact(bit to_device);
+  int region;
+  int window;
+  longint beats_start;
+  longint cycle_start;
+  real base_rate;
+  real flip_rate;
+  longint flip_cycles;
+  logic [31:0] status;
+  bit busy_through;
+  longint flip_end_cycle;
+  string name;
+  tb_line_t burst_data[$];
+  tb_strb_t burst_strobe[$];
+  start(800000);
+  region = 12;
+  window = 3000;
+  name   = to_device ? "flip_impact_to_device" : "flip_impact_to_host";
+  op_setup(4);
+  set_host_latency(2, 4, 1, 50);
+  u_dmem.min_latency = 4;
+  u_dmem.max_latency = 12;
+
+  // Dirty device-bias lines give the device-to-host walk work to do
+  if (!to_device) begin
     set_region_bias(region, 1'b1);
-    u_dmem.min_latency = 4;
-    u_dmem.max_latency = 20;
-    reg_write(REG_IRQ_EN, 32'h0000_0018);
-
-    // Dirty lines, two of them with write errors
-    retried = region_addr(region, 33);
-    dropped = region_addr(region, 70);
-    write_line(0, retried, value_pattern(5000));
-    write_line(1, dropped, value_pattern(5001));
-    for (int index = 0; index < 8; index++) begin
-      others.push_back(region_addr(region, 200 + 9 * index));
-      write_line(index % 4, others[index], value_pattern(5010 + index), random_strobe());
+    for (int beat = 0; beat < 16; beat++) begin
+      burst_data.push_back(value_pattern(7000 + beat));
+      burst_strobe.push_back('1);
     end
-    u_dmem.write_errors_left[line_of(retried)] = DM_WRITE_RETRIES - 1;
-    u_dmem.write_errors_left[line_of(dropped)] = DM_WRITE_RETRIES + 1;
-    if (irq !== 1'b0) tb_error("o_irq set before the flip");
-
-    // Flip to host; the dropped line fails the operation
-    dm_index = u_dmem.log_q.size();
-    flip_start(region, 1'b0);
-    op_wait(flip_cycles);
+    for (int burst = 0; burst < 256; burst++) begin
+      while (port_outstanding(burst % 4) >= 8) @(posedge clk);
+      void'(write_burst_req(
+          burst % 4, burst % 16, region_addr(region, 16 * burst), 15, burst_data, burst_strobe
+      ));
+    end
     wait_quiet();
-    expect_count("tries of the retried line", dm_since(line_of(retried), dm_index, 1'b1, 1'b1),
-                 DM_WRITE_RETRIES);
-    expect_count("successful writes of the retried line", dm_since(line_of(retried), dm_index,
-                                                                   1'b1), 1);
-    expect_count("tries of the dropped line", dm_since(line_of(dropped), dm_index, 1'b1, 1'b1),
-                 DM_WRITE_RETRIES + 1);
-    foreach (others[index]) begin
-      expect_count("writes of the other dirty lines", dm_since(line_of(others[index]), dm_index,
-                                                               1'b1), 1);
-    end
-    reg_read(REG_STATUS, value);
-    if (value[2:0] !== 3'b101) tb_error($sformatf("STATUS 0x%0h after a failed flip, expected 0x5",
-                                                  value));
-    expect_error_flags(32'h8, "after a write dropped during the flip");
-    reg_expect(REG_ERR_ADDR_LO, {dropped[31:6], 6'd0});
-    reg_expect(REG_ERR_ADDR_HI, {12'd0, dropped[51:32]});
-    reg_read(REG_IRQ_STATUS, value);
-    if (value[4:0] !== 5'h18) tb_error($sformatf("IRQ_STATUS 0x%0h after a failed flip", value));
-    if (irq !== 1'b1) tb_error("o_irq clear after a failed flip");
-    reg_read(REG_BIAS0 + 12'(4 * (region / 16)), value);
-    if (value[2*(region%16)+:2] !== BIAS_CODE_HOST) tb_error("region not HOST after a failed flip");
+  end
 
-    // The lost line reads its old value from the host side; the others their written ones
-    sb_forget(line_of(dropped));
-    expect_line(2, retried, value_pattern(5000), "retried line after the flip");
-    read_line(3, dropped, data);
-    if (data !== device_mem_read(line_of(dropped))) tb_error("dropped line does not read memory");
-    foreach (others[index]) expect_line(index % 4, others[index], sb_value(line_of(others[index])),
-                                        "other line after the flip");
+  // Preload 4,096 lines outside the window, four ways of every set
+  for (int burst = 0; burst < 256; burst++) begin
+    while (port_outstanding(burst % 4) >= 8) @(posedge clk);
+    void'(read_req(burst % 4, burst % 16, tb_addr_t'(burst) * 16 * LINE_BYTES, 15));
+  end
+  wait_quiet();
 
-    // Clearing the flags drops the interrupt; the next operation clears OP_FAIL
-    clear_error_flags();
-    reg_write(REG_IRQ_STATUS, 32'h10);
-    repeat (2) @(posedge clk);
-    if (irq !== 1'b0) tb_error("o_irq still set after clearing the flags");
-    range_start(retried, 6, OP_FLUSH_CODE);
-    op_wait(flip_cycles);
-    reg_read(REG_STATUS, value);
-    if (value[STATUS_OP_FAIL] !== 1'b0) begin
-      tb_error("STATUS.OP_FAIL not cleared by the next operation");
-    end
-    reg_write(REG_IRQ_STATUS, 32'h10);
-    wait_quiet();
-  endtask
-
-  // Range flush and invalidate of one line, 4 KiB, 2 MiB and the whole space
-
-  // Wait for the round's own traffic; other ports may still be running
-  task automatic range_settle();
-    if (traffic_stop) wait_quiet();
-    else repeat (100) @(posedge clk);
-  endtask
-
-  task automatic range_round(int round, bit invalidate);
-    tb_addr_t base;
-    int log2_bytes;
-    int region;
-    tb_addr_t dirty_in[$];
-    tb_addr_t clean_in[$];
-    tb_addr_t shared_in[$];
-    tb_addr_t dirty_out[$];
-    tb_addr_t missing_in[$];
-    tb_line_t data;
-    int miss_handles[$];
-    int evict_index;
-    int dm_index;
-    int request_index;
-    int dm_reads_before;
-    int requests_before;
-    longint op_cycles;
-    int op;
-    op = invalidate ? OP_INVAL_CODE : OP_FLUSH_CODE;
-
-    // Choose the range and its lines
-    case (round)
-      0: begin
-        log2_bytes = 6;
-        base = make_addr(2000, 50, 1);
-        dirty_in.push_back(base);
-        dirty_out.push_back(base - tb_addr_t'(LINE_BYTES));
-        dirty_out.push_back(base + tb_addr_t'(LINE_BYTES));
-      end
-      1: begin
-        log2_bytes = 12;
-        region = 3;
-        base = region_addr(region, 256);
-        dirty_in.push_back(base);
-        dirty_in.push_back(base + 5 * LINE_BYTES);
-        dirty_in.push_back(base + 17 * LINE_BYTES);
-        dirty_in.push_back(base + 63 * LINE_BYTES);
-        clean_in.push_back(base + 2 * LINE_BYTES);
-        clean_in.push_back(base + 30 * LINE_BYTES);
-        missing_in.push_back(base + 40 * LINE_BYTES);
-        missing_in.push_back(base + 41 * LINE_BYTES);
-        dirty_out.push_back(base - tb_addr_t'(LINE_BYTES));
-        dirty_out.push_back(base + 64 * LINE_BYTES);
-      end
-      2: begin
-        log2_bytes = 21;
-        region = 9;
-        base = region_addr(region, 0);
-        for (int index = 0; index < 6; index++) begin
-          dirty_in.push_back(region_addr(region, 5 + 1301 * index));
-          clean_in.push_back(region_addr(region, 9 + 1301 * index));
-          shared_in.push_back(region_addr(region, 14 + 1301 * index));
+  // Uniform random hits without and with the flip
+  op_stream_stop = 1'b0;
+  fork
+    hit_stream(0, 4096);
+    hit_stream(1, 4096);
+    hit_stream(2, 4096);
+    hit_stream(3, 4096);
+    begin
+      repeat (300) @(posedge clk);
+      beats_start = beats_now();
+      cycle_start = cycle;
+      repeat (window) @(posedge clk);
+      base_rate = real'(beats_now() - beats_start) / real'(cycle - cycle_start);
+      flip_start(region, to_device);
+      repeat (50) @(posedge clk);
+      beats_start  = beats_now();
+      cycle_start  = cycle;
+      busy_through = 1'b1;
+      for (int step = 0; step < window / 50; step++) begin
+        repeat (50) @(posedge clk);
+        reg_read(REG_STATUS, status);
+        if (!status[STATUS_BUSY]) begin
+          busy_through   = 1'b0;
+          flip_end_cycle = cycle;
+          break;
         end
-        dirty_in.push_back(region_addr(region, REGION_LINES - 1));
-        missing_in.push_back(region_addr(region, 700));
-        missing_in.push_back(region_addr(region, 701));
-        missing_in.push_back(region_addr(region, 20000));
-        dirty_out.push_back(region_addr(region - 1, REGION_LINES - 1));
-        dirty_out.push_back(region_addr(region + 1, 0));
       end
-      default: begin
-        log2_bytes = 52;
-        base = '0;
-        dirty_in.push_back(make_addr(2100, 60, 2));
-        dirty_in.push_back(make_addr(2101, 61, 3));
-        dirty_in.push_back(region_addr(3, 1000));
-        clean_in.push_back(make_addr(2102, 62, 0));
-        clean_in.push_back(region_addr(3, 1001));
-        shared_in.push_back(make_addr(2103, 63, 1));
-        missing_in.push_back(make_addr(2104, 64, 1));
-        missing_in.push_back(region_addr(3, 1002));
+      flip_rate = real'(beats_now() - beats_start) / real'(cycle - cycle_start);
+      $display("%s: %0d cycles measured during the flip%s", name, cycle - cycle_start, pick(
+               busy_through, "", ", the flip ended first"));
+      op_stream_stop = 1'b1;
+    end
+  join
+  wait_quiet();
+  op_wait(flip_cycles);
+  if (!busy_through && cycle_start + 500 > flip_end_cycle) begin
+    tb_error("the flip ended before 500 cycles of traffic could be measured beside it");
+  end
+  measure({name, "_base"}, base_rate, "lines/cycle", 2.6, 1'b0, 1'b0);
+  measure({name, "_during"}, flip_rate, "lines/cycle", base_rate * 0.9, 1'b0, 1'b0);
+  measure(name, 100.0 * (1.0 - flip_rate / base_rate), "% drop", 10.0, 1'b1, 1'b0);
+  if (flip_cycles < 0) tb_error("the flip never ended");
+endtask
+
+// After a flip to device the host keeps no copy of the region
+task automatic expect_no_host_copy(int region);
+  int copies;
+  copies = 0;
+  for (int index = 0; index < REGION_LINES; index++) begin
+    if (host.host_has_copy(region_line(region, index))) begin
+      if (copies < 4) begin
+        $display("%0d: host still holds line 0x%0h after the flip of region %0d", cycle,
+                 region_line(region, index), region);
       end
-    endcase
-    $display("range %s round %0d: 2^%0d bytes at 0x%0h", pick(invalidate, "invalidate", "flush"),
-             round, log2_bytes, base);
-
-    // Load the lines
-    foreach (dirty_in[index]) begin
-      write_line(index % 4, dirty_in[index], value_pattern(6000 + 100 * round + index),
-                 (index % 2 != 0) ? random_strobe() : '1);
+      copies++;
     end
-    foreach (dirty_out[index]) write_line(index % 4, dirty_out[index], value_pattern(
-                                          6050 + 100 * round + index));
-    foreach (clean_in[index]) read_line(index % 4, clean_in[index], data);
-    foreach (shared_in[index]) begin
-      u_host.give_host_copy(line_of(shared_in[index]));
-      read_line(index % 4, shared_in[index], data);
-    end
-    range_settle();
+  end
+  expect_count($sformatf("lines of region %0d the host holds after its flip to device", region),
+               copies, 0);
+endtask
 
-    // Misses to the range outstanding at the commit
-    evict_index = u_host.evict_log.size();
-    dm_index = u_dmem.log_q.size();
-    request_index = u_host.request_log.size();
-    u_host.hold_responses = 1'b1;
-    u_dmem.min_latency = 150;
-    u_dmem.max_latency = 150;
-    foreach (missing_in[index]) miss_handles.push_back(read_req(index % 4, 20 + index,
-                                                                missing_in[index]));
-    repeat (30) @(posedge clk);
-    range_start(base, log2_bytes, op);
-    repeat (40) @(posedge clk);
-    u_host.hold_responses = 1'b0;
-    op_wait(op_cycles);
-    foreach (miss_handles[index]) wait_txn(index % 4, miss_handles[index]);
-    u_dmem.min_latency = 4;
-    u_dmem.max_latency = 20;
-    range_settle();
+// Random flips, range operations and mask changes under random traffic
 
-    // Writebacks exactly once for dirty lines in the range, none outside
-    foreach (dirty_in[index]) begin
-      int writebacks;
-      tb_laddr_t line;
-      line = line_of(dirty_in[index]);
-      writebacks = evicts_since(line, evict_index, int'(EV_DIRTY)) + dm_since(line, dm_index, 1'b1);
-      expect_count($sformatf("writebacks of dirty line 0x%0h in the range", line), writebacks, 1);
-      if (is_device_bias(line)) begin
-        expect_count("DirtyEvicts of a device-bias line", evicts_since(line, evict_index), 0);
+task automatic test_reconfig_random();
+  int regions[4];
+  bit device[4];
+  tb_addr_t pool[$];
+  int owner[$];
+  tb_laddr_t core_lines[$];
+  int operations;
+  int to_device_flips;
+  longint op_cycles;
+  start(1500000);
+  if (!$value$plusargs("OPS=%d", operations)) operations = 10;
+  regions = '{1, 2, 3, 4};
+  device  = '{1'b1, 1'b1, 1'b0, 1'b0};
+  op_setup(2 + int'(trand(3)));
+  set_region_bias(regions[0], 1'b1);
+  set_region_bias(regions[1], 1'b1);
+
+  // Four-line blocks in the four window regions and outside the window, 18 per set
+  for (int set = 0; set < 6; set++) begin
+    for (int tag = 0; tag < 18; tag++) begin
+      int block_owner;
+      bit outside;
+      outside = tag >= 12;
+      block_owner = int'(trand(100));
+      if (block_owner < 70) block_owner = block_owner % 4;
+      else if (block_owner < 85 && outside) block_owner = 4;
+      else block_owner = 5;
+      for (int bank = 0; bank < 4; bank++) begin
+        tb_addr_t address;
+        if (outside) address = make_addr(16 + 3 * (tag - 12), 40 + 9 * set, bank);
+        else address = region_addr(regions[tag%4], 1024 * (tag / 4) + 4 * (40 + 9 * set) + bank);
+        pool.push_back(address);
+        owner.push_back(block_owner);
+        if (block_owner == 4) core_lines.push_back(line_of(address));
       end
     end
-    foreach (dirty_out[index]) begin
-      tb_laddr_t line;
-      line = line_of(dirty_out[index]);
-      expect_count($sformatf("writebacks of dirty line 0x%0h outside the range", line),
-                   evicts_since(line, evict_index) + dm_since(line, dm_index, 1'b1), 0);
-    end
-    foreach (clean_in[index]) begin
-      tb_laddr_t line;
-      line = line_of(clean_in[index]);
-      expect_count($sformatf("CleanEvicts of clean line 0x%0h", line),
-                   evicts_since(line, evict_index, int'(EV_CLEAN)),
-                   (invalidate && !is_device_bias(line)) ? 1 : 0);
-      expect_count("device-memory writes of a clean line", dm_since(line, dm_index, 1'b1), 0);
-    end
-    foreach (shared_in[index]) begin
-      expect_count("evicts of an S line", evicts_since(line_of(shared_in[index]), evict_index), 0);
-    end
+  end
+  host.set_core_lines(core_lines);
+  host.core_per_mille = 5 + int'(trand(20));
+  host.gap_snoop_percent = int'(trand(20));
+  host.retry_percent = int'(trand(6));
+  host.shared_percent = int'(trand(30));
+  set_host_latency(2, 6 + int'(trand(14)), int'(trand(6)), int'(trand(100)));
+  set_backpressure(70 + int'(trand(31)));
+  u_dmem.min_latency = 2;
+  u_dmem.max_latency = 10 + int'(trand(40));
+  $display("reconfig_random: %0d operations, %0d lines", operations, pool.size());
 
-    // Values afterwards; invalidated and written-back lines miss, kept lines hit
-    foreach (dirty_in[index]) begin
-      tb_laddr_t line;
-      line = line_of(dirty_in[index]);
-      requests_before = requests_since(line, 0);
-      dm_reads_before = dm_since(line, 0, 1'b0);
-      expect_line((index + 1) % 4, dirty_in[index], sb_value(line),
-                  "dirty line after the operation");
-      expect_count($sformatf("fetches of written-back line 0x%0h", line), requests_since(line, 0) +
-                   dm_since(line, 0, 1'b0) - requests_before - dm_reads_before, 1);
-    end
-    foreach (clean_in[index]) begin
-      tb_laddr_t line;
-      line = line_of(clean_in[index]);
-      requests_before = requests_since(line, 0);
-      dm_reads_before = dm_since(line, 0, 1'b0);
-      expect_line((index + 1) % 4, clean_in[index], sb_value(line),
-                  "clean line after the operation");
-      expect_count($sformatf("fetches of clean line 0x%0h", line), requests_since(line, 0) +
-                   dm_since(line, 0, 1'b0) - requests_before - dm_reads_before, invalidate ? 1 : 0);
-    end
-    foreach (shared_in[index]) begin
-      tb_laddr_t line;
-      line = line_of(shared_in[index]);
-      requests_before = requests_since(line, 0);
-      expect_line((index + 1) % 4, shared_in[index], sb_value(line), "S line after the operation");
-      expect_count($sformatf("fetches of S line 0x%0h", line), requests_since(line, 0) -
-                   requests_before, invalidate ? 1 : 0);
-    end
-    foreach (missing_in[index]) begin
-      expect_line((index + 1) % 4, missing_in[index], sb_value(line_of(missing_in[index])),
-                  "line missed across the commit");
-    end
-    foreach (dirty_out[index]) begin
-      expect_line((index + 1) % 4, dirty_out[index], sb_value(line_of(dirty_out[index])),
-                  "dirty line outside the range");
-    end
-    range_settle();
-
-    // After the whole space nothing is left dirty
-    if (log2_bytes == 52) begin
-      ref_model.check_end(1'b1);
-      ref_sync();
-    end
-  endtask
-
-  task automatic test_range_op(bit invalidate);
-    tb_addr_t pool[$];
-    int owner[$];
-    tb_laddr_t core_lines[$];
-    start(400000);
-    op_setup(2);
-    set_region_bias(3, 1'b1);
-    set_host_latency(4, 20, 8, 50);
-
-    // Traffic elsewhere runs through the three bounded rounds
-    build_pool(4, 12, 0, 0, pool, owner, core_lines);
-    for (int index = 0; index < pool.size(); index++) pool[index] = pool[index] + tb_addr_t'(
-        52'h0_2000_0000);
-    traffic_stop = 1'b0;
-    fork
-      port_traffic(0, 100000, pool, owner, 30, 20, 0, 8);
-      port_traffic(1, 100000, pool, owner, 30, 20, 0, 8);
-      begin
-        for (int round = 0; round < 3; round++) range_round(round, invalidate);
-        traffic_stop = 1'b1;
-      end
-    join
-    wait_quiet();
-    range_round(3, invalidate);
-  endtask
-
-  // Way masks shrinking under a pending fill, and partition changes under traffic
-
-  task automatic set_part(int port, int part);
-    logic [31:0] value;
-    reg_read(REG_PORT_PART, value);
-    value[4*port+:3] = 3'(part);
-    reg_write(REG_PORT_PART, value);
-  endtask
-
-  task automatic test_way_mask_change();
-    tb_addr_t lines[$];
-    tb_addr_t later[$];
-    tb_addr_t pending_line;
-    tb_addr_t pool[$];
-    int owner[$];
-    tb_laddr_t core_lines[$];
-    tb_line_t data;
-    int handle;
-    int evict_index;
-    int survivors;
-    int evicted;
-    int set;
-    int bank;
-    start(300000);
-    set_host_latency(4, 12, 4, 50);
-    set = 77;
-    bank = 2;
-
-    // Port 1 fills ways 0 to 14 of one set through partition 1
-    set_part(1, 1);
-    reg_write(REG_WAY_MASK0 + 12'd4, 32'h0000_7fff);
-    commit();
-    for (int index = 0; index < 15; index++) begin
-      lines.push_back(make_addr(4000 + index, set, bank));
-      read_line(1, lines[index], data);
-    end
-
-    // A miss reserves way 15, then the mask drops that way before the fill
-    reg_write(REG_WAY_MASK0 + 12'd4, 32'h0000_8000);
-    commit();
-    evict_index = u_host.evict_log.size();
-    u_host.hold_responses = 1'b1;
-    pending_line = make_addr(4015, set, bank);
-    handle = read_req(1, 5, pending_line);
-    while (requests_since(line_of(pending_line), 0) == 0) @(posedge clk);
-    repeat (10) @(posedge clk);
-    reg_write(REG_WAY_MASK0 + 12'd4, 32'h0000_00ff);
-    commit();
-    repeat (20) @(posedge clk);
-    u_host.hold_responses = 1'b0;
-    wait_txn(1, handle);
-    wait_quiet();
-    expect_count("evicts when the pending fill completes", u_host.evict_log.size() - evict_index,
-                 0);
-    lines.push_back(pending_line);
-
-    // Lines in removed ways stay readable
-    foreach (lines[index]) begin
-      int previous;
-      previous = requests_since(line_of(lines[index]), 0);
-      expect_line(0, lines[index], host_mem_read(line_of(lines[index])), "line after the shrink");
-      expect_count("requests for a line still cached", requests_since(line_of(lines[index]), 0) -
-                   previous, 0);
-    end
-
-    // New misses of partition 1 replace only ways 0 to 7
-    for (int index = 0; index < 24; index++) begin
-      later.push_back(make_addr(4100 + index, set, bank));
-      read_line(1, later[index], data);
-    end
-    wait_quiet();
-    survivors = 0;
-    evicted = 0;
-    foreach (lines[index]) begin
-      int evicts;
-      evicts = evicts_since(line_of(lines[index]), evict_index);
-      if (evicts == 0) survivors++;
-      else evicted++;
-      if (evicts > 1) tb_error("a line evicted twice");
-    end
-    expect_count("lines of ways 8 to 15 kept", survivors, 8);
-    expect_count("lines of ways 0 to 7 replaced", evicted, 8);
-    if (evicts_since(line_of(pending_line), evict_index) != 0) begin
-      tb_error("the fill completed outside its reserved way 15");
-    end
-
-    // Partition and mask changes under traffic from every port
-    reg_write(REG_WAY_MASK0 + 12'd4, 32'hffff);
-    build_pool(6, 24, 0, 0, pool, owner, core_lines);
-    traffic_stop = 1'b0;
-    fork
-      port_traffic(0, 100000, pool, owner, 35, 20, 0, 16);
-      port_traffic(1, 100000, pool, owner, 35, 20, 0, 16);
-      port_traffic(2, 100000, pool, owner, 35, 20, 0, 16);
-      port_traffic(3, 100000, pool, owner, 35, 20, 0, 16);
-      begin
-        for (int round = 0; round < 12; round++) begin
-          repeat (150 + trand(200)) @(posedge clk);
+  // Run the ports while the operations go by
+  traffic_stop = 1'b0;
+  to_device_flips = 0;
+  fork
+    port_traffic(0, 1000000, pool, owner, 35, 20, 2, 12);
+    port_traffic(1, 1000000, pool, owner, 35, 20, 2, 12);
+    port_traffic(2, 1000000, pool, owner, 35, 20, 2, 12);
+    port_traffic(3, 1000000, pool, owner, 35, 20, 2, 12);
+    begin
+      for (int step = 0; step < operations; step++) begin
+        int roll;
+        int pick;
+        pick = -1;
+        repeat (200 + trand(600)) @(posedge clk);
+        roll = int'(trand(100));
+        if (roll < 35) begin
+          pick = int'(trand(4));
+          if (!device[pick] && to_device_flips >= 1) begin
+            pick = device[0] ? 0 : (device[1] ? 1 : -1);
+          end
+        end
+        if (roll < 35 && pick >= 0) begin
+          if (!device[pick]) to_device_flips++;
+          flip_start(regions[pick], !device[pick]);
+          device[pick] = !device[pick];
+          op_wait(op_cycles, 600000);
+          if (device[pick]) expect_no_host_copy(regions[pick]);
+        end else if (roll < 75) begin
+          int sizes[5];
+          int log2_bytes;
+          tb_addr_t base;
+          sizes = '{6, 12, 16, 21, 29};
+          log2_bytes = sizes[trand(5)];
+          base = pool[trand(pool.size())];
+          base = base & ~((tb_addr_t'(1) << log2_bytes) - 1);
+          range_start(base, log2_bytes, tchance(50) ? OP_FLUSH_CODE : OP_INVAL_CODE);
+          op_wait(op_cycles);
+        end else begin
           reg_write(REG_PORT_PART, {16'd0, 4'(trand(8)), 4'(trand(8)), 4'(trand(8)), 4'(trand(8))});
           for (int part = 0; part < 8; part++) begin
-            logic [15:0] mask;
-            mask = 16'(trand(32'hffff)) | (16'd1 << trand(16));
-            reg_write(REG_WAY_MASK0 + 12'(4 * part), {16'd0, mask});
+            reg_write(REG_WAY_MASK0 + 12'(4 * part), {
+                      16'd0, 16'(trand(32'hffff)) | (16'd1 << trand(16))});
           end
           commit();
           expect_error_flags(32'h0, "commit of new masks");
         end
-        traffic_stop = 1'b1;
+        reg_write(REG_IRQ_STATUS, 32'h10);
       end
-    join
-    wait_quiet(100000);
-
-    // Read everything back through a one-way partition
-    reg_write(REG_PORT_PART, 32'h0000_0000);
-    reg_write(REG_WAY_MASK0, 32'h0000_0001);
-    commit();
-    foreach (pool[index]) void'(read_req(index % 4, 0, pool[index]));
-    wait_quiet();
-    for (int part = 0; part < 8; part++) reg_write(REG_WAY_MASK0 + 12'(4 * part), 32'hffff);
-    commit();
-  endtask
-
-  // Registers at the top level
-
-  task automatic test_regs_all();
-    logic [31:0] value;
-    logic slave_error;
-    logic [11:0] rw_addr[$];
-    logic [31:0] rw_mask[$];
-    logic [11:0] ro_addr[$];
-    logic [11:0] unmapped[$];
-    tb_line_t data;
-    tb_addr_t line;
-    longint op_cycles;
-    int evict_index;
-    int unsigned hits[NUM_PORTS];
-    int unsigned misses[NUM_PORTS];
-    longint commit_done;
-    int timed[3];
-    int early;
-    int late;
-    start(200000);
-
-    // During the reset walk: identification, INIT_DONE clear, commits refused
-    reset_dut();
-    reg_expect(REG_ID, ID_VALUE);
-    reg_read(REG_STATUS, value);
-    if (value[STATUS_INIT_DONE] !== 1'b0) tb_error("STATUS.INIT_DONE set during the reset walk");
-    reg_write(REG_WAY_MASK0, 32'h0000_00ff);
-    commit();
-    wait_init_done();
-    expect_error_flags(32'h2, "commit during the reset walk");
-    reg_expect(REG_WAY_MASK0, 32'h0000_00ff);
-    reg_write(REG_WAY_MASK0, 32'h0000_ffff);
-    clear_error_flags();
-
-    // Reset values
-    reg_expect(REG_ID, ID_VALUE);
-    reg_expect(REG_VERSION, VERSION_VALUE);
-    reg_expect(REG_CTRL, 32'h1);
-    reg_expect(REG_STATUS, 32'h1);
-    reg_expect(REG_HDM_BASE_LO, 32'h0);
-    reg_expect(REG_HDM_BASE_HI, 32'h0);
-    reg_expect(REG_PORT_PART, 32'h0);
-    reg_expect(REG_WALK_QUOTA, 32'h2);
-    for (int part = 0; part < 8; part++) reg_expect(REG_WAY_MASK0 + 12'(4 * part), 32'hffff);
-    reg_expect(REG_FLIP_CMD, 32'h0);
-    reg_expect(REG_RANGE_BASE_LO, 32'h0);
-    reg_expect(REG_RANGE_BASE_HI, 32'h0);
-    reg_expect(REG_RANGE_CMD, 32'h0);
-    reg_expect(REG_COMMIT, 32'h0);
-    reg_expect(REG_ERR_STATUS, 32'h0);
-    reg_expect(REG_ERR_ADDR_LO, 32'h0);
-    reg_expect(REG_ERR_ADDR_HI, 32'h0);
-    reg_expect(REG_IRQ_EN, 32'h0);
-    reg_expect(REG_IRQ_STATUS, 32'h0);
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      reg_expect(REG_HIT_P0 + 12'(4 * port), 32'h0);
-      reg_expect(REG_MISS_P0 + 12'(4 * port), 32'h0);
+      traffic_stop = 1'b1;
     end
-    reg_expect(REG_SQUASH, 32'h0);
-    reg_expect(REG_RETRY, 32'h0);
-    for (int word = 0; word < 16; word++) reg_expect(REG_BIAS0 + 12'(4 * word), 32'h0);
-    if (irq !== 1'b0) tb_error("o_irq set after reset");
+  join
+  host.core_per_mille = 0;
+  wait_quiet(200000);
 
-    // Read-write fields: all ones, zeros, single bytes
-    rw_addr = '{REG_CTRL, REG_HDM_BASE_LO, REG_HDM_BASE_HI, REG_PORT_PART, REG_WALK_QUOTA,
-                REG_FLIP_CMD, REG_RANGE_BASE_LO, REG_RANGE_BASE_HI, REG_RANGE_CMD, REG_IRQ_EN};
-    rw_mask = '{32'h1, 32'he000_0000, 32'h000f_ffff, 32'h0000_7777, 32'h7, 32'h8000_01ff,
-                32'hffff_ffc0, 32'h000f_ffff, 32'h8000_033f, 32'h1f};
-    for (int part = 0; part < 8; part++) begin
-      rw_addr.push_back(REG_WAY_MASK0 + 12'(4 * part));
-      rw_mask.push_back(32'hffff);
-    end
-    foreach (rw_addr[index]) begin
-      logic [31:0] previous;
-      reg_read(rw_addr[index], previous);
-      reg_write(rw_addr[index], 32'hffff_ffff);
-      reg_expect(rw_addr[index], rw_mask[index]);
-      reg_write(rw_addr[index], 32'h0);
-      reg_expect(rw_addr[index], 32'h0);
-      for (int lane = 0; lane < 4; lane++) begin
-        u_apb.write(rw_addr[index], 32'hffff_ffff, 4'(1 << lane));
-        reg_expect(rw_addr[index], rw_mask[index] & (32'hff << (8 * lane)));
-        reg_write(rw_addr[index], 32'h0);
-      end
-      reg_write(rw_addr[index], previous);
-      reg_expect(rw_addr[index], previous);
-    end
+  // Flush everything; every dirty line has then reached its home exactly once
+  reg_write(REG_PORT_PART, 32'h0);
+  for (int part = 0; part < 8; part++) reg_write(REG_WAY_MASK0 + 12'(4 * part), 32'hffff);
+  commit();
+  range_start('0, 52, OP_FLUSH_CODE);
+  op_wait(op_cycles);
+  wait_quiet();
+  ref_model.check_end(1'b1);
+  ref_sync();
+  check_model_counters();
 
-    // Read-only registers ignore writes, COMMIT reads 0, IRQ_EN and the shadow bias
-    ro_addr = '{REG_ID, REG_VERSION, REG_STATUS, REG_ERR_ADDR_LO, REG_ERR_ADDR_HI, REG_SQUASH,
-                REG_RETRY};
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      ro_addr.push_back(REG_HIT_P0 + 12'(4 * port));
-      ro_addr.push_back(REG_MISS_P0 + 12'(4 * port));
-    end
-    foreach (ro_addr[index]) begin
-      logic [31:0] previous;
-      reg_read(ro_addr[index], previous);
-      reg_write(ro_addr[index], 32'hffff_ffff);
-      reg_expect(ro_addr[index], previous);
-    end
-    reg_write(REG_COMMIT, 32'h0);
-    reg_expect(REG_COMMIT, 32'h0);
-    expect_error_flags(32'h0, "COMMIT written 0");
-
-    // Unmapped and unaligned addresses read 0, ignore writes and answer PSLVERR
-    unmapped = '{12'h054, 12'h058, 12'h05c, 12'h06c, 12'h078, 12'h07c, 12'h0a8, 12'h0fc, 12'h140,
-                 12'h200, 12'h800, 12'hffc, 12'h001, 12'h002, 12'h103, 12'h01b};
-    foreach (unmapped[index]) begin
-      u_apb.transfer(1'b1, unmapped[index], 32'hffff_ffff, 4'hf, value, slave_error);
-      if (slave_error !== 1'b1) tb_error($sformatf("write to 0x%0h not answered PSLVERR",
-                                                   unmapped[index]));
-      u_apb.transfer(1'b0, unmapped[index], '0, '0, value, slave_error);
-      if (slave_error !== 1'b1 || value !== '0) begin
-        tb_error($sformatf("read of 0x%0h gave 0x%0h PSLVERR %0b", unmapped[index], value,
-                           slave_error));
-      end
-    end
-    expect_error_flags(32'h0, "unmapped accesses");
-
-    // Bias words: writes go to the shadow, reads show the live state
-    set_hdm_base(OP_HDM_BASE);
-    reg_write(REG_BIAS0 + 12'd4, 32'hffff_ffff);
-    reg_expect(REG_BIAS0 + 12'd4, 32'h0);
-    commit();
-    reg_expect(REG_BIAS0 + 12'd4, 32'h5555_5555);
-    reg_write(REG_HDM_BASE_LO, 32'h2000_0000);
-    commit();
-    expect_error_flags(32'h2, "HDM_BASE change with device regions live");
-    clear_error_flags();
-    reg_write(REG_HDM_BASE_LO, {OP_HDM_BASE[31:29], 29'd0});
-    reg_write(REG_BIAS0 + 12'd4, 32'h0);
-    commit();
-    reg_expect(REG_BIAS0 + 12'd4, 32'h0);
-    expect_error_flags(32'h0, "bias restored");
-
-    // Shadow copies take effect only at the commit: port 3 to a one-way partition
-    reg_write(REG_WAY_MASK0 + 12'd8, 32'h0000_0001);
-    set_part(3, 2);
-    evict_index = u_host.evict_log.size();
-    for (int index = 0; index < 6; index++) read_line(3, make_addr(5000 + index, 30, 0), data);
-    wait_quiet();
-    expect_count("evicts before the commit", u_host.evict_log.size() - evict_index, 0);
-    commit();
-    evict_index = u_host.evict_log.size();
-    for (int index = 0; index < 6; index++) read_line(3, make_addr(5100 + index, 31, 0), data);
-    wait_quiet();
-    expect_count("evicts after the commit", u_host.evict_log.size() - evict_index, 5);
-
-    // Requests accepted in the cycle of the COMMIT write keep the old
-    // partition; from the cycle after it they take the new one
-    for (int index = 0; index < 3; index++) begin
-      read_line(3, make_addr(5200 + index, 32 + index, 1), data);
-    end
-    set_part(3, 0);
-    commit();
-    set_part(3, 2);
-    evict_index = u_host.evict_log.size();
-    @(posedge clk);
-    fork
-      begin
-        u_apb.write(REG_COMMIT, 32'd1);
-        commit_done = cycle;
-      end
-      begin
-        for (int index = 0; index < 3; index++) begin
-          @(negedge clk);
-          timed[index] = read_req(3, 1 + index, make_addr(5210 + index, 32 + index, 1));
-        end
-      end
-    join
-    for (int index = 0; index < 3; index++) wait_txn(3, timed[index]);
-    wait_quiet();
-    $display("regs_all: COMMIT completed at cycle %0d, ARs accepted at %0d, %0d and %0d",
-             commit_done, txn_ar_cycle(3, timed[0]), txn_ar_cycle(3, timed[1]),
-             txn_ar_cycle(3, timed[2]));
-    for (int index = 0; index < 3; index++) begin
-      if (txn_ar_cycle(3, timed[index]) != commit_done + longint'(index)) begin
-        tb_error("testbench could not place the ARs in the cycles around the COMMIT write");
-      end
-      expect_count($sformatf("evicts of the way-0 line for the AR %0d cycles after the COMMIT",
-                             index), evicts_since(line_of(make_addr(5200 + index, 32 + index, 1)),
-                                                  evict_index), index >= 1 ? 1 : 0);
-    end
-    set_part(3, 0);
-    reg_write(REG_WAY_MASK0 + 12'd8, 32'h0000_ffff);
-    commit();
-
-    // Refusals: empty way mask, both START bits
-    reg_write(REG_WAY_MASK0 + 12'd20, 32'h0);
-    commit();
-    expect_error_flags(32'h2, "commit with an empty way mask");
-    reg_write(REG_WAY_MASK0 + 12'd20, 32'hffff);
-    clear_error_flags();
-    reg_write(REG_FLIP_CMD, 32'h8000_0002);
-    reg_write(REG_RANGE_CMD, 32'h8000_0206);
-    commit();
-    expect_error_flags(32'h2, "commit with both START bits");
-    reg_expect(REG_FLIP_CMD, 32'h8000_0002);
-    reg_expect(REG_RANGE_CMD, 32'h8000_0206);
-    reg_write(REG_FLIP_CMD, 32'h0);
-    reg_write(REG_RANGE_CMD, 32'h0);
-    clear_error_flags();
-
-    // BUSY during an operation, refusal while busy, OP_DONE and the interrupt
-    reg_write(REG_IRQ_EN, 32'h10);
-    reg_write(REG_RANGE_BASE_LO, 32'h0);
-    reg_write(REG_RANGE_BASE_HI, 32'h0);
-    reg_write(REG_RANGE_CMD, 32'h8000_0234);
-    commit();
-    reg_read(REG_STATUS, value);
-    if (value[STATUS_BUSY] !== 1'b1) tb_error("STATUS.BUSY clear right after the commit");
-    reg_expect(REG_RANGE_CMD, 32'h0000_0234);
-    reg_write(REG_WAY_MASK0 + 12'd4, 32'h00f0);
-    commit();
-    expect_error_flags(32'h2, "commit while busy");
-    reg_read(REG_STATUS, value);
-    reg_read(REG_IRQ_STATUS, value);
-    if (value[IRQ_OP_DONE] && irq !== 1'b1) tb_error("o_irq clear with OP_DONE set and enabled");
-    op_flip_region = -1;
-    op_wait(op_cycles);
-    reg_read(REG_IRQ_STATUS, value);
-    if (value[IRQ_OP_DONE] !== 1'b1) tb_error("IRQ_STATUS.OP_DONE clear after the operation");
-    if (irq !== 1'b1) tb_error("o_irq clear with OP_DONE set and enabled");
-    reg_write(REG_IRQ_STATUS, 32'h10);
-    repeat (2) @(posedge clk);
-    if (irq !== 1'b0) tb_error("o_irq still set after OP_DONE was cleared");
-    reg_expect(REG_IRQ_STATUS, 32'h2);
-    clear_error_flags();
-    reg_expect(REG_IRQ_STATUS, 32'h0);
-    reg_write(REG_WAY_MASK0 + 12'd4, 32'hffff);
-    reg_write(REG_IRQ_EN, 32'h0);
-
-    // A flip to the bias the region has ends at once and clears START
-    reg_write(REG_FLIP_CMD, 32'h8000_0004);
-    commit();
-    reg_expect(REG_FLIP_CMD, 32'h0000_0004);
-    op_wait(op_cycles, 2000);
-    reg_write(REG_IRQ_STATUS, 32'h10);
-
-    // Counters: per-port hits and misses, CNT_EN and CNT_CLR
-    reg_write(REG_CTRL, 32'h3);
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      for (int index = 0; index <= port; index++) begin
-        line = make_addr(5300 + 8 * port + index, 40 + port, index % 4);
-        read_line(port, line, data);
-        read_line(port, line, data);
-      end
-      read_line(port, make_addr(5300 + 8 * port, 40 + port, 0), data);
-      write_line(port, make_addr(5300 + 8 * port, 40 + port, 0), value_pattern(5400 + port));
-      write_line(port, make_addr(5390 + port, 50 + port, 3), value_pattern(5500 + port),
-                 random_strobe());
-      hits[port] = port + 3;
-      misses[port] = port + 2;
-    end
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      reg_expect(REG_HIT_P0 + 12'(4 * port), hits[port]);
-      reg_expect(REG_MISS_P0 + 12'(4 * port), misses[port]);
-    end
-    check_model_counters();
-    reg_write(REG_CTRL, 32'h0);
-    read_line(0, make_addr(5300, 40, 0), data);
-    read_line(1, make_addr(5600, 41, 0), data);
-    reg_expect(REG_HIT_P0, hits[0]);
-    reg_expect(REG_MISS_P0 + 12'd4, misses[1]);
-    reg_write(REG_CTRL, 32'h1);
-
-    // Squashes and retries counted against the model
-    set_host_latency(20, 20, 10, 100, 5);
-    u_host.retry_percent = 100;
-    u_host.retry_data_percent = 100;
-    line = make_addr(5700, 60, 2);
-    early = read_req(0, 3, line);
-    late = read_req(1, 3, line);
-    while (requests_since(line_of(line), 0) < 3) @(posedge clk);
-    u_host.retry_percent = 0;
-    wait_txn(0, early);
-    wait_txn(1, late);
-    wait_quiet();
-    check_model_counters();
-    reg_read(REG_RETRY, value);
-    if (value < 3) tb_error($sformatf("RETRY counted %0d after three GO-Retry", value));
-    reg_read(REG_SQUASH, value);
-    if (value == 0) tb_error("SQUASH counted nothing after squashed deliveries");
-    reg_write(REG_CTRL, 32'h3);
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      reg_expect(REG_HIT_P0 + 12'(4 * port), 32'h0);
-      reg_expect(REG_MISS_P0 + 12'(4 * port), 32'h0);
-    end
-    reg_expect(REG_SQUASH, 32'h0);
-    reg_expect(REG_RETRY, 32'h0);
-    reg_expect(REG_CTRL, 32'h1);
-  endtask
-
-  // Hit throughput to other regions with and without a flip running
-
-  task automatic measure_flip_impact(bit to_device);
-    int region;
-    int window;
-    longint beats_start;
-    longint cycle_start;
-    real base_rate;
-    real flip_rate;
-    longint flip_cycles;
-    logic [31:0] status;
-    bit busy_through;
-    longint flip_end_cycle;
-    string name;
-    tb_line_t burst_data[$];
-    tb_strb_t burst_strobe[$];
-    start(800000);
-    region = 12;
-    window = 3000;
-    name = to_device ? "flip_impact_to_device" : "flip_impact_to_host";
-    op_setup(4);
-    set_host_latency(2, 4, 1, 50);
-    u_dmem.min_latency = 4;
-    u_dmem.max_latency = 12;
-
-    // Dirty device-bias lines give the device-to-host walk work to do
-    if (!to_device) begin
-      set_region_bias(region, 1'b1);
-      for (int beat = 0; beat < 16; beat++) begin
-        burst_data.push_back(value_pattern(7000 + beat));
-        burst_strobe.push_back('1);
-      end
-      for (int burst = 0; burst < 256; burst++) begin
-        while (port_outstanding(burst % 4) >= 8) @(posedge clk);
-        void'(write_burst_req(burst % 4, burst % 16, region_addr(region, 16 * burst), 15,
-                              burst_data, burst_strobe));
-      end
-      wait_quiet();
-    end
-
-    // Preload 4,096 lines outside the window, four ways of every set
-    for (int burst = 0; burst < 256; burst++) begin
-      while (port_outstanding(burst % 4) >= 8) @(posedge clk);
-      void'(read_req(burst % 4, burst % 16, tb_addr_t'(burst) * 16 * LINE_BYTES, 15));
-    end
-    wait_quiet();
-
-    // Uniform random hits without and with the flip
-    op_stream_stop = 1'b0;
-    fork
-      hit_stream(0, 4096);
-      hit_stream(1, 4096);
-      hit_stream(2, 4096);
-      hit_stream(3, 4096);
-      begin
-        repeat (300) @(posedge clk);
-        beats_start = beats_now();
-        cycle_start = cycle;
-        repeat (window) @(posedge clk);
-        base_rate = real'(beats_now() - beats_start) / real'(cycle - cycle_start);
-        flip_start(region, to_device);
-        repeat (50) @(posedge clk);
-        beats_start = beats_now();
-        cycle_start = cycle;
-        busy_through = 1'b1;
-        for (int step = 0; step < window / 50; step++) begin
-          repeat (50) @(posedge clk);
-          reg_read(REG_STATUS, status);
-          if (!status[STATUS_BUSY]) begin
-            busy_through = 1'b0;
-            flip_end_cycle = cycle;
-            break;
-          end
-        end
-        flip_rate = real'(beats_now() - beats_start) / real'(cycle - cycle_start);
-        $display("%s: %0d cycles measured during the flip%s", name, cycle - cycle_start,
-                 pick(busy_through, "", ", the flip ended first"));
-        op_stream_stop = 1'b1;
-      end
-    join
-    wait_quiet();
-    op_wait(flip_cycles);
-    if (!busy_through && cycle_start + 500 > flip_end_cycle) begin
-      tb_error("the flip ended before 500 cycles of traffic could be measured beside it");
-    end
-    measure({name, "_base"}, base_rate, "lines/cycle", 2.6, 1'b0, 1'b0);
-    measure({name, "_during"}, flip_rate, "lines/cycle", base_rate * 0.9, 1'b0, 1'b0);
-    measure(name, 100.0 * (1.0 - flip_rate / base_rate), "% drop", 10.0, 1'b1, 1'b0);
-    if (flip_cycles < 0) tb_error("the flip never ended");
-  endtask
-
-  // After a flip to device the host keeps no copy of the region
-  task automatic expect_no_host_copy(int region);
-    int copies;
-    copies = 0;
-    for (int index = 0; index < REGION_LINES; index++) begin
-      if (u_host.host_has_copy(region_line(region, index))) begin
-        if (copies < 4) begin
-          $display("%0d: host still holds line 0x%0h after the flip of region %0d", cycle,
-                   region_line(region, index), region);
-        end
-        copies++;
-      end
-    end
-    expect_count($sformatf("lines of region %0d the host holds after its flip to device", region),
-                 copies, 0);
-  endtask
-
-  // Random flips, range operations and mask changes under random traffic
-
-  task automatic test_reconfig_random();
-    int regions[4];
-    bit device[4];
-    tb_addr_t pool[$];
-    int owner[$];
-    tb_laddr_t core_lines[$];
-    int operations;
-    int to_device_flips;
-    longint op_cycles;
-    start(1500000);
-    if (!$value$plusargs("OPS=%d", operations)) operations = 10;
-    regions = '{1, 2, 3, 4};
-    device = '{1'b1, 1'b1, 1'b0, 1'b0};
-    op_setup(2 + int'(trand(3)));
-    set_region_bias(regions[0], 1'b1);
-    set_region_bias(regions[1], 1'b1);
-
-    // Four-line blocks in the four window regions and outside the window, 18 per set
-    for (int set = 0; set < 6; set++) begin
-      for (int tag = 0; tag < 18; tag++) begin
-        int block_owner;
-        bit outside;
-        outside = tag >= 12;
-        block_owner = int'(trand(100));
-        if (block_owner < 70) block_owner = block_owner % 4;
-        else if (block_owner < 85 && outside) block_owner = 4;
-        else block_owner = 5;
-        for (int bank = 0; bank < 4; bank++) begin
-          tb_addr_t address;
-          if (outside) address = make_addr(16 + 3 * (tag - 12), 40 + 9 * set, bank);
-          else address = region_addr(regions[tag%4], 1024 * (tag / 4) + 4 * (40 + 9 * set) + bank);
-          pool.push_back(address);
-          owner.push_back(block_owner);
-          if (block_owner == 4) core_lines.push_back(line_of(address));
-        end
-      end
-    end
-    u_host.set_core_lines(core_lines);
-    u_host.core_per_mille = 5 + int'(trand(20));
-    u_host.gap_snoop_percent = int'(trand(20));
-    u_host.retry_percent = int'(trand(6));
-    u_host.shared_percent = int'(trand(30));
-    set_host_latency(2, 6 + int'(trand(14)), int'(trand(6)), int'(trand(100)));
-    set_backpressure(70 + int'(trand(31)));
-    u_dmem.min_latency = 2;
-    u_dmem.max_latency = 10 + int'(trand(40));
-    $display("reconfig_random: %0d operations, %0d lines", operations, pool.size());
-
-    // Run the ports while the operations go by
-    traffic_stop = 1'b0;
-    to_device_flips = 0;
-    fork
-      port_traffic(0, 1000000, pool, owner, 35, 20, 2, 12);
-      port_traffic(1, 1000000, pool, owner, 35, 20, 2, 12);
-      port_traffic(2, 1000000, pool, owner, 35, 20, 2, 12);
-      port_traffic(3, 1000000, pool, owner, 35, 20, 2, 12);
-      begin
-        for (int step = 0; step < operations; step++) begin
-          int roll;
-          int pick;
-          pick = -1;
-          repeat (200 + trand(600)) @(posedge clk);
-          roll = int'(trand(100));
-          if (roll < 35) begin
-            pick = int'(trand(4));
-            if (!device[pick] && to_device_flips >= 1) begin
-              pick = device[0] ? 0 : (device[1] ? 1 : -1);
-            end
-          end
-          if (roll < 35 && pick >= 0) begin
-            if (!device[pick]) to_device_flips++;
-            flip_start(regions[pick], !device[pick]);
-            device[pick] = !device[pick];
-            op_wait(op_cycles, 600000);
-            if (device[pick]) expect_no_host_copy(regions[pick]);
-          end else if (roll < 75) begin
-            int sizes[5];
-            int log2_bytes;
-            tb_addr_t base;
-            sizes = '{6, 12, 16, 21, 29};
-            log2_bytes = sizes[trand(5)];
-            base = pool[trand(pool.size())];
-            base = base & ~((tb_addr_t'(1) << log2_bytes) - 1);
-            range_start(base, log2_bytes, tchance(50) ? OP_FLUSH_CODE : OP_INVAL_CODE);
-            op_wait(op_cycles);
-          end else begin
-            reg_write(REG_PORT_PART, {16'd0, 4'(trand(8)), 4'(trand(8)), 4'(trand(8)),
-                                      4'(trand(8))});
-            for (int part = 0; part < 8; part++) begin
-              reg_write(REG_WAY_MASK0 + 12'(4 * part), {16'd0, 16'(trand(32'hffff)) |
-                                                        (16'd1 << trand(16))});
-            end
-            commit();
-            expect_error_flags(32'h0, "commit of new masks");
-          end
-          reg_write(REG_IRQ_STATUS, 32'h10);
-        end
-        traffic_stop = 1'b1;
-      end
-    join
-    u_host.core_per_mille = 0;
-    wait_quiet(200000);
-
-    // Flush everything; every dirty line has then reached its home exactly once
-    reg_write(REG_PORT_PART, 32'h0);
-    for (int part = 0; part < 8; part++) reg_write(REG_WAY_MASK0 + 12'(4 * part), 32'hffff);
-    commit();
-    range_start('0, 52, OP_FLUSH_CODE);
-    op_wait(op_cycles);
-    wait_quiet();
-    ref_model.check_end(1'b1);
-    ref_sync();
-    check_model_counters();
-
-    // Read every line back
-    set_backpressure(100);
-    foreach (pool[index]) void'(read_req(index % 4, 0, pool[index]));
-    wait_quiet();
-  endtask
+  // Read every line back
+  set_backpressure(100);
+  foreach (pool[index]) void'(read_req(index % 4, 0, pool[index]));
+  wait_quiet();
+endtask
