@@ -82,7 +82,7 @@ logs=()
 # only serves the optimised flags.
 build_verilator() {
   local dir=$build/vl
-  verilator --cc --exe --main --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
+  verilator --cc --exe --main --timing --assert -Wno-fatal -O0 --x-initial unique --x-assign unique \
     --output-groups 0 --top-module rdc_tb -Mdir "$dir" -o rdc_tb -f "$flist" || return 1
   {
     echo "include Vrdc_tb.mk"

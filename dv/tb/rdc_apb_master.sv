@@ -19,21 +19,8 @@ module rdc_apb_master
 
   localparam int TIMEOUT_CYCLES = 1000;
 
-  // Transfers wait in order for one driver process. Callers only queue their
-  // transfer and wait for its result, because the simulator copies a task into
-  // every caller.
-  typedef struct {
-    logic write;
-    logic [APB_ADDR_W-1:0] address;
-    logic [31:0] write_data;
-    logic [3:0] strobe;
-  } request_t;
-
-  request_t requests[$];
-  int queued;
-  int served;
-  logic [31:0] read_data_of[int];
-  logic slave_error_of[int];
+  // Serialize callers
+  bit busy;
 
   initial begin
     o_psel = 1'b0;
@@ -43,68 +30,51 @@ module rdc_apb_master
     o_pwdata = '0;
     o_pstrb = '0;
     o_pprot = '0;
-    queued = 0;
-    served = 0;
+    busy = 1'b0;
   end
 
   // Run one transfer
   task automatic transfer(input logic write, input logic [APB_ADDR_W-1:0] address,
                           input logic [31:0] write_data, input logic [3:0] strobe,
                           output logic [31:0] read_data, output logic slave_error);
-    int ticket;
-    ticket = queued++;
-    requests.push_back('{write, address, write_data, strobe});
-    wait (served > ticket);
-    read_data   = read_data_of[ticket];
-    slave_error = slave_error_of[ticket];
-    read_data_of.delete(ticket);
-    slave_error_of.delete(ticket);
-  endtask
-
-  // Drive the queued transfers
-  initial begin
-    request_t request;
     int waited;
-    forever begin
-      wait (queued > served);
-      request = requests.pop_front();
+    while (busy) @(posedge i_clk);
+    busy = 1'b1;
 
-      // Drive the setup phase from the falling edge. Verilator can order the
-      // release of a previous transfer, made at the same rising edge, after
-      // this transfer's select and drop it.
-      @(negedge i_clk);
-      o_psel <= 1'b1;
-      o_penable <= 1'b0;
-      o_pwrite <= request.write;
-      o_paddr <= request.address;
-      o_pwdata <= request.write ? request.write_data : '0;
-      o_pstrb <= request.write ? request.strobe : '0;
-      o_pprot <= 3'b000;
+    // Drive the setup phase from the falling edge. Verilator can order the
+    // release of a previous transfer, made at the same rising edge, after
+    // this transfer's select and drop it.
+    @(negedge i_clk);
+    o_psel <= 1'b1;
+    o_penable <= 1'b0;
+    o_pwrite <= write;
+    o_paddr <= address;
+    o_pwdata <= write ? write_data : '0;
+    o_pstrb <= write ? strobe : '0;
+    o_pprot <= 3'b000;
+    @(posedge i_clk);
+
+    // Drive the access phase and wait for PREADY
+    o_penable <= 1'b1;
+    waited = 0;
+    do begin
       @(posedge i_clk);
-
-      // Drive the access phase and wait for PREADY
-      o_penable <= 1'b1;
-      waited = 0;
-      do begin
-        @(posedge i_clk);
-        waited++;
-        if (waited > TIMEOUT_CYCLES) begin
-          rdc_tb_pkg::tb_error($sformatf("APB transfer to 0x%0h got no PREADY", request.address));
-          break;
-        end
-      end while (!(i_pready === 1'b1));
-      if (rdc_tb_pkg::verbose) begin
-        $display("APB %s 0x%0h: 0x%08h%s", rdc_tb_pkg::pick(request.write, "write", "read"),
-                 request.address, request.write ? request.write_data : i_prdata, rdc_tb_pkg::pick(
-                 i_pslverr, " PSLVERR", ""));
+      waited++;
+      if (waited > TIMEOUT_CYCLES) begin
+        rdc_tb_pkg::tb_error($sformatf("APB transfer to 0x%0h got no PREADY", address));
+        break;
       end
-      read_data_of[served]   = i_prdata;
-      slave_error_of[served] = i_pslverr;
-      o_psel <= 1'b0;
-      o_penable <= 1'b0;
-      served++;
+    end while (!(i_pready === 1'b1));
+    read_data = i_prdata;
+    if (rdc_tb_pkg::verbose) begin
+      $display("APB %s 0x%0h: 0x%08h%s", rdc_tb_pkg::pick(write, "write", "read"), address,
+               write ? write_data : i_prdata, rdc_tb_pkg::pick(i_pslverr, " PSLVERR", ""));
     end
-  end
+    slave_error = i_pslverr;
+    o_psel <= 1'b0;
+    o_penable <= 1'b0;
+    busy = 1'b0;
+  endtask
 
   task automatic write(input logic [APB_ADDR_W-1:0] address, input logic [31:0] data,
                        input logic [3:0] strobe = 4'hf);

@@ -46,9 +46,6 @@ module rdc_host_agent
   rdc_host_pkg::rdc_host_model model = new();
   longint cycle = 0;
 
-  // Keep the model's cycle count with the clock
-  always @(cycle) model.cycle = cycle;
-
   always @(posedge i_clk) begin
     cycle <= cycle + 1;
     if (!i_rst_n && !reset_ending) begin

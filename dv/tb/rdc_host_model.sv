@@ -148,7 +148,6 @@ package rdc_host_pkg;
     longint retry_cycles[tb_laddr_t][$];
 
     longint unsigned rng_state;
-    longint cycle;
     bit in_reset;
     int sending_go_tag;
     int sending_data_tag;
@@ -206,7 +205,7 @@ package rdc_host_pkg;
     // Print what the host is waiting for
     function void dump();
       $display("host at cycle %0d: %0d open attempts, %0d snoops to send, %0d awaiting response",
-               cycle, line_tag.num(), snoop_tx_q.size(), snoop_rsp_q.size());
+               tb_cycle, line_tag.num(), snoop_tx_q.size(), snoop_rsp_q.size());
       foreach (attempts[tag]) begin
         if (attempts[tag].active) begin
           $display(
@@ -280,7 +279,7 @@ package rdc_host_pkg;
     // Send a snoop from a test; returns 0 when the line is busy with another snoop
     function bit send_snoop(logic [1:0] opcode, tb_laddr_t line);
       if (core_busy.exists(line)) return 1'b0;
-      queue_snoop(opcode, line, CORE_NONE, '0, '0, cycle, -1, -1);
+      queue_snoop(opcode, line, CORE_NONE, '0, '0, tb_cycle, -1, -1);
       return 1'b1;
     endfunction
 
@@ -293,9 +292,9 @@ package rdc_host_pkg;
       if (core_busy.exists(line) || !line_tag.exists(line)) return 1'b0;
       tag = line_tag[line];
       if (attempts[tag].go_sent) return 1'b0;
-      attempts[tag].go_due = cycle;
+      attempts[tag].go_due = tb_cycle;
       attempts[tag].go_with_snoop = 1'b1;
-      queue_snoop(opcode, line, CORE_NONE, '0, '0, cycle, same_cycle ? tag : -1,
+      queue_snoop(opcode, line, CORE_NONE, '0, '0, tb_cycle, same_cycle ? tag : -1,
                   same_cycle ? -1 : tag);
       return 1'b1;
     endfunction
@@ -363,14 +362,14 @@ package rdc_host_pkg;
     // line has no attempt awaiting GO.
     function bit release_go(tb_laddr_t line, int delay);
       if (!line_tag.exists(line) || attempts[line_tag[line]].go_sent) return 1'b0;
-      attempts[line_tag[line]].go_due = cycle + longint'(delay);
+      attempts[line_tag[line]].go_due = tb_cycle + longint'(delay);
       return 1'b1;
     endfunction
 
     // Make the data of the line's open attempt due after a delay
     function bit release_data(tb_laddr_t line, int delay);
       if (!line_tag.exists(line) || attempts[line_tag[line]].data_sent) return 1'b0;
-      attempts[line_tag[line]].data_due = cycle + longint'(delay);
+      attempts[line_tag[line]].data_due = tb_cycle + longint'(delay);
       return 1'b1;
     endfunction
 
@@ -379,7 +378,7 @@ package rdc_host_pkg;
     function bit retry_go(tb_laddr_t line, int delay);
       if (!line_tag.exists(line) || attempts[line_tag[line]].go_sent) return 1'b0;
       attempts[line_tag[line]].retry  = 1'b1;
-      attempts[line_tag[line]].go_due = cycle + longint'(delay);
+      attempts[line_tag[line]].go_due = tb_cycle + longint'(delay);
       return 1'b1;
     endfunction
 
@@ -424,10 +423,10 @@ package rdc_host_pkg;
         if (attempt.data_sent || attempt.go_sent) needs_snoop = 1'b1;
       end
       if (needs_snoop) begin
-        queue_snoop(SNP_INV, line, CORE_WRITE, data, strobe, cycle, -1, -1);
+        queue_snoop(SNP_INV, line, CORE_WRITE, data, strobe, tb_cycle, -1, -1);
       end else begin
         host_mem_write(line, data, strobe);
-        sb_host_write(line, data, strobe, cycle);
+        sb_host_write(line, data, strobe, tb_cycle);
         core_write_count++;
       end
       return 1'b1;
@@ -438,9 +437,9 @@ package rdc_host_pkg;
       if (core_busy.exists(line)) return 1'b0;
       if (line_tag.exists(line)) return 1'b0;
       if (view_of(line) == VIEW_OWNED) begin
-        queue_snoop(current ? SNP_CUR : SNP_DATA, line, CORE_READ, '0, '0, cycle, -1, -1);
+        queue_snoop(current ? SNP_CUR : SNP_DATA, line, CORE_READ, '0, '0, tb_cycle, -1, -1);
       end else begin
-        take_core_copy(line, cycle);
+        take_core_copy(line, tb_cycle);
       end
       return 1'b1;
     endfunction
@@ -469,8 +468,8 @@ package rdc_host_pkg;
     function void request_accepted(logic [1:0] opcode, tb_laddr_t line, logic [HOST_TAG_W-1:0] tag);
       attempt_t attempt;
       int gap;
-      request_log.push_back('{cycle, opcode, line, tag});
-      if (verbose) $display("%0d host: request %0d line 0x%0h tag %0d", cycle, opcode, line, tag);
+      request_log.push_back('{tb_cycle, opcode, line, tag});
+      if (verbose) $display("%0d host: request %0d line 0x%0h tag %0d", tb_cycle, opcode, line, tag);
       if (opcode > REQ_RD_OWN_NO_DATA) begin
         tb_error($sformatf("read lane opcode %0d is not a request", opcode));
         return;
@@ -501,8 +500,8 @@ package rdc_host_pkg;
       attempt.active = 1'b1;
       attempt.line = line;
       attempt.opcode = opcode;
-      attempt.accept_cycle = cycle;
-      attempt.go_due = cycle + longint'(random_range(go_latency_min, go_latency_max));
+      attempt.accept_cycle = tb_cycle;
+      attempt.go_due = tb_cycle + longint'(random_range(go_latency_min, go_latency_max));
       attempt.needs_data = opcode != REQ_RD_OWN_NO_DATA;
       attempt.retry = chance(retry_percent);
       if (attempt.retry && attempt.needs_data) attempt.needs_data = chance(retry_data_percent);
@@ -512,7 +511,7 @@ package rdc_host_pkg;
       end else begin
         attempt.data_due = attempt.go_due + longint'(gap);
       end
-      if (attempt.data_due <= cycle) attempt.data_due = cycle + 1;
+      if (attempt.data_due <= tb_cycle) attempt.data_due = tb_cycle + 1;
       if (attempt.retry && attempt.go_due < attempt.data_due) attempt.go_due = attempt.data_due;
       attempt.data_sent = 1'b0;
       attempt.go_sent = 1'b0;
@@ -545,11 +544,11 @@ package rdc_host_pkg;
       tb_laddr_t line;
       line = attempts[tag].line;
       attempts[tag].data_sent = 1'b1;
-      attempts[tag].data_cycle = cycle;
-      data_cycle_of[line] = cycle;
+      attempts[tag].data_cycle = tb_cycle;
+      data_cycle_of[line] = tb_cycle;
       data_count++;
       if (verbose)
-        $display("%0d host: data tag %0d line 0x%0h data %08h", cycle, tag, line, data[31:0]);
+        $display("%0d host: data tag %0d line 0x%0h data %08h", tb_cycle, tag, line, data[31:0]);
 
       // Plan a snoop inside the data-to-GO gap
       if (!attempts[tag].go_sent && !attempts[tag].snooped && !core_busy.exists(
@@ -564,8 +563,8 @@ package rdc_host_pkg;
         tb_strb_t strobe;
         logic [1:0] opcode;
         with_go = chance(same_cycle_snoop_percent);
-        due = cycle + 1 + longint
-            '(random_below(attempts[tag].go_due > cycle ? 32'(attempts[tag].go_due - cycle) : 1));
+        due = tb_cycle + 1 + longint
+            '(random_below(attempts[tag].go_due > tb_cycle ? 32'(attempts[tag].go_due - tb_cycle) : 1));
         data = value_pattern(random_below(32'hffff_ffff));
         strobe = '1;
         if (chance(gap_snoop_inv_percent)) begin
@@ -586,14 +585,14 @@ package rdc_host_pkg;
       tb_laddr_t line;
       line = attempts[tag].line;
       attempts[tag].go_sent = 1'b1;
-      attempts[tag].go_cycle = cycle;
+      attempts[tag].go_cycle = tb_cycle;
       go_count[kind]++;
-      if (verbose) $display("%0d host: GO %0d tag %0d line 0x%0h", cycle, kind, tag, line);
-      go_cycle_of[line] = cycle;
+      if (verbose) $display("%0d host: GO %0d tag %0d line 0x%0h", tb_cycle, kind, tag, line);
+      go_cycle_of[line] = tb_cycle;
       if (kind == GO_RETRY) begin
         attempts[tag].needs_data = attempts[tag].data_sent;
-        poison_cycle[line] = cycle;
-        retry_cycles[line].push_back(cycle);
+        poison_cycle[line] = tb_cycle;
+        retry_cycles[line].push_back(tb_cycle);
       end else begin
         grants[line] = grants_of(line) + 1;
         view[line]   = (kind == GO_S) ? VIEW_S : VIEW_OWNED;
@@ -613,8 +612,8 @@ package rdc_host_pkg;
       snoop = snoop_tx_q[index];
       snoop_tx_q.delete(index);
       line = snoop.line;
-      snoop.accept_cycle = cycle;
-      snoop_accept_of[line] = cycle;
+      snoop.accept_cycle = tb_cycle;
+      snoop_accept_of[line] = tb_cycle;
       snoop.view_before = view_of(line);
       snoop.pending = line_pending(line);
       snoop.expect_clean = expect_clean_evict.exists(line);
@@ -624,7 +623,7 @@ package rdc_host_pkg;
       if (verbose)
         $display(
             "%0d host: snoop %0d line 0x%0h id %0d%s",
-            cycle,
+            tb_cycle,
             snoop.opcode,
             line,
             snoop.id,
@@ -639,7 +638,7 @@ package rdc_host_pkg;
         attempts[line_tag[line]].snooped = 1'b1;
         if (snoop.opcode == SNP_INV) begin
           attempts[line_tag[line]].poisoned = 1'b1;
-          poison_cycle[line] = cycle;
+          poison_cycle[line] = tb_cycle;
           poison_count++;
         end
       end
@@ -662,8 +661,8 @@ package rdc_host_pkg;
       end
       snoop = snoop_rsp_q.pop_front();
       snoop_id_busy[snoop.id] = 1'b0;
-      snoop_log.push_back('{cycle, snoop.opcode, snoop.line, opcode});
-      if (verbose) $display("%0d host: snoop response %0d id %0d", cycle, opcode, id);
+      snoop_log.push_back('{tb_cycle, snoop.opcode, snoop.line, opcode});
+      if (verbose) $display("%0d host: snoop response %0d id %0d", tb_cycle, opcode, id);
       if (id != snoop.id) begin
         tb_error($sformatf("snoop response for ID %0d, expected %0d (arrival order)", id, snoop.id
                  ));
@@ -721,7 +720,7 @@ package rdc_host_pkg;
       // Finish the core operation behind the snoop
       if (snoop.core_op == CORE_WRITE) begin
         host_mem_write(snoop.line, snoop.core_data, snoop.core_strobe);
-        sb_host_write(snoop.line, snoop.core_data, snoop.core_strobe, cycle);
+        sb_host_write(snoop.line, snoop.core_data, snoop.core_strobe, tb_cycle);
         core_write_count++;
       end
       core_busy.delete(snoop.line);
@@ -730,8 +729,8 @@ package rdc_host_pkg;
     // Accept an evict
     function void evict_accepted(logic opcode, tb_laddr_t line, tb_line_t data);
       bit legal;
-      evict_log.push_back('{cycle, opcode, line, data});
-      if (verbose) $display("%0d host: evict %0d line 0x%0h", cycle, opcode, line);
+      evict_log.push_back('{tb_cycle, opcode, line, data});
+      if (verbose) $display("%0d host: evict %0d line 0x%0h", tb_cycle, opcode, line);
       if (is_device_bias(line)) begin
         tb_error($sformatf("evict of device-bias line 0x%0h reached the host", line));
       end
@@ -772,7 +771,7 @@ package rdc_host_pkg;
       if (hold_responses) return -1;
       foreach (attempts[tag]) begin
         if (attempts[tag].active && attempts[tag].needs_data && !attempts[tag].data_sent &&
-            attempts[tag].data_due <= cycle &&
+            attempts[tag].data_due <= tb_cycle &&
             !(core_busy.exists(
                 attempts[tag].line
             ) && !attempts[tag].go_sent)) begin
@@ -790,7 +789,7 @@ package rdc_host_pkg;
       best = -1;
       if (hold_responses) return -1;
       foreach (attempts[tag]) begin
-        if (attempts[tag].active && !attempts[tag].go_sent && attempts[tag].go_due <= cycle &&
+        if (attempts[tag].active && !attempts[tag].go_sent && attempts[tag].go_due <= tb_cycle &&
             !attempts[tag].hold_go &&
             !(core_busy.exists(
                 attempts[tag].line
@@ -816,7 +815,7 @@ package rdc_host_pkg;
     // Choose a snoop to present
     function int pick_snoop();
       foreach (snoop_tx_q[index]) begin
-        if (snoop_tx_q[index].due_cycle <= cycle) begin
+        if (snoop_tx_q[index].due_cycle <= tb_cycle) begin
           if (snoop_tx_q[index].sync_tag < 0) return index;
 
           // A GO-Retry ends the attempt the snoop was timed against, and the
@@ -844,7 +843,6 @@ package rdc_host_pkg;
 
     function new();
       rng_state = rdc_tb_pkg::rng_seed(32'h0405_0001);
-      cycle = 0;
       next_snoop_id = '0;
       hold_responses = 1'b0;
       in_reset = 1'b0;

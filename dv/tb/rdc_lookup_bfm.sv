@@ -58,9 +58,6 @@ module rdc_lookup_bfm
   rdc_lookup_pkg::rdc_lookup_model #(ID_W) model = new(PORT);
   longint cycle = 0;
 
-  // Keep the model's cycle count with the clock
-  always @(cycle) model.cycle = cycle;
-
   always @(posedge i_clk) begin
     cycle <= cycle + 1;
     if (!i_rst_n && !reset_ending) begin

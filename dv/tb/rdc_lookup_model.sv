@@ -114,7 +114,6 @@ package rdc_lookup_pkg;
     longint lines_requested;
 
     longint unsigned rng_state;
-    longint cycle;
     bit in_reset;
 
     function int unsigned random_below(int unsigned limit);
@@ -183,7 +182,7 @@ package rdc_lookup_pkg;
       txn.b_done = 1'b0;
       txn.done = 1'b0;
       txn.aborted = 1'b0;
-      txn.push_cycle = cycle;
+      txn.push_cycle = tb_cycle;
       txn.ar_cycle = -1;
       txn.first_rvalid_cycle = -1;
       txn.done_cycle = -1;
@@ -282,7 +281,7 @@ package rdc_lookup_pkg;
     function void dump();
       $display(
           "port %0d at cycle %0d: %0d ARs queued, %0d replays, %0d reads and %0d writes in flight",
-          port, cycle, ar_q.size(), replay_q.size(), reads_in_flight, writes_in_flight);
+          port, tb_cycle, ar_q.size(), replay_q.size(), reads_in_flight, writes_in_flight);
       foreach (reads_open[index]) begin
         $display("  read handle %0d ID %0d addr 0x%0h beat %0d of %0d%s", reads_open[index].handle,
                  reads_open[index].id, reads_open[index].addr, reads_open[index].next_beat,
@@ -334,14 +333,14 @@ package rdc_lookup_pkg;
       key = beat_key(handle, beat);
       beat_state[key] = BEAT_FINAL;
       if (txns[handle].supported && beat_resp[key] == RESP_OKAY) begin
-        sb_read_check(port, beat_line(handle, beat), beat_data[key], beat_start[key], cycle);
+        sb_read_check(port, beat_line(handle, beat), beat_data[key], beat_start[key], tb_cycle);
       end else if (txns[handle].supported) begin
         sb_read_drop(beat_line(handle, beat), beat_start[key]);
       end
       txns[handle].beats_final++;
       if (txns[handle].beats_final == int'(txns[handle].len) + 1) begin
         txns[handle].done = 1'b1;
-        txns[handle].done_cycle = cycle;
+        txns[handle].done_cycle = tb_cycle;
         reads_in_flight--;
       end
     endfunction
@@ -393,7 +392,7 @@ package rdc_lookup_pkg;
       key = beat_key(handle, beat);
       beats_received++;
       if (verbose) begin
-        $display("%0d port %0d: R id %0d handle %0d beat %0d resp %0d user 0x%0h data %08h", cycle,
+        $display("%0d port %0d: R id %0d handle %0d beat %0d resp %0d user 0x%0h data %08h", tb_cycle,
                  port, id, handle, beat, response, user, data[31:0]);
       end
       if (last !== (reads_open[index].next_beat == reads_open[index].beats - 1)) begin
@@ -409,7 +408,7 @@ package rdc_lookup_pkg;
       check_response(handle, response, "R");
       beat_data[key]   = data;
       beat_resp[key]   = response;
-      beat_rcycle[key] = cycle;
+      beat_rcycle[key] = tb_cycle;
 
       // Hold a speculative beat until its commit or squash
       if (user[RUSER_W-1]) begin
@@ -457,11 +456,11 @@ package rdc_lookup_pkg;
       end
       key = spec_key[spec_id];
       if (verbose)
-        $display("%0d port %0d: %s id %0d", cycle, port, pick(squash, "squash", "commit"), spec_id);
+        $display("%0d port %0d: %s id %0d", tb_cycle, port, pick(squash, "squash", "commit"), spec_id);
       handle = int'(key / MAX_BEATS);
       beat = int'(key % MAX_BEATS);
       spec_busy[spec_id] = 1'b0;
-      if (beat_rcycle[key] >= cycle) begin
+      if (beat_rcycle[key] >= tb_cycle) begin
         tb_error($sformatf(
                  "port %0d event for speculation ID %0d came before its R beat", port, spec_id));
       end
@@ -470,7 +469,7 @@ package rdc_lookup_pkg;
         ar_entry_t entry;
         squashes++;
         beat_state[key]   = BEAT_REPLAY;
-        squash_cycle[key] = cycle;
+        squash_cycle[key] = tb_cycle;
         sb_read_drop(beat_line(handle, beat), beat_start[key]);
         entry.handle = handle;
         entry.first_beat = beat;
@@ -493,18 +492,18 @@ package rdc_lookup_pkg;
     // An AR was accepted
     function void ar_accepted(ar_entry_t entry);
       if (verbose) begin
-        $display("%0d port %0d: AR id %0d addr 0x%0h len %0d handle %0d%s", cycle, port, entry.id,
+        $display("%0d port %0d: AR id %0d addr 0x%0h len %0d handle %0d%s", tb_cycle, port, entry.id,
                  entry.addr, entry.len, entry.handle, pick(entry.replay, " (replay)", ""));
       end
       reads_open.push_back(entry);
       if (txns[entry.handle].supported) lines_requested += longint'(entry.beats);
       if (!entry.replay) begin
-        txns[entry.handle].ar_cycle = cycle;
+        txns[entry.handle].ar_cycle = tb_cycle;
         reads_in_flight++;
       end
       for (int beat = entry.first_beat; beat < entry.first_beat + entry.beats; beat++) begin
-        beat_start[beat_key(entry.handle, beat)] = cycle;
-        if (txns[entry.handle].supported) sb_read_begin(beat_line(entry.handle, beat), cycle);
+        beat_start[beat_key(entry.handle, beat)] = tb_cycle;
+        if (txns[entry.handle].supported) sb_read_begin(beat_line(entry.handle, beat), tb_cycle);
       end
 
       // Time the replay from the squash, and from the poisoning host message
@@ -514,14 +513,14 @@ package rdc_lookup_pkg;
         tb_laddr_t line;
         key = beat_key(entry.handle, entry.first_beat);
         replays++;
-        from_squash = cycle - squash_cycle[key];
+        from_squash = tb_cycle - squash_cycle[key];
         replay_total += from_squash;
         if (from_squash > replay_max) replay_max = from_squash;
         line = line_of(entry.addr);
         if (poison_cycle.exists(line)) begin
           longint start;
           start = poison_cycle[line] > beat_rcycle[key] ? poison_cycle[line] : beat_rcycle[key];
-          if (cycle - start > poison_replay_max) poison_replay_max = cycle - start;
+          if (tb_cycle - start > poison_replay_max) poison_replay_max = tb_cycle - start;
         end
       end
     endfunction
@@ -529,12 +528,12 @@ package rdc_lookup_pkg;
     // An AW was accepted
     function void aw_accepted(int handle);
       if (verbose) begin
-        $display("%0d port %0d: AW id %0d addr 0x%0h len %0d handle %0d", cycle, port,
+        $display("%0d port %0d: AW id %0d addr 0x%0h len %0d handle %0d", tb_cycle, port,
                  txns[handle].id, txns[handle].addr, txns[handle].len, handle);
       end
       write_order.push_back(handle);
       if (txns[handle].supported) lines_requested += longint'(txns[handle].len) + 1;
-      txns[handle].ar_cycle = cycle;
+      txns[handle].ar_cycle = tb_cycle;
       writes_in_flight++;
       for (int beat = 0; beat <= int'(txns[handle].len); beat++) begin
         longint key;
@@ -542,7 +541,7 @@ package rdc_lookup_pkg;
         w_q.push_back(key);
         if (txns[handle].supported) begin
           write_version[key] =
-              sb_write_begin(beat_line(handle, beat), write_data[key], write_strobe[key], cycle);
+              sb_write_begin(beat_line(handle, beat), write_data[key], write_strobe[key], tb_cycle);
         end
       end
     endfunction
@@ -564,7 +563,7 @@ package rdc_lookup_pkg;
       end
       handle = write_order[index];
       if (verbose)
-        $display("%0d port %0d: B id %0d resp %0d handle %0d", cycle, port, id, response, handle);
+        $display("%0d port %0d: B id %0d resp %0d handle %0d", tb_cycle, port, id, response, handle);
       write_order.delete(index);
       check_response(handle, response, "B");
       if (!txns[handle].w_done) begin
@@ -575,7 +574,7 @@ package rdc_lookup_pkg;
           longint key;
           key = beat_key(handle, beat);
           if (response == RESP_OKAY) begin
-            sb_write_end(beat_line(handle, beat), write_version[key], cycle);
+            sb_write_end(beat_line(handle, beat), write_version[key], tb_cycle);
           end else begin
             sb_write_cancel(beat_line(handle, beat), write_version[key]);
           end
@@ -583,14 +582,13 @@ package rdc_lookup_pkg;
       end
       txns[handle].b_done = 1'b1;
       txns[handle].done = 1'b1;
-      txns[handle].done_cycle = cycle;
+      txns[handle].done_cycle = tb_cycle;
       writes_in_flight--;
     endfunction
 
     function new(int port);
       this.port = port;
       rng_state = rdc_tb_pkg::rng_seed(32'h1000_0000 + port);
-      cycle = 0;
       next_handle = 0;
       in_reset = 1'b0;
       reset_state();

@@ -385,12 +385,14 @@ module rdc_tb;
   // The reset check starts one edge into reset, when the block's outputs have taken it
   initial begin
     cycle = 0;
+    tb_cycle = 0;
     cycles_since_reset = 0;
     rst_n_q = 1'b1;
   end
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    tb_cycle <= tb_cycle + 1;
     rst_n_q <= rst_n;
     cycles_since_reset <= rst_n ? cycles_since_reset + 1 : 0;
     if (cycle >= max_cycles) begin

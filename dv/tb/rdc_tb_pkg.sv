@@ -118,6 +118,9 @@ package rdc_tb_pkg;
   int max_errors = 20;
   bit verbose;
 
+  // Clock cycles since time 0, counted like every model's own count
+  longint tb_cycle;
+
   // Reference model, and host-side writes waiting to be reported to it
   typedef struct {
     longint cycle;

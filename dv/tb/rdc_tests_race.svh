@@ -445,7 +445,7 @@ task automatic race_wbb_poisoned_grant(int index, logic [1:0] opcode);
   race_hold_go();
   handle = read_req(0, 1, line);
   wait_data_sent(line, 300, seen);
-  host.snoop_due(SNP_INV, line_of(line), host.cycle, 1'b1);
+  host.snoop_due(SNP_INV, line_of(line), tb_cycle, 1'b1);
   wait_snoop_answered(line, count_snoop_responses(line), 300, seen);
   race_short_go();
   void'(host.release_go(line_of(line), 0));
@@ -732,8 +732,8 @@ task automatic test_snoop_table();
   wait_quiet();
   log_before = host.snoop_log.size();
   host.snprsp_ready_percent = 0;
-  host.snoop_due(SNP_DATA, line_of(line), host.cycle, 1'b0);
-  host.snoop_due(SNP_INV, line_of(line), host.cycle, 1'b0);
+  host.snoop_due(SNP_DATA, line_of(line), tb_cycle, 1'b0);
+  host.snoop_due(SNP_INV, line_of(line), tb_cycle, 1'b0);
   repeat (40) @(posedge clk);
   host.snprsp_ready_percent = 100;
   wait_quiet();
@@ -955,7 +955,7 @@ task automatic test_merge_offsets();
     host.snoop_accept_of.delete(line_of(line));
     handles[1] = read_req(1, 1, line);
     if (poison) begin
-      host.core_write_due(line_of(line), value_pattern(3000 + round), host.cycle + longint'(offset),
+      host.core_write_due(line_of(line), value_pattern(3000 + round), tb_cycle + longint'(offset),
                           1'b1);
     end
     void'(host.release_go(line_of(line), offset));
@@ -1139,7 +1139,7 @@ task automatic test_retry_after_spec();
       wait_speculative(port, handles[port], 300, seen);
       if (!seen) tb_error($sformatf("port %0d not delivered before the SnpInv", port));
     end
-    host.core_write_due(line_of(line), value_pattern(3210 + round), host.cycle, 1'b1);
+    host.core_write_due(line_of(line), value_pattern(3210 + round), tb_cycle, 1'b1);
     race_short_go();
     void'(host.retry_go(line_of(line), 4 * round));
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -1224,7 +1224,7 @@ task automatic test_spec_ids_exhausted();
 
   // A squash frees an ID for a waiting delivery too
   spec_before = lookup[0].spec_beats;
-  host.snoop_due(SNP_INV, line_of(lines[1]), host.cycle, 1'b1);
+  host.snoop_due(SNP_INV, line_of(lines[1]), tb_cycle, 1'b1);
   seen = 1'b0;
   for (int waited = 0; waited < 100 && !seen; waited++) begin
     @(posedge clk);
@@ -1510,7 +1510,7 @@ task automatic test_model_c6();
     race_hold_go();
     read_handle = read_req(0, 1, line);
     wait_data_sent(line, 300, seen);
-    host.snoop_due(SNP_INV, line_of(line), host.cycle, 1'b1);
+    host.snoop_due(SNP_INV, line_of(line), tb_cycle, 1'b1);
     wait_snoop_answered(line, count_snoop_responses(line), 300, seen);
     if (!seen) tb_error("C6: SnpInv of the miss not answered");
     race_short_go();
@@ -1662,7 +1662,7 @@ task automatic test_measure_squash_replay_hot();
 
     // Poison with SnpInv or GO-Retry
     race_short_go();
-    if (round % 2 == 0) host.snoop_due(SNP_INV, line_of(line), host.cycle, 1'b1);
+    if (round % 2 == 0) host.snoop_due(SNP_INV, line_of(line), tb_cycle, 1'b1);
     else void'(host.retry_go(line_of(line), 0));
     for (int port = 0; port < NUM_PORTS; port++) begin
       wait_txn_bounded(port, handles[port], 3000, "hot line read", done);
@@ -1801,10 +1801,10 @@ task automatic test_snoop_around_go_data();
       void'(host.release_go(line_of(line), 0));
       wait_go_sent(line, 100, seen);
       repeat (2) @(posedge clk);
-      host.snoop_due(SNP_INV, line_of(line), host.cycle, 1'b0);
+      host.snoop_due(SNP_INV, line_of(line), tb_cycle, 1'b0);
       void'(host.release_data(line_of(line), 30));
     end else begin
-      host.snoop_due(SNP_INV, line_of(line), host.cycle, 1'b1);
+      host.snoop_due(SNP_INV, line_of(line), tb_cycle, 1'b1);
       void'(host.release_go(line_of(line), 0));
       wait_go_sent(line, 100, seen);
       void'(host.release_data(line_of(line), 30));
@@ -1908,7 +1908,7 @@ task automatic race_event_pair(int index, int delay_go, int delay_snoop, output 
   // GO of A and a poisoning SnpInv of B at chosen delays
   if (handle_a >= 0) void'(host.release_go(line_of(line_a), delay_go));
   if (handle_b >= 0) begin
-    host.snoop_due(SNP_INV, line_of(line_b), host.cycle + longint'(delay_snoop), 1'b1);
+    host.snoop_due(SNP_INV, line_of(line_b), tb_cycle + longint'(delay_snoop), 1'b1);
     void'(host.release_go(line_of(line_b), delay_snoop + 30));
   end
   if (handle_a >= 0) wait_txn_bounded(0, handle_a, 3000, "read of A", done);
