@@ -43,15 +43,6 @@ tests=(
 known=(
 )
 
-# Tests not yet run in Verilator, listed in the README: the Verilator build
-# of the testbench that holds them had not finished when they were added.
-# They run in the four-state simulator only and are reported as skipped.
-sim_only=(
-  flip_to_device:1 flip_to_host:1 flip_dm_write_error:1 range_flush:1 range_invalidate:1
-  way_mask_change:1 regs_all:1 reconfig_random:1 reconfig_random:2
-  reconf_random:1 reconf_random:2 reconf_random:3 reconf_random:4 reconf_random:5 reconf_random:6
-  reconf_case_1:1 measure_flip_impact_to_device:1 measure_flip_impact_to_host:1
-)
 if [ $# -gt 0 ]; then
   tests=()
   for name in "$@"; do
@@ -71,13 +62,15 @@ esac
 pass=0
 fail=0
 known_fail=0
-skipped=0
 failed=()
 logs=()
 
-# Build the Verilator model once for every seed, with unique X values. The
-# test sequences are compiled unoptimised, because the C++ compiler takes far
-# too long on their large functions, and the rest of the model optimised.
+# Build the Verilator model once for every seed, with unique X values.
+# Verilator's own optimisations are off (-O0): on this design its dataflow and
+# gate passes ran for tens of CPU minutes, against about one minute for the
+# whole front end without them, and the tests run fast enough unoptimised. The
+# test sequences are compiled unoptimised too, because the C++ compiler takes
+# far too long on their large functions, and the rest of the model optimised.
 # Their files include the plain header instead of the precompiled one, which
 # only serves the optimised flags.
 build_verilator() {
@@ -145,11 +138,6 @@ for sim in "${sims[@]}"; do
   for entry in "${tests[@]}"; do
     name=${entry%%:*}
     seed=${entry##*:}
-    if [ "$sim" = verilator ] && [[ " ${sim_only[*]} " == *" $entry "* ]]; then
-      echo "tests: verilator $name seed $seed SKIPPED (not yet run in Verilator, see the README)"
-      skipped=$((skipped + 1))
-      continue
-    fi
     run_one "$sim" "$name" "$seed" >"$build/$name.$seed.$sim.verdict" &
     pids+=($!)
     names+=("$name:$seed")
@@ -177,5 +165,5 @@ done
 # Show the measurements and the failures
 [ ${#logs[@]} -gt 0 ] && grep -h '^MEASURE' "${logs[@]}" 2>/dev/null | sort -u
 for item in "${failed[@]}"; do echo "tests: FAILED $item"; done
-echo "$pass passed, $fail failed, $known_fail known issues failed, $skipped skipped"
+echo "$pass passed, $fail failed, $known_fail known issues failed"
 [ "$fail" -eq 0 ]
