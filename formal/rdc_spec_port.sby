@@ -1,16 +1,15 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 12
+prove: mode prove
+prove: depth 3
 cover: mode cover
 cover: depth 12
 
 [engines]
-bmc: abc bmc3
-cover: smtbmc yices
+smtbmc yices
 
 [script]
 read_slang -DFORMAL rdc_pkg.sv rdc_rr_arb.sv rdc_spec_port.sv rdc_spec_port_fv.sv --top rdc_spec_port_fv

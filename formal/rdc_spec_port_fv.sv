@@ -151,23 +151,6 @@ module rdc_spec_port_fv
       !i_rst_n || !(i_commit_valid[b] && i_squash_valid[b] && (i_commit_idx[b] == i_squash_idx[b])));
   end
 
-  // Keep the MSHR space small: MSHRs 0 and 1 of banks 0 and 1
-  am_alloc_small :
-  assume property (@(posedge i_clk)
-    (i_alloc_mshr[GMSHR_W-1:1] == '0) || (i_alloc_mshr[GMSHR_W-1:1] == {BANK_W'(1), (MSHR_W - 1)'(0)}));
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_small
-    am_commit_small :
-    assume property (@(posedge i_clk)
-      (i_commit_idx[b][MSHR_W-1:1] == '0) && ((b < 2) || !i_commit_valid[b]));
-    am_squash_small :
-    assume property (@(posedge i_clk)
-      (i_squash_idx[b][MSHR_W-1:1] == '0) && ((b < 2) || !i_squash_valid[b]));
-    for (genvar m = 2; m < MSHRS; m++) begin : g_mshr
-      am_epoch_small :
-      assume property (@(posedge i_clk) i_epoch[b][m] == '0);
-    end
-  end
-
   // Resolve the watched ID at once: its MSHR's epoch and outcomes in the
   // allocation cycle, then the first outcome of that MSHR, squash ahead of commit
   assign w_alloc = i_alloc_valid && (id == watch_r);
@@ -252,6 +235,66 @@ module rdc_spec_port_fv
   a_watch_freed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !w_emit || ((u_dut.state_r[watch_r] == 2'd0) && !u_dut.rbeat_r[watch_r]));
+
+  // Tie the harness shadow to the unit's table, so that the checks above
+  // hold in every state that satisfies these, not only within a depth
+  for (genvar i = 0; i < SPEC_IDS; i++) begin : g_inv
+    logic rec_here;
+    logic sent_here;
+    assign rec_here  = u_dut.rec_valid_r && (u_dut.rec_id_r == SPEC_ID_W'(i));
+    assign sent_here = spec_valid && (spec_id == SPEC_ID_W'(i));
+
+    a_inv_busy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      busy_r[i] == ((u_dut.state_r[i] != 2'd0) || rec_here || sent_here));
+    a_inv_beat :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      beat_r[i] == (u_dut.rbeat_r[i] || sent_here));
+    a_inv_rbeat_state :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !u_dut.rbeat_r[i] || (u_dut.state_r[i] != 2'd0));
+    a_inv_one_place :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(rec_here || sent_here) || ((u_dut.state_r[i] == 2'd0) && !(rec_here && sent_here)));
+    a_inv_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (u_dut.squash_ready[i] == (u_dut.rbeat_r[i] && (u_dut.state_r[i] == 2'd3)))
+      && (u_dut.commit_ready[i] == (u_dut.rbeat_r[i] && (u_dut.state_r[i] == 2'd2))));
+  end
+
+  a_inv_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !id_avail || ((u_dut.state_r[id] == 2'd0) && !(u_dut.rec_valid_r && (u_dut.rec_id_r == id))
+                  && !(spec_valid && (spec_id == id))));
+  a_inv_rec_mshr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !u_dut.rec_valid_r || (u_dut.rec_mshr_r == u_dut.mshr_r[u_dut.rec_id_r]));
+
+  // Tie the watched ID's outcome to its entry
+  a_inv_watch_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (w_busy_r == busy_r[watch_r]) && (w_beat_r == beat_r[watch_r]));
+  a_inv_watch_mshr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !w_busy_r || (w_mshr_r == u_dut.mshr_r[watch_r]));
+  a_inv_watch_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_busy_r || (w_out_r == OUT_NONE));
+  a_inv_watch_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    ((u_dut.state_r[watch_r] != 2'd1) || (w_out_r == OUT_NONE))
+    && ((u_dut.state_r[watch_r] != 2'd2) || (w_out_r == OUT_COMMIT))
+    && ((u_dut.state_r[watch_r] != 2'd3) || (w_out_r == OUT_SQUASH)));
+  a_inv_watch_rec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(u_dut.rec_valid_r && (u_dut.rec_id_r == watch_r))
+    || ((u_dut.alloc_state == 2'd3) == (w_out_r == OUT_SQUASH))
+       && ((u_dut.alloc_state == 2'd2) == (w_out_r == OUT_COMMIT)));
+  a_inv_watch_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !w_emit || ((w_out_r == w_out_d) && w_busy_d && w_beat_d));
+  a_inv_watch_squash_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !w_squash_ready_d || (spec_valid && spec_squash));
 
   // Reach a commit and a squash of the watched ID
   c_watch_commit :

@@ -193,12 +193,6 @@ module rdc_wbb_fv
                                  && (snp_c3_cam_r.kind != VICT_DM_WRITE)
                                  && (data_ok_r[snp_c3_cam_r.idx] || (snp_c3_cam_r.kind == VICT_CLEAN_EVICT))));
 
-  // Keep the line space small: eight lines
-  am_lines_small :
-  assume property (@(posedge i_clk)
-    (i_vict.line[BANK_LINE_W-1:3] == '0) && (i_cam_line[BANK_LINE_W-1:3] == '0)
-    && (i_snp_op_line[BANK_LINE_W-1:3] == '0));
-
   // Follow the rest of the contract: victims into free entries with a new
   // line, data once for a dirty entry, one evict outstanding at the host
   // request stage and none of a snooped line, write responses for sent writes
@@ -336,6 +330,82 @@ module rdc_wbb_fv
   a_snp_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(snp_c4_r && snp_c4_dirty_r) || (snp_data[watch_bit_r] == snp_c4_data_r));
+
+  // Tie the shadow entries to the unit's entries, so that the checks above
+  // hold in every state that satisfies these, not only within a depth
+  for (genvar i = 0; i < WBBS; i++) begin : g_inv
+    logic held;
+    logic sent;
+    logic in_use;
+    logic evict_kind;
+    assign held       = u_dut.state_r[i] == 2'd1;
+    assign sent       = u_dut.state_r[i] == 2'd2;
+    assign in_use     = held || sent;
+    assign evict_kind = kind_r[i] != VICT_DM_WRITE;
+
+    a_inv_state :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (u_dut.state_r[i] != 2'd3) && (u_dut.kind_r[i] != vict_kind_e'(2'd3)));
+    a_inv_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (live_r[i] == (in_use || wake[i])) && !(in_use && wake[i]));
+    a_inv_fields :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !live_r[i] || ((u_dut.kind_r[i] == kind_r[i]) && (u_dut.line_r[i] == line_r[i])
+                     && (u_dut.data_ok_r[i] == data_ok_r[i])));
+    a_inv_data :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(live_r[i] && data_ok_r[i] && (kind_r[i] != VICT_CLEAN_EVICT))
+      || (u_dut.data_r[i][watch_bit_r] == data_r[i]));
+    a_inv_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !held || (!left_r[i] && !done_r[i] && !cancel_r[i] && !dm_out_r[i]));
+    a_inv_sent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !sent || (!done_r[i] && !cancel_r[i] && (evict_kind ? (left_r[i] && !dm_out_r[i])
+                                                           : (!left_r[i] && dm_out_r[i]))));
+    a_inv_freed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !wake[i] || !dm_out_r[i]);
+    a_inv_dm_out :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !dm_out_r[i] || (sent && !evict_kind));
+    a_inv_tries :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !in_use || ((u_dut.tries_r[i] == errors_r[i]) && (errors_r[i] <= TRIES_W'(DM_WRITE_TRIES))));
+    a_inv_no_self_age :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !u_dut.older_r[i][i]);
+    for (genvar j = 0; j < WBBS; j++) begin : g_pair
+      if (j != i) begin : g_other
+        a_inv_age_order :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(in_use && (u_dut.state_r[j] != 2'd0))
+          || (u_dut.older_r[i][j] != u_dut.older_r[j][i]));
+        for (genvar k = 0; k < WBBS; k++) begin : g_third
+          if ((k != i) && (k != j)) begin : g_other
+            a_inv_age_chain :
+            assert property (@(posedge i_clk) disable iff (!i_rst_n)
+              !(in_use && (u_dut.state_r[j] != 2'd0) && (u_dut.state_r[k] != 2'd0)
+                && u_dut.older_r[i][j] && u_dut.older_r[j][k])
+              || u_dut.older_r[i][k]);
+          end
+        end
+      end
+    end
+  end
+
+  // Tie the lanes and the host request stage to the entries
+  a_inv_ev_out :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ev_out_r == (|u_dut.ev_sent)) && ((u_dut.ev_sent & (u_dut.ev_sent - 1'b1)) == '0));
+  a_inv_ev_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !u_dut.ev_hold_r || ((u_dut.state_r[u_dut.ev_hold_idx_r] == 2'd1)
+                         && u_dut.is_evict[u_dut.ev_hold_idx_r]
+                         && u_dut.data_ok_r[u_dut.ev_hold_idx_r]));
+  a_inv_dm_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !u_dut.dm_hold_r || ((u_dut.state_r[u_dut.dm_hold_idx_r] == 2'd1)
+                         && !u_dut.is_evict[u_dut.dm_hold_idx_r]
+                         && u_dut.data_ok_r[u_dut.dm_hold_idx_r]));
 
   // Reach an evict taken, a snoop data read, a snoop cancel and a freed entry
   c_ev_taken :

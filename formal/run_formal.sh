@@ -4,25 +4,26 @@
 # Usage: formal/run_formal.sh [proof ...], for example rdc_fifo or rdc_fifo:d3;
 # with no argument every proof below is run, and then every harness in the
 # simulator. A proof that fails, errors or runs past its time limit fails the
-# script, and so does a harness that fails in the simulator.
+# script, and so does a harness that fails in the simulator. FORMAL_JOBS
+# proofs (2 by default) run side by side.
 set -u
 cd "$(dirname "$0")/.."
 build=build/formal
 limit=${FORMAL_TIMEOUT:-300}
 mkdir -p "$build/src"
 
-# Proofs as file:task
+# Proofs as file:task, the longest first
 proofs=(
+  rdc_spec_port:prove
+  rdc_wbb:prove
+  rdc_spec_port:cover
+  rdc_wbb:cover
   rdc_fifo:d4
   rdc_fifo:d3
   rdc_fifo:d1
   rdc_rr_arb:n4
   rdc_rr_arb:n3
   rdc_rr_arb:n5_grant
-  rdc_spec_port:bmc
-  rdc_spec_port:cover
-  rdc_wbb:bmc
-  rdc_wbb:cover
 )
 sim=1
 if [ $# -gt 0 ]; then
@@ -49,23 +50,45 @@ if [ "$removed" -ne 2 ]; then
   exit 1
 fi
 
-failed=()
-for proof in "${proofs[@]}"; do
-  file=${proof%%:*}
-  task=${proof#*:}
-  dir=$build/$file
-  echo "formal: $file $task started"
+# Run one proof and leave its verdict line in the build folder
+run_proof() {
+  local proof=$1 file=${1%%:*} task=${1#*:}
+  local dir=$build/$file start status took verdict
   start=$(date +%s)
-  (cd formal && timeout "$limit" sby -f --prefix "../$dir" "$file.sby" "$task") >"$build/$file.$task.log" 2>&1
+  (cd formal && timeout "$limit" sby -f -d "../${dir}_$task" "$file.sby" "$task") >"$build/$file.$task.log" 2>&1
   status=$?
   took=$(($(date +%s) - start))
-  verdict=$(cat "${dir}_$task/status" 2>/dev/null | head -1 | awk '{print $1}')
+  verdict=$(head -1 "${dir}_$task/status" 2>/dev/null | awk '{print $1}')
   if [ "$status" -eq 0 ] && [ "$verdict" = PASS ]; then
-    echo "formal: $file $task PASS in ${took}s"
+    echo "formal: $file $task PASS in ${took}s" >"$build/$file.$task.verdict"
   else
     [ "$status" -eq 124 ] && verdict="TIMEOUT after ${limit}s"
-    echo "formal: $file $task FAIL (${verdict:-no status}, exit $status) in ${took}s, see $build/$file.$task.log"
-    grep -E 'Assert failed|failed assertion|ERROR' "$build/$file.$task.log" | head -5
+    {
+      echo "formal: $file $task FAIL (${verdict:-no status}, exit $status) in ${took}s, see $build/$file.$task.log"
+      grep -E 'Assert failed|failed assertion|ERROR' "$build/$file.$task.log" | head -5
+    } >"$build/$file.$task.verdict"
+  fi
+  cat "$build/$file.$task.verdict"
+}
+
+# Run the proofs, FORMAL_JOBS at a time
+jobs_max=${FORMAL_JOBS:-2}
+for proof in "${proofs[@]}"; do
+  rm -f "$build/${proof%%:*}.${proof#*:}.verdict"
+done
+for proof in "${proofs[@]}"; do
+  while [ "$(jobs -pr | wc -l)" -ge "$jobs_max" ]; do
+    wait -n
+  done
+  echo "formal: ${proof%%:*} ${proof#*:} started"
+  run_proof "$proof" &
+done
+wait
+
+# Collect the verdicts; a proof without one failed
+failed=()
+for proof in "${proofs[@]}"; do
+  if ! grep -q ' PASS in ' "$build/${proof%%:*}.${proof#*:}.verdict" 2>/dev/null; then
     failed+=("$proof")
   fi
 done
