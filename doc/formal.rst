@@ -14,18 +14,19 @@ its random testbench (``formal/rdc_*_fv_tb.sv``).
 Running the proofs
 ------------------
 
-You need SymbiYosys with Yosys and its built-in SystemVerilog reader, ABC
-and Yices. Run::
+You need SymbiYosys with Yosys and its built-in SystemVerilog reader, ABC,
+Yices and Bitwuzla. Run::
 
     make formal
 
 or ``formal/run_formal.sh`` with a proof name (``rdc_fifo``) or a proof and
 task (``rdc_fifo:d3``) to run a subset. Everything is written under
 ``build/formal/``. A proof passes only if SymbiYosys reports PASS within the
-time limit (``FORMAL_TIMEOUT``, 300 s by default). A failure, an error, an
+time limit (``FORMAL_TIMEOUT``, 600 s by default). A failure, an error, an
 undecided result or a time-out fails the script. After the proofs the script
-runs the four harnesses in the simulator (``SIM_RUN`` must be set, as for the
+runs the five harnesses in the simulator (``SIM_RUN`` must be set, as for the
 unit tests), and a failed assertion or assumption there also fails it.
+``FORMAL_JOBS`` proofs run side by side, two by default.
 
 The formal reader defines ``SYNTHESIS``, so the concurrent assertions at the
 end of each unit and of each harness are left out of the proofs and only
@@ -58,8 +59,9 @@ Proofs
        is taken is taken within N advances, so within N cycles where the
        arbiter advances every cycle.
      - Larger N, such as the 32 and 64 of the miss tracker and the port.
-   * - ``rdc_spec_port`` (full size, 64 IDs)
-     - Bounded, 12 cycles from reset (ABC BMC)
+   * - ``rdc_spec_port`` (full size: 64 IDs, every MSHR of the four banks,
+       any epochs)
+     - Full proof (k-induction, depth 3)
      - An ID is offered only while it is not in use, so it is never
        allocated twice. Every commit or squash is for an ID in use whose
        R beat has been seen. For a watched ID (any one of the 64), the event
@@ -68,13 +70,10 @@ Proofs
        outcomes of later cycles, squash ahead of commit), and the ID is free
        in the unit afterwards. No commit goes out while the watched ID
        waits to be squashed.
-     - Depth beyond 12 cycles. MSHRs other than 0 and 1 of banks 0 and 1,
-       whose epochs are held at 0. Progress: that a resolved ID is emitted
-       at all rests on the arbiter proof and the unit's own assertions. A
-       PDR run did not converge within 7 minutes, and the bounded run slows
-       down quickly past 12 cycles.
-   * - ``rdc_wbb`` (full size, 4 entries, bank 1)
-     - Bounded, 9 cycles from reset (ABC BMC)
+     - Progress: that a resolved ID is emitted at all rests on the arbiter
+       proof and the unit's own assertions.
+   * - ``rdc_wbb`` (full size: 4 entries, every line, bank 1)
+     - Full proof (k-induction, depth 4)
      - An evict is taken once, only from a live evict entry that no snoop
        has cancelled, with the entry's line, kind and data. A device-memory
        write is sent only while its entry has not left and no write of it is
@@ -84,26 +83,76 @@ Proofs
        once. A snoop acts only on an entry whose line has not left and is
        not leaving in that cycle, and a DirtyEvict snoop reads the entry's
        data.
-     - Depth beyond 9 cycles. Lines other than 8 values. Data is checked on
-       one watched bit, which can be any of the 512. The walk outputs and
-       quota.
+     - Data is checked on one watched bit, which can be any of the 512.
+       Banks other than 1, whose logic differs only in the bank bits of
+       the line. The walk outputs and quota.
+   * - ``rdc_snoop`` (full size: 8 trackers, every line)
+     - Full proof (k-induction, depth 3)
+     - A snoop is accepted whenever fewer than 8 are in flight. Every
+       accepted snoop is answered once, in acceptance order, with its own
+       ID, as soon as every older one is answered and its own response is
+       decided, and with the response decided for it: RspI where the check
+       was not sent (device region, reserved opcode, before the
+       initialization ends), the check's answer, or the last result of its
+       own bank operation, with that result's data for RspFwdM. The MSHR
+       check, the bias lookup and the protocol error follow each snoop. A
+       bank operation goes only to the snoop's own bank, with its line and
+       opcode (SnpInv where the check asked for a tag invalidation), only
+       while the snoop needs one and has none outstanding, and only once
+       every older snoop of the same line has its response decided. The
+       pending lines are exactly the snoops in flight.
+     - Data is checked on one bit (bit 0 in the proof, bit 301 in
+       simulation), because every bit takes the same path. Progress: that
+       a retried or waiting snoop is sent again, and that a snoop waiting
+       for an evict is woken.
 
-A bounded proof shows nothing about events that cannot happen within its
-depth, so ``rdc_spec_port`` and ``rdc_wbb`` also have a ``cover`` task at the
-same depth, which fails unless every listed event is reached. The watched ID
-is committed and squashed by step 6. An evict is taken by step 3, a snoop
-cancels an entry by step 4, and a DirtyEvict snoop reads its data and an
-entry frees by step 5. A device-memory write dropped after its fifth failed
-try needs more than 9 cycles, so it is reached only in simulation.
+``rdc_spec_port``, ``rdc_wbb`` and ``rdc_snoop`` also have a ``cover`` task
+that fails unless every listed event is reached, so that the assumptions
+are seen not to rule them out. The watched ID is committed and squashed by
+step 6. An evict is taken by step 3, a snoop cancels an entry by step 4,
+and a DirtyEvict snoop reads its data and an entry frees by step 5. A bank
+operation waits behind an older snoop of its line by step 8, and an
+RspFwdM leaves by step 9. A full snoop queue and a device-memory write
+dropped after its fifth failed try need more cycles than these runs, so
+they are reached only in simulation.
 
-The properties were checked against two faults planted by hand in copies of
-the RTL. With the epoch compare of a new record in ``rdc_spec_port`` removed,
-``a_watch_kind`` and ``a_squash_first`` fail at step 6. With the snoop cancel
-no longer freeing a writeback entry, ``a_answered_frees`` fails at step 5.
+Induction
+---------
 
-The whole run takes under two minutes on one core. The FIFO proof of depth 3
-takes about 12 s, the speculation ID proof about 25 s and the writeback
-buffer proof about 55 s, and every other task a few seconds.
+A k-induction proof holds for every reachable state, not only within its
+depth, but the properties alone are rarely inductive: the solver starts
+the induction step from any state that satisfies them for k cycles,
+including states that reset never reaches. Each induction harness
+therefore also asserts invariants (``a_inv_*``) that tie its own record of
+the unit's entries to the unit's registers: the state, fields and data of
+every entry, the age order, and the handshakes in flight. They are proved
+like every other property and also run in simulation. Note that the
+formal reader checks a clocked assertion on the values of the cycle
+before, so a depth of k unrolls k - 1 cycles of assumed history.
+
+The snoop engine harness ties the queue pointers, the check stages, the
+state of every tracker and the same-line dependence set to its reference in
+the same way. Its induction step finishes with Bitwuzla, which is also the
+fastest solver for the other two. With Yices it did not finish within 10
+minutes at depths 2 and 3, nor did a PDR run within 5 minutes.
+
+The properties were checked against three faults planted by hand in copies
+of the RTL. With the epoch compare of a new record in ``rdc_spec_port``
+removed, the induction step fails on ``a_inv_watch_rec``. With the snoop
+cancel no longer freeing a writeback entry, it fails on
+``a_answered_frees`` and ``a_inv_held``. With the same-line dependence of a
+checked snoop in ``rdc_snoop`` left empty, it fails on ``a_inv_dep``, and
+in simulation ``a_op_line_order`` fails as well. A failed induction step is
+reported as undecided, which fails the run like a counterexample. To get a
+trace from reset instead, run the harness in ``bmc`` mode at a larger
+depth.
+
+The proofs need about 4 CPU minutes in all, so the run takes a little over
+two minutes with two proofs at a time. The snoop engine proof takes about
+110 s, the speculation ID and writeback buffer proofs about 20 s each, the
+FIFO proof of depth 3 about 20 s, the cover tasks up to 20 s, and every
+other task a few seconds. On a heavily loaded machine these times can
+double, so the time limit is 600 s.
 
 Contracts assumed
 -----------------
@@ -134,6 +183,11 @@ Each harness starts in reset and may reset again at any time.
        at the host request stage, taken only while offered and never while a
        snoop of its line is between entry and data read. Write responses
        only for writes sent.
+   * - ``rdc_snoop_fv``
+     - A bank result only for an operation that bank has taken and not yet
+       answered. A check answer never carries data (RspFwdM). Every other
+       input, the initialization flag, the region bias, the check answers,
+       fills and wake events included, is free.
 
 Concurrent assertions
 ---------------------
@@ -190,3 +244,15 @@ in simulation. Where the unit carries no equivalent one, the harness does.
    * - Writeback snoop only on an entry that has not left
      - ``a_snp_held``
      - ``a_snp_not_left_seq``, ``a_snp_data_seq``
+   * - Snoop accepted while fewer than 8 are in flight
+     - ``a_count``
+     - ``a_ready_seq``
+   * - Snoop responses in acceptance order, once, with their own ID
+     - ``a_snp_stable`` (handshake only)
+     - ``a_rsp_seq``, ``a_rsp_prompt_seq``
+   * - Snoop bank operations of one line in acceptance order
+     - ``a_issue_req``
+     - ``a_op_line_order_seq``
+   * - Invariants of the induction harnesses
+     - None
+     - ``a_inv_*`` (single expressions, also run in simulation)

@@ -9,7 +9,8 @@ cover: mode cover
 cover: depth 12
 
 [engines]
-smtbmc yices
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -DFORMAL rdc_pkg.sv rdc_rr_arb.sv rdc_spec_port.sv rdc_spec_port_fv.sv --top rdc_spec_port_fv

@@ -9,15 +9,17 @@
 set -u
 cd "$(dirname "$0")/.."
 build=build/formal
-limit=${FORMAL_TIMEOUT:-300}
+limit=${FORMAL_TIMEOUT:-600}
 mkdir -p "$build/src"
 
 # Proofs as file:task, the longest first
 proofs=(
+  rdc_snoop:prove
   rdc_spec_port:prove
   rdc_wbb:prove
   rdc_spec_port:cover
   rdc_wbb:cover
+  rdc_snoop:cover
   rdc_fifo:d4
   rdc_fifo:d3
   rdc_fifo:d1

@@ -69,8 +69,8 @@ It runs `make lint` (Verilator `-Wall` and slang on `rtl/rdc_top.f`),
 `make test` (unit and top-level tests in both simulators), `make mutants`
 (planted faults of the units whose tests pass, with equivalence proofs for
 the survivors that have one) and `make formal` (proofs of the FIFO, the
-round-robin arbiter, the speculation ID table and the writeback buffer, then
-their harnesses in the simulator) side by side. `make model` runs the
+round-robin arbiter, the speculation ID table, the writeback buffer and the
+snoop engine, then their harnesses in the simulator) side by side. `make model` runs the
 protocol models and `make synth` the full-size synthesis. The tools behind
 these targets are listed in [tools/README.rst](tools/README.rst).
 
@@ -168,9 +168,10 @@ registers and at macro pins:
   tests in both simulators, top-level tests in the four-state simulator,
   planted faults and formal proofs) passed within 12 minutes on the same
   machine, while the Verilator build was still running.
-- Coverage (line and branch, 90 %) is not set up. The speculation ID and
-  writeback buffer proofs of `make formal` are bounded (12 and 9 cycles)
-  and cover parts of their units, as [doc/formal.rst](doc/formal.rst) says.
+- Coverage (line and branch, 90 %) is not set up. The snoop engine proof
+  of `make formal` is bounded at 10 cycles, which is too short to fill its
+  queue, because its induction step did not finish. The other proofs are
+  full proofs, with limits that [doc/formal.rst](doc/formal.rst) gives.
 - Two planted faults are waived with their reasons in
   `dv/mutants/waivers.tsv`. M14 adds a queue entry that no test can reach.
   M19 reads past the last bank, which the four-state simulator reads as X
