@@ -86,6 +86,7 @@ module rdc_snoop_fv
   snp_chk_t                                    chk_now;
   logic                                        chk_issue;
   logic     [     SNOOPS-1:0]                  older_same;
+  logic     [  NUM_BANKS-1:0]                  res_taken;
 
   rdc_snoop u_dut (
       .i_clk            (i_clk),
@@ -134,13 +135,16 @@ module rdc_snoop_fv
 
   // Follow the banks' contract: a result only for an operation taken by that
   // bank and not yet answered, and a check answer never with data
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      res_taken[b] = op_out_r[i_res[b].tracker] &&
+          (line_bank(line_r[i_res[b].tracker]) == BANK_W'(b));
+    end
+  end
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_contract
     am_res_taken :
-    assume property (@(posedge i_clk)
-      !i_rst_n || !i_res_valid[b] || (op_out_r[i_res[b].tracker]
-                                      && (line_bank(
-        line_r[i_res[b].tracker]
-    ) == BANK_W'(b))));
+    assume property (@(posedge i_clk) !i_rst_n || !i_res_valid[b] || res_taken[b]);
     am_chk_no_data :
     assume property (@(posedge i_clk) i_chk[b].rsp != RSP_FWD_M);
   end

@@ -168,10 +168,10 @@ registers and at macro pins:
   tests in both simulators, top-level tests in the four-state simulator,
   planted faults and formal proofs) passed within 12 minutes on the same
   machine, while the Verilator build was still running.
-- Coverage (line and branch, 90 %) is not set up. The snoop engine proof
-  of `make formal` is bounded at 10 cycles, which is too short to fill its
-  queue, because its induction step did not finish. The other proofs are
-  full proofs, with limits that [doc/formal.rst](doc/formal.rst) gives.
+- Coverage (line and branch, 90 %) is not set up. The proofs of
+  `make formal` are full proofs, but they leave out progress (that a
+  resolved speculation ID or a retried snoop goes out at all) and the
+  units not listed in [doc/formal.rst](doc/formal.rst).
 - Two planted faults are waived with their reasons in
   `dv/mutants/waivers.tsv`. M14 adds a queue entry that no test can reach.
   M19 reads past the last bank, which the four-state simulator reads as X
