@@ -24,7 +24,7 @@ task (``rdc_fifo:d3``) to run a subset. Everything is written under
 ``build/formal/``. A proof passes only if SymbiYosys reports PASS within the
 time limit (``FORMAL_TIMEOUT``, 600 s by default). A failure, an error, an
 undecided result or a time-out fails the script. After the proofs the script
-runs the five harnesses in the simulator (``SIM_RUN`` must be set, as for the
+runs the six harnesses in the simulator (``SIM_RUN`` must be set, as for the
 unit tests), and a failed assertion or assumption there also fails it.
 ``FORMAL_JOBS`` proofs run side by side, two by default.
 
@@ -106,13 +106,31 @@ Proofs
        a retried or waiting snoop is sent again, and that a snoop waiting
        for an evict is woken.
 
-``rdc_spec_port``, ``rdc_wbb`` and ``rdc_snoop`` also have a ``cover`` task
+   * - ``rdc_own`` (full size: 256 regions)
+     - Full proof (k-induction, depth 3)
+     - One operation runs at a time: the unit is busy from the cycle after
+       a start to the done pulse, and a done pulse comes only for a running
+       operation. An operation ends within 8 cycles during which every bank
+       lets it go on (no snapshot busy, every walk done, nothing left to
+       drain), counted from the cycle after its start. The live table
+       follows each commit, a flip's region reads TO_DEVICE or TO_HOST from
+       its start and DEVICE or HOST from its done pulse, and a flip to the
+       bias a region already takes changes nothing. The bank and snoop
+       lookups read the live table inside the window and HOST outside it.
+       The walk has the kind of the operation and covers exactly the flipped
+       region or the aligned range.
+     - The failure flag. Operations started outside the register block's
+       contract.
+
+``rdc_spec_port``, ``rdc_wbb``, ``rdc_snoop`` and ``rdc_own`` also have a
+``cover`` task
 that fails unless every listed event is reached, so that the assumptions
 are seen not to rule them out. The watched ID is committed and squashed by
 step 6. An evict is taken by step 3, a snoop cancels an entry by step 4,
 and a DirtyEvict snoop reads its data and an entry frees by step 5. A bank
 operation waits behind an older snoop of its line by step 8, and an
-RspFwdM leaves by step 9. A full snoop queue and a device-memory write
+RspFwdM leaves by step 9. A flip and a range operation end by step 11. A
+full snoop queue and a device-memory write
 dropped after its fifth failed try need more cycles than these runs, so
 they are reached only in simulation.
 
@@ -147,12 +165,14 @@ reported as undecided, which fails the run like a counterexample. To get a
 trace from reset instead, run the harness in ``bmc`` mode at a larger
 depth.
 
-The proofs need about 4 CPU minutes in all, so the run takes a little over
-two minutes with two proofs at a time. The snoop engine proof takes about
-110 s, the speculation ID and writeback buffer proofs about 20 s each, the
-FIFO proof of depth 3 about 20 s, the cover tasks up to 20 s, and every
-other task a few seconds. On a heavily loaded machine these times can
-double, so the time limit is 600 s.
+The proofs and simulations need about 4 CPU minutes in all. With two proofs
+at a time the run is bound by the snoop engine proof, which takes about
+110 s of CPU time, and it took 3.5 minutes on a shared 8-core machine with a
+load of about 45. The speculation ID and writeback buffer proofs take about
+20 s each, the ownership unit proof and the FIFO proof of depth 3 about
+15 s each, the cover tasks up to 10 s, and every other task a few seconds.
+On a heavily loaded machine these times can double, so the time limit is
+600 s.
 
 Contracts assumed
 -----------------
@@ -183,6 +203,10 @@ Each harness starts in reset and may reset again at any time.
        at the host request stage, taken only while offered and never while a
        snoop of its line is between entry and data read. Write responses
        only for writes sent.
+   * - ``rdc_own_fv``
+     - Commits only while the unit is idle, a start only with a commit, and
+       range sizes from one line to the whole address space. The bank
+       signals and write errors are free.
    * - ``rdc_snoop_fv``
      - A bank result only for an operation that bank has taken and not yet
        answered. A check answer never carries data (RspFwdM). Every other
@@ -253,6 +277,14 @@ in simulation. Where the unit carries no equivalent one, the harness does.
    * - Snoop bank operations of one line in acceptance order
      - ``a_issue_req``
      - ``a_op_line_order_seq``
+   * - Ownership operations one at a time, ending within the bound
+     - ``a_start_idle``, ``a_done_one_cycle``, ``a_done_busy``
+     - ``a_busy_seq``, ``a_idle_seq``, ``a_done_seq``, ``a_progress``
+       (single expression, also run in simulation)
+   * - Ownership live table and lookups
+     - ``a_live_table_follows_commit``, ``a_flip_state``,
+       ``a_flip_state_host``
+     - ``a_table_seq``, ``a_table``, ``a_bank_bias``, ``a_snp_bias``
    * - Invariants of the induction harnesses
      - None
      - ``a_inv_*`` (single expressions, also run in simulation)

@@ -17,9 +17,11 @@ proofs=(
   rdc_snoop:prove
   rdc_spec_port:prove
   rdc_wbb:prove
+  rdc_own:prove
   rdc_spec_port:cover
   rdc_wbb:cover
   rdc_snoop:cover
+  rdc_own:cover
   rdc_fifo:d4
   rdc_fifo:d3
   rdc_fifo:d1

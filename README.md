@@ -69,8 +69,9 @@ It runs `make lint` (Verilator `-Wall` and slang on `rtl/rdc_top.f`),
 `make test` (unit and top-level tests in both simulators), `make mutants`
 (planted faults of the units whose tests pass, with equivalence proofs for
 the survivors that have one) and `make formal` (proofs of the FIFO, the
-round-robin arbiter, the speculation ID table, the writeback buffer and the
-snoop engine, then their harnesses in the simulator) side by side. `make model` runs the
+round-robin arbiter, the speculation ID table, the writeback buffer, the
+snoop engine and the ownership unit, then their harnesses in the simulator)
+side by side. `make model` runs the
 protocol models and `make synth` the full-size synthesis. The tools behind
 these targets are listed in [tools/README.rst](tools/README.rst).
 
