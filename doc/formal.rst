@@ -110,9 +110,9 @@ Proofs
      - Full proof (k-induction, depth 3)
      - One operation runs at a time: the unit is busy from the cycle after
        a start to the done pulse, and a done pulse comes only for a running
-       operation. An operation ends within 8 cycles during which every bank
-       lets it go on (no snapshot busy, every walk done, nothing left to
-       drain), counted from the cycle after its start. The live table
+       operation. An operation ends within any 8 cycles in a row in which
+       every bank lets it go on (no snapshot busy, every walk done, nothing
+       left to drain). The live table
        follows each commit, a flip's region reads TO_DEVICE or TO_HOST from
        its start and DEVICE or HOST from its done pulse, and a flip to the
        bias a region already takes changes nothing. The bank and snoop

@@ -53,7 +53,6 @@ module rdc_own_fv
   logic      [      RUN_W-1:0] run_r;
 
   logic                        real_flip;
-  logic                        cmd_walks;
   walk_op_e                    cmd_op;
   logic      [LINE_ADDR_W-1:0] cmd_mask;
   logic                        banks_clear;
@@ -118,7 +117,6 @@ module rdc_own_fv
     end else if (i_op_cmd.range_op == 2'd2) begin
       cmd_op = WALK_INVAL;
     end
-    cmd_walks = cmd_op != WALK_NONE;
     for (int i = 0; i < LINE_ADDR_W; i++) begin
       cmd_mask[i] = i_op_cmd.flip ? (i >= REGION_LSB) : ((i + LINE_OFFSET_W) >= int'(i_op_cmd.log2));
     end
