@@ -130,9 +130,9 @@ step 6. An evict is taken by step 3, a snoop cancels an entry by step 4,
 and a DirtyEvict snoop reads its data and an entry frees by step 5. A bank
 operation waits behind an older snoop of its line by step 8, and an
 RspFwdM leaves by step 9. A flip and a range operation end by step 11. A
-full snoop queue and a device-memory write
-dropped after its fifth failed try need more cycles than these runs, so
-they are reached only in simulation.
+full snoop queue and a device-memory write dropped after its fifth failed
+try need more cycles than these runs, so they are reached only in
+simulation.
 
 Induction
 ---------
@@ -154,16 +154,19 @@ the same way. Its induction step finishes with Bitwuzla, which is also the
 fastest solver for the other two. With Yices it did not finish within 10
 minutes at depths 2 and 3, nor did a PDR run within 5 minutes.
 
-The properties were checked against three faults planted by hand in copies
+The properties were checked against five faults planted by hand in copies
 of the RTL. With the epoch compare of a new record in ``rdc_spec_port``
 removed, the induction step fails on ``a_inv_watch_rec``. With the snoop
 cancel no longer freeing a writeback entry, it fails on
 ``a_answered_frees`` and ``a_inv_held``. With the same-line dependence of a
 checked snoop in ``rdc_snoop`` left empty, it fails on ``a_inv_dep``, and
-in simulation ``a_op_line_order`` fails as well. A failed induction step is
-reported as undecided, which fails the run like a counterexample. To get a
-trace from reset instead, run the harness in ``bmc`` mode at a larger
-depth.
+in simulation ``a_op_line_order`` fails as well. With the transitional
+state of a flip no longer written in ``rdc_own``, it fails on ``a_table``,
+and with the drain of a device-to-host flip also waiting for a write error
+to clear, on ``a_inv_run``, the invariant form of ``a_progress``. A failed
+induction step is reported as undecided, which fails the run like a
+counterexample. To get a trace from reset instead, set the task's mode to
+``bmc`` and raise its depth.
 
 The proofs and simulations need about 4 CPU minutes in all. With two proofs
 at a time the run is bound by the snoop engine proof, which takes about
