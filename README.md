@@ -69,8 +69,9 @@ It runs `make lint` (Verilator `-Wall` and slang on `rtl/rdc_top.f`),
 `make test` (unit and top-level tests in both simulators), `make mutants`
 (planted faults of the units whose tests pass, with equivalence proofs for
 the survivors that have one) and `make formal` (proofs of the FIFO, the
-round-robin arbiter, the speculation ID table and the writeback buffer, then
-their harnesses in the simulator) side by side. `make model` runs the
+round-robin arbiter, the speculation ID table, the writeback buffer, the
+snoop engine and the ownership unit, then their harnesses in the simulator)
+side by side. `make model` runs the
 protocol models and `make synth` the full-size synthesis. The tools behind
 these targets are listed in [tools/README.rst](tools/README.rst).
 
@@ -168,9 +169,10 @@ registers and at macro pins:
   tests in both simulators, top-level tests in the four-state simulator,
   planted faults and formal proofs) passed within 12 minutes on the same
   machine, while the Verilator build was still running.
-- Coverage (line and branch, 90 %) is not set up. The speculation ID and
-  writeback buffer proofs of `make formal` are bounded (12 and 9 cycles)
-  and cover parts of their units, as [doc/formal.rst](doc/formal.rst) says.
+- Coverage (line and branch, 90 %) is not set up. The proofs of
+  `make formal` are full proofs, but they leave out progress (that a
+  resolved speculation ID or a retried snoop goes out at all) and the
+  units not listed in [doc/formal.rst](doc/formal.rst).
 - Two planted faults are waived with their reasons in
   `dv/mutants/waivers.tsv`. M14 adds a queue entry that no test can reach.
   M19 reads past the last bank, which the four-state simulator reads as X
