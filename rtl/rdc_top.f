@@ -7,10 +7,14 @@ rtl/rdc_port_queue.sv
 rtl/rdc_port_resp.sv
 rtl/rdc_port.sv
 rtl/rdc_dispatch.sv
+rtl/rdc_tag_bank_pkg.sv
 rtl/rdc_tag_bank_decide.sv
 rtl/rdc_tag_bank_victim.sv
 rtl/rdc_tag_bank_array.sv
 rtl/rdc_tag_bank_walk.sv
+rtl/rdc_tag_bank_lookup.sv
+rtl/rdc_tag_bank_resolve.sv
+rtl/rdc_tag_bank_result.sv
 rtl/rdc_tag_bank.sv
 rtl/rdc_data_bank.sv
 rtl/rdc_mshr_pkg.sv

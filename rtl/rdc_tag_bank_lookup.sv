@@ -1,0 +1,315 @@
+// Issue and tag read of the tag pipeline
+
+module rdc_tag_bank_lookup
+  import rdc_pkg::*;
+  import rdc_tag_bank_pkg::*;
+#(
+    parameter logic [BANK_W-1:0] BANK = '0
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    output logic                               o_init_done,
+    input  logic [NUM_PARTS-1:0][NUM_WAYS-1:0] i_way_mask,
+
+    // Port requests, fills and snoops
+    input  logic                   i_req_valid,
+    input  bank_req_t              i_req,
+    output logic                   o_req_ready,
+    input  wdata_t                 i_wdata,
+    input  logic                   i_fill_valid,
+    input  fill_t                  i_fill,
+    input  logic      [DATA_W-1:0] i_fill_data,
+    output logic                   o_fill_ready,
+    input  logic                   i_snp_valid,
+    input  snp_op_t                i_snp,
+    output logic                   o_snp_ready,
+
+    // Ownership walk
+    input  logic                          i_walk_want,
+    input  logic                          i_walk_force,
+    input  logic        [BANK_LINE_W-1:0] i_walk_line,
+    output logic                          o_take_walk,
+    input  walk_phase_e                   i_walk_phase,
+    input  logic                          i_walk_hold_done,
+
+    // Region bias and lookups in the other units
+    output logic  [LINE_ADDR_W-1:0] o_bias_line,
+    input  bias_e                   i_bias,
+    output logic  [BANK_LINE_W-1:0] o_cam_line,
+    output logic  [      SET_W-1:0] o_rsv_set,
+    output logic  [BANK_LINE_W-1:0] o_wbb_cam_line,
+
+    // Op in C2
+    output logic                    o_c2_valid,
+    output op_t                     o_c2_op,
+    output logic     [NUM_WAYS-1:0] o_c2_mask,
+    output tag_row_t                o_c2_row,
+    output logic     [NUM_WAYS-1:0] o_c2_hit,
+    output logic     [   WAY_W-1:0] o_c2_hit_way,
+    output wdata_t                  o_c2_wdata,
+    output logic                    o_c2_hold,
+    output logic                    o_c2_urgent,
+    output logic                    o_c2_seq_a,
+    output logic                    o_c2_leq_a,
+    output logic                    o_c2_seq_b,
+    output logic                    o_c2_leq_b,
+
+    // Op in C3, and the tag row write of the op in C4
+    input logic       [BANK_LINE_W-1:0] i_c3_line,
+    input logic                         i_c4_slot,
+    input logic                         i_c4_tag_we,
+    input logic       [      SET_W-1:0] i_c4_set,
+    input tag_row_t                     i_c4_row,
+    input logic       [      WAY_W-1:0] i_c4_tag_way,
+    input tag_entry_t                   i_c4_tag_entry
+);
+
+  // Reset walk
+  logic                    init_r;
+  logic     [   SET_W-1:0] init_set_r;
+
+  // Issue (C1)
+  logic                    slot_busy;
+  logic                    take_fill;
+  logic                    take_snp;
+  logic                    take_req;
+  logic                    take_walk;
+  logic                    issue;
+  op_t                     c1_op;
+
+  // Tag SRAM
+  logic                    tag_ce;
+  logic                    tag_we;
+  logic     [   SET_W-1:0] tag_addr;
+  tag_row_t                tag_wrow;
+  tag_row_t                tag_rrow;
+
+  // Tag read and compare (C2)
+  logic                    c2_valid_r;
+  op_t                     c2_op_r;
+  logic     [  DATA_W-1:0] c2_fill_data_r;
+  logic     [NUM_WAYS-1:0] c2_hit;
+  logic     [   WAY_W-1:0] c2_hit_way;
+  wdata_t                  c2_wdata;
+  logic                    c2_seq_a_r;
+  logic                    c2_leq_a_r;
+  logic                    c2_seq_b_r;
+  logic                    c2_leq_b_r;
+  logic     [NUM_WAYS-1:0] c2_mask_r;
+  logic                    c2_hold;
+  logic                    c2_urgent;
+
+  // ---------------------------------------------------------------------------
+  // Reset walk
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_r     <= 1'b1;
+      init_set_r <= '0;
+    end else if (init_r) begin
+      init_set_r <= init_set_r + 1'b1;
+      if (init_set_r == SET_W'(NUM_SETS - 1)) begin
+        init_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_init_done = !init_r;
+
+  // ---------------------------------------------------------------------------
+  // C1: issue
+  // ---------------------------------------------------------------------------
+
+  // An op in C4 that writes its tag row, or whose RMW writes the data array in
+  // C6, takes this cycle's issue slot. Both flags are registered.
+  assign slot_busy = i_c4_slot;
+
+  // A walk op takes an idle slot, or goes ahead of port requests once forced
+  assign o_fill_ready = !init_r && !slot_busy;
+  assign o_snp_ready = !init_r && !slot_busy && !i_fill_valid;
+  assign o_req_ready = !init_r && !slot_busy && !i_fill_valid && !i_snp_valid && !i_walk_force;
+
+  assign take_fill = i_fill_valid && o_fill_ready;
+  assign take_snp = i_snp_valid && o_snp_ready;
+  assign take_req = i_req_valid && o_req_ready;
+  assign take_walk    = i_walk_want && !init_r && !slot_busy && !i_fill_valid && !i_snp_valid &&
+                        !i_req_valid;
+  assign issue = take_fill || take_snp || take_req || take_walk;
+  assign o_take_walk = take_walk;
+
+  // Select fill, snoop, walk or port request
+  always_comb begin
+    c1_op = '0;
+    if (i_fill_valid) begin
+      c1_op.kind     = OP_FILL;
+      c1_op.line     = {i_fill.tag, i_fill.set};
+      c1_op.mshr     = i_fill.idx;
+      c1_op.way      = i_fill.way;
+      c1_op.state    = i_fill.state;
+      c1_op.device   = i_fill.device;
+      c1_op.tag_only = i_fill.tag_only;
+    end else if (i_snp_valid) begin
+      c1_op.kind    = OP_SNOOP;
+      c1_op.line    = i_snp.line[LINE_ADDR_W-1:BANK_W];
+      c1_op.tracker = i_snp.tracker;
+      c1_op.snp     = i_snp.op;
+    end else if (take_walk) begin
+      c1_op.kind = OP_WALK;
+      c1_op.line = i_walk_line;
+    end else begin
+      c1_op.kind  = OP_PORT;
+      c1_op.line  = i_req.line[LINE_ADDR_W-1:BANK_W];
+      c1_op.port  = i_req.port;
+      c1_op.slot  = i_req.slot;
+      c1_op.write = i_req.write;
+    end
+  end
+
+  // Tag SRAM port: walk, C4 row write, or C1 read
+  always_comb begin
+    tag_ce = issue;
+    tag_we = 1'b0;
+    tag_addr = c1_op.line[SET_W-1:0];
+    tag_wrow = i_c4_row;
+    tag_wrow[i_c4_tag_way] = i_c4_tag_entry;
+    if (init_r) begin
+      tag_ce   = 1'b1;
+      tag_we   = 1'b1;
+      tag_addr = init_set_r;
+      tag_wrow = '0;
+    end else if (i_c4_tag_we) begin
+      tag_ce   = 1'b1;
+      tag_we   = 1'b1;
+      tag_addr = i_c4_set;
+    end
+  end
+
+  rdc_sram_sp #(
+      .ROWS (NUM_SETS),
+      .WIDTH(TAG_ROW_W)
+  ) u_tag_sram (
+      .i_clk  (i_clk),
+      .i_ce   (tag_ce),
+      .i_we   (tag_we),
+      .i_addr (tag_addr),
+      .i_wdata(tag_wrow),
+      .o_rdata(tag_rrow)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c2_valid_r <= 1'b0;
+    end else begin
+      c2_valid_r <= issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      c2_op_r <= c1_op;
+      c2_mask_r <= i_way_mask[i_req.part];
+      // Compare with the ops that will be in C3 and C4 when this one is in C2
+      c2_seq_a_r <= c1_op.line[SET_W-1:0] == c2_op_r.line[SET_W-1:0];
+      c2_leq_a_r <= c1_op.line == c2_op_r.line;
+      c2_seq_b_r <= c1_op.line[SET_W-1:0] == i_c3_line[SET_W-1:0];
+      c2_leq_b_r <= c1_op.line == i_c3_line;
+    end
+    if (take_fill) begin
+      c2_fill_data_r <= i_fill_data;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // C2: tag compare and lookups in the other units
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      c2_hit[w] = (tag_rrow[w].state != LINE_I) &&
+                  (tag_rrow[w].tag == c2_op_r.line[BANK_LINE_W-1:SET_W]);
+    end
+  end
+
+  always_comb begin
+    c2_hit_way = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (c2_hit[w]) begin
+        c2_hit_way = WAY_W'(w);
+      end
+    end
+  end
+
+  assign o_cam_line = c2_op_r.line;
+  assign o_rsv_set = c2_op_r.line[SET_W-1:0];
+  assign o_wbb_cam_line = c2_op_r.line;
+  assign o_bias_line = {c2_op_r.line, BANK};
+
+  // Holds: the device-to-host flip holds its region until the set is done,
+  // the host-to-device flip holds it while misses drain
+  assign c2_hold = ((i_bias == BIAS_TO_HOST) &&
+                    ((i_walk_phase != PHASE_WALK) || !i_walk_hold_done)) ||
+                   ((i_bias == BIAS_TO_DEVICE) &&
+                    ((i_walk_phase == PHASE_SNAP) || (i_walk_phase == PHASE_DRAIN)));
+  assign c2_urgent = (i_bias == BIAS_TO_HOST) && (i_walk_phase == PHASE_WALK) && !i_walk_hold_done;
+
+  // Fill data rides the write-data path
+  always_comb begin
+    c2_wdata = i_wdata;
+    if (c2_op_r.kind == OP_FILL) begin
+      c2_wdata.data = c2_fill_data_r;
+      c2_wdata.strb = '1;
+    end else if (!c2_op_r.write) begin
+      c2_wdata.strb = '0;
+    end
+  end
+
+  assign o_c2_valid   = c2_valid_r;
+  assign o_c2_op      = c2_op_r;
+  assign o_c2_mask    = c2_mask_r;
+  assign o_c2_row     = tag_rrow;
+  assign o_c2_hit     = c2_hit;
+  assign o_c2_hit_way = c2_hit_way;
+  assign o_c2_wdata   = c2_wdata;
+  assign o_c2_hold    = c2_hold;
+  assign o_c2_urgent  = c2_urgent;
+  assign o_c2_seq_a   = c2_seq_a_r;
+  assign o_c2_leq_a   = c2_leq_a_r;
+  assign o_c2_seq_b   = c2_seq_b_r;
+  assign o_c2_leq_b   = c2_leq_b_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Handshakes
+  a_req_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> o_req_ready);
+  a_req_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_valid |-> line_bank(
+      i_req.line
+  ) == BANK);
+  a_fill_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_fill_valid && !o_fill_ready |=> i_fill_valid && $stable(
+      i_fill
+  ));
+  a_snp_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_snp_valid && !o_snp_ready |=> i_snp_valid && $stable(
+      i_snp
+  ));
+  a_snp_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_valid |-> line_bank(
+      i_snp.line
+  ) == BANK);
+  a_no_issue_in_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) init_r |-> !issue);
+
+  // One tag SRAM access per cycle
+  a_tag_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_c4_tag_we |-> !issue);
+`endif
+
+endmodule

@@ -1,0 +1,660 @@
+// Decision and in-flight bypass of the tag pipeline
+
+module rdc_tag_bank_resolve
+  import rdc_pkg::*;
+  import rdc_tag_bank_pkg::*;
+#(
+    parameter logic [BANK_W-1:0] BANK = '0
+) (
+    input logic                               i_clk,
+    input logic                               i_rst_n,
+    input logic [NUM_PARTS-1:0][NUM_WAYS-1:0] i_way_mask,
+
+    // Op in C2 and its lookups in the other units
+    input  logic                     i_c2_valid,
+    input  op_t                      i_c2_op,
+    input  logic      [NUM_WAYS-1:0] i_c2_mask,
+    input  tag_row_t                 i_c2_row,
+    input  logic      [NUM_WAYS-1:0] i_c2_hit,
+    input  logic      [   WAY_W-1:0] i_c2_hit_way,
+    input  wdata_t                   i_c2_wdata,
+    input  logic                     i_c2_hold,
+    input  logic                     i_c2_urgent,
+    input  logic                     i_c2_seq_a,
+    input  logic                     i_c2_leq_a,
+    input  logic                     i_c2_seq_b,
+    input  logic                     i_c2_leq_b,
+    input  logic      [NUM_WAYS-1:0] i_c2_eligible,
+    input  logic      [NUM_WAYS-1:0] i_c2_row_valid,
+    output logic      [   WAY_W-1:0] o_c2_vic_way,
+    // The write, upgrade, poisoned and device status do not change a decision
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mshr_cam_t                i_cam,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [NUM_WAYS-1:0] i_rsv_ways,
+    input  wbb_cam_t                 i_wbb_cam,
+    input  bias_e                    i_bias,
+
+    // Data-array way read for the op
+    input logic [WAY_W-1:0] i_read_way,
+    input logic             i_direct_write,
+    input logic [WAY_W-1:0] i_walk_way,
+    input logic             i_walk_found,
+
+    // Free entries of the miss tracker and writeback buffer
+    input logic              i_mshr_free_avail,
+    input logic [MSHR_W-1:0] i_mshr_free_idx,
+    input logic              i_wbb_free_avail,
+    input logic [ WBB_W-1:0] i_wbb_free_idx,
+
+    // Ownership walk
+    input  walk_phase_e                   i_walk_phase,
+    input  logic        [LINE_ADDR_W-1:0] i_walk_base,
+    input  logic        [LINE_ADDR_W-1:0] i_walk_mask,
+    input  logic                          i_walk_set,
+    input  walk_op_e                      i_walk_op,
+    input  logic                          i_walk_mshr_avail,
+    input  logic                          i_walk_wbb_avail,
+    input  logic                          i_line_match,
+    output logic                          o_c4_walk,
+    output logic                          o_c4_walk_advance,
+    output logic                          o_c4_line_match,
+
+    // Op in C3
+    output logic   o_c3_valid,
+    output op_t    o_c3_op,
+    output logic   o_c3_urgent,
+    output wdata_t o_c3_wdata,
+
+    // Decision for the result stages
+    output logic                  o_res_valid,
+    output bank_res_t             o_res,
+    output logic                  o_data_en,
+    output logic                  o_data_we,
+    output logic      [WAY_W-1:0] o_data_way,
+    output logic                  o_data_rd,
+    output logic                  o_byp_c5,
+    output logic                  o_byp_c6,
+    output logic                  o_vict_data,
+    output logic                  o_snp_res_valid,
+    output snp_res_t              o_snp_res,
+    output logic                  o_snp_wbb_data,
+    output logic                  o_fill_done,
+    output bank_evt_t             o_evt,
+
+    // Writeback-buffer snoop action
+    output logic                o_wbb_snp_valid,
+    output logic    [WBB_W-1:0] o_wbb_snp_idx,
+    output snp_op_e             o_wbb_snp_op,
+
+    // Tag row write, commands and victim of the op in C4
+    output logic                   o_c4_slot,
+    output logic                   o_c4_tag_we,
+    output logic       [SET_W-1:0] o_c4_set,
+    output tag_row_t               o_c4_row,
+    output logic       [WAY_W-1:0] o_c4_tag_way,
+    output tag_entry_t             o_c4_tag_entry,
+    output logic                   o_c4_rmw,
+    output logic       [WAY_W-1:0] o_c4_data_way,
+    output logic                   o_c4_cmd_valid,
+    output mshr_cmd_t              o_c4_cmd,
+    output logic                   o_c4_vict_valid,
+    output vict_t                  o_c4_vict,
+
+    // Merge write of the op in C5, and the victim whose data leaves in C5
+    output logic             o_c5_rmw,
+    output logic [SET_W-1:0] o_c5_set,
+    output logic [WAY_W-1:0] o_c5_data_way,
+    output logic [WBB_W-1:0] o_c5_vict_idx,
+    output logic             o_c6_rmw
+);
+
+  // Ownership walk
+  logic                                     walk_blocked;
+  logic                                     walk_mshr_ok;
+  logic                                     walk_wbb_ok;
+  logic                                     dec_walk_advance;
+  logic                                     c4_walk_r;
+  logic                                     c4_walk_advance_r;
+  logic                                     c4_line_match_r;
+  logic                                     c5_walk_alloc_r;
+  logic                                     c5_walk_vict_r;
+
+  // Decide (C3)
+  logic                                     c3_valid_r;
+  op_t                                      c3_op_r;
+  tag_row_t                                 c3_row_r;
+  logic       [ NUM_WAYS-1:0]               c3_hit_r;
+  logic       [    WAY_W-1:0]               c3_hit_way_r;
+  logic                                     c3_mshr_hit_r;
+  logic       [   MSHR_W-1:0]               c3_mshr_idx_r;
+  logic                                     c3_merge_blocked_r;
+  logic       [ NUM_WAYS-1:0]               c3_rsv_r;
+  wbb_cam_t                                 c3_wbb_r;
+  bias_e                                    c3_bias_r;
+  logic                                     c3_hold_r;
+  logic                                     c3_urgent_r;
+  logic                                     c3_mshr_walk_r;
+  logic       [ NUM_WAYS-1:0]               c3_mask_r;
+  logic       [NUM_PARTS-1:0][NUM_WAYS-1:0] mask_last_r;
+  logic                                     mask_chg_r;
+  logic                                     mask_moved;
+  logic                                     vic_read_ok;
+  logic                                     c3_seq_a_r;
+  logic                                     c3_leq_a_r;
+  logic                                     c3_seq_b_r;
+  logic                                     c3_leq_b_r;
+  wdata_t                                   c3_wdata_r;
+  logic                                     a_tag;
+  logic                                     b_tag;
+  tag_row_t                                 row;
+  logic       [ NUM_WAYS-1:0]               hit_b;
+  logic       [ NUM_WAYS-1:0]               hit;
+  logic                                     hit_any;
+  logic       [    WAY_W-1:0]               hit_way;
+  logic                                     own_a_mshr;
+  logic                                     own_b_mshr;
+  logic                                     own_mshr;
+  logic       [   MSHR_W-1:0]               own_mshr_idx;
+  logic                                     own_a_wbb;
+  logic                                     own_b_wbb;
+  logic                                     own_wbb;
+  logic       [    WBB_W-1:0]               own_wbb_idx;
+  logic                                     mshr_stale;
+  logic                                     mshr_free;
+  logic                                     wbb_stale;
+  logic                                     wbb_free;
+  logic       [ NUM_WAYS-1:0]               rsv;
+  logic       [ NUM_WAYS-1:0]               row_valid;
+  logic       [ NUM_WAYS-1:0]               eligible;
+  logic                                     vic_found;
+  logic       [    WAY_W-1:0]               vic_way;
+  logic                                     a_rmw;
+  logic                                     b_rmw;
+  logic                                     rmw_pending;
+  tag_entry_t                               fill_entry;
+
+  // Decision
+  logic                                     dec_tag_we;
+  logic       [    WAY_W-1:0]               dec_tag_way;
+  tag_entry_t                               dec_tag_entry;
+  logic                                     dec_data_en;
+  logic                                     dec_data_we;
+  logic       [    WAY_W-1:0]               dec_data_way;
+  logic                                     dec_rmw;
+  logic                                     dec_cmd_valid;
+  mshr_cmd_t                                dec_cmd;
+  logic                                     dec_vict_valid;
+  vict_t                                    dec_vict;
+  logic                                     dec_res_valid;
+  bank_res_t                                dec_res;
+  logic                                     dec_touch;
+  logic       [    WAY_W-1:0]               dec_touch_way;
+
+  // Tag write, commands and victims in flight (C4, C5)
+  logic                                     c4_slot_r;
+  logic                                     c4_tag_we_r;
+  logic       [    SET_W-1:0]               c4_set_r;
+  tag_row_t                                 c4_row_r;
+  logic       [    WAY_W-1:0]               c4_tag_way_r;
+  tag_entry_t                               c4_tag_entry_r;
+  logic                                     c4_rmw_r;
+  logic       [    WAY_W-1:0]               c4_data_way_r;
+  logic                                     c4_cmd_valid_r;
+  mshr_cmd_t                                c4_cmd_r;
+  logic                                     c4_vict_valid_r;
+  vict_t                                    c4_vict_r;
+  logic                                     c5_tag_we_r;
+  logic       [    WAY_W-1:0]               c5_tag_way_r;
+  tag_entry_t                               c5_tag_entry_r;
+  logic                                     c5_rmw_r;
+  logic       [    WAY_W-1:0]               c5_data_way_r;
+  logic       [    SET_W-1:0]               c5_set_r;
+  logic                                     c5_cmd_valid_r;
+  logic                                     c5_alloc_r;
+  logic       [   MSHR_W-1:0]               c5_cmd_idx_r;
+  logic       [    WAY_W-1:0]               c5_cmd_way_r;
+  logic                                     c5_vict_valid_r;
+  logic       [    WBB_W-1:0]               c5_vict_idx_r;
+  logic                                     c6_rmw_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c3_valid_r <= 1'b0;
+    end else begin
+      c3_valid_r <= i_c2_valid;
+    end
+  end
+
+  // Stage registers, with same-set and same-line flags against the two ops ahead
+  always_ff @(posedge i_clk) begin
+    c3_op_r <= i_c2_op;
+    c3_mask_r <= i_c2_mask;
+    c3_row_r <= i_c2_row;
+    c3_hit_r <= i_c2_hit;
+    c3_hit_way_r <= i_c2_hit_way;
+    c3_mshr_hit_r <= i_cam.hit;
+    c3_mshr_idx_r <= i_cam.idx;
+    c3_merge_blocked_r <= i_cam.full ||
+                          (i_cam.spec_full[i_c2_op.port] && i_cam.has_data && !i_cam.go);
+    c3_rsv_r <= i_rsv_ways;
+    c3_wbb_r <= i_wbb_cam;
+    c3_bias_r <= i_bias;
+    c3_hold_r <= i_c2_hold;
+    c3_urgent_r <= i_c2_urgent;
+    c3_mshr_walk_r <= i_cam.walk;
+    c3_seq_a_r <= i_c2_seq_a;
+    c3_leq_a_r <= i_c2_leq_a;
+    c3_seq_b_r <= i_c2_seq_b;
+    c3_leq_b_r <= i_c2_leq_b;
+    c3_wdata_r <= i_c2_wdata;
+  end
+
+  assign o_c3_valid  = c3_valid_r;
+  assign o_c3_op     = c3_op_r;
+  assign o_c3_urgent = c3_urgent_r;
+  assign o_c3_wdata  = c3_wdata_r;
+
+  // ---------------------------------------------------------------------------
+  // C3: bypass of the ops ahead
+  // ---------------------------------------------------------------------------
+
+  // Apply the tag writes of the ops in C4 (a) and C5 (b), older first. Each
+  // writer changes one way, and a non-invalid entry it writes always holds its
+  // own line, so a same-line flag from C2 gives the hit.
+  assign a_tag       = c4_tag_we_r && c3_seq_a_r;
+  assign b_tag       = c5_tag_we_r && c3_seq_b_r;
+
+  always_comb begin
+    row   = c3_row_r;
+    hit_b = c3_hit_r;
+    if (b_tag) begin
+      row[c5_tag_way_r]   = c5_tag_entry_r;
+      hit_b[c5_tag_way_r] = c3_leq_b_r && (c5_tag_entry_r.state != LINE_I);
+    end
+    hit = hit_b;
+    if (a_tag) begin
+      row[c4_tag_way_r] = c4_tag_entry_r;
+      hit[c4_tag_way_r] = c3_leq_a_r && (c4_tag_entry_r.state != LINE_I);
+    end
+  end
+
+  assign hit_any = |hit;
+
+  always_comb begin
+    hit_way = c3_hit_way_r;
+    if (a_tag && hit[c4_tag_way_r]) begin
+      hit_way = c4_tag_way_r;
+    end else if (b_tag && hit[c5_tag_way_r]) begin
+      hit_way = c5_tag_way_r;
+    end
+  end
+
+  // Own MSHR commands not yet in the lookup
+  assign own_a_mshr = c4_cmd_valid_r && c3_leq_a_r;
+  assign own_b_mshr = c5_cmd_valid_r && c3_leq_b_r;
+  assign own_mshr = own_a_mshr || own_b_mshr;
+  assign own_mshr_idx = own_a_mshr ? c4_cmd_r.idx : c5_cmd_idx_r;
+
+  // Own victims not yet in the buffer lookup: this line sat in the victim way
+  assign own_a_wbb = c4_vict_valid_r && c3_seq_a_r && hit_b[c4_tag_way_r];
+  assign own_b_wbb = c5_vict_valid_r && c3_seq_b_r && c3_hit_r[c5_tag_way_r];
+  assign own_wbb = own_a_wbb || own_b_wbb;
+  assign own_wbb_idx = own_a_wbb ? c4_vict_r.idx : c5_vict_idx_r;
+
+  // Free entries; the C4 op's allocation may not have left the free index yet
+  assign mshr_stale = c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC) &&
+                      (c4_cmd_r.idx == i_mshr_free_idx);
+  assign mshr_free = i_mshr_free_avail && !mshr_stale;
+  assign wbb_stale = c4_vict_valid_r && (c4_vict_r.idx == i_wbb_free_idx);
+  assign wbb_free = i_wbb_free_avail && !wbb_stale;
+
+  // Reserved ways, own in-flight allocations included. A walker miss that is
+  // not an upgrade reserves no way.
+  always_comb begin
+    rsv = c3_rsv_r;
+    if (c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC) && (!c4_cmd_r.walk || c4_cmd_r.upgrade) &&
+        c3_seq_a_r) begin
+      rsv[c4_cmd_r.way] = 1'b1;
+    end
+    if (c5_alloc_r && c3_seq_b_r) begin
+      rsv[c5_cmd_way_r] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      row_valid[w] = row[w].state != LINE_I;
+    end
+  end
+
+  // The mask was taken at issue. A commit that has changed it since replays
+  // the miss, so every victim is chosen under the live mask.
+  assign mask_moved = (i_way_mask != mask_last_r) || mask_chg_r;
+  assign eligible   = c3_mask_r & ~rsv;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mask_last_r <= '0;
+      mask_chg_r  <= 1'b1;
+    end else begin
+      mask_last_r <= i_way_mask;
+      mask_chg_r  <= i_way_mask != mask_last_r;
+    end
+  end
+
+  // Set walk: the way was picked in C2 with the op in C5 applied. The op in
+  // C4 may have changed the set since, so the set is walked again.
+  assign walk_blocked = c3_seq_a_r &&
+                        (c4_tag_we_r || (c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC)));
+
+  // Walker quota, counting the walker's own commands not yet seen by the units
+  assign walk_mshr_ok = i_walk_mshr_avail && !(c4_cmd_valid_r && c4_cmd_r.walk) && !c5_walk_alloc_r;
+  assign walk_wbb_ok = i_walk_wbb_avail && !(c4_vict_valid_r && c4_vict_r.walk) && !c5_walk_vict_r;
+
+  rdc_tag_bank_victim u_victim (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_set          (c3_op_r.line[SET_W-1:0]),
+      .i_next_set     (i_c2_op.line[SET_W-1:0]),
+      .i_eligible     (eligible),
+      .i_valid        (row_valid),
+      .o_found        (vic_found),
+      .o_way          (vic_way),
+      .i_next_eligible(i_c2_eligible),
+      .i_next_valid   (i_c2_row_valid),
+      .o_next_way     (o_c2_vic_way),
+      .i_touch        (dec_touch),
+      .i_touch_way    (dec_touch_way)
+  );
+
+  // Pending RMW writes of the ops in C4 and C5
+  assign a_rmw = c4_rmw_r && c3_seq_a_r;
+  assign b_rmw = c5_rmw_r && c3_seq_b_r;
+  assign rmw_pending = (a_rmw && (c4_data_way_r == hit_way)) ||
+                       (b_rmw && (c5_data_way_r == hit_way));
+
+  assign fill_entry = '{
+          pad: '0,
+          device: c3_op_r.device,
+          state: c3_op_r.state,
+          tag: c3_op_r.line[BANK_LINE_W-1:SET_W]
+      };
+
+  // The way read in C3 must be the one the decision uses
+  assign vic_read_ok = vic_way == i_read_way;
+
+  // ---------------------------------------------------------------------------
+  // C3: decide
+  // ---------------------------------------------------------------------------
+
+  rdc_tag_bank_decide u_decide (
+      .i_port_op      (c3_valid_r && (c3_op_r.kind == OP_PORT)),
+      .i_fill_op      (c3_valid_r && (c3_op_r.kind == OP_FILL)),
+      .i_snp_op       (c3_valid_r && (c3_op_r.kind == OP_SNOOP)),
+      .i_walk_op      (c3_valid_r && (c3_op_r.kind == OP_WALK)),
+      .i_line         (c3_op_r.line),
+      .i_port         (c3_op_r.port),
+      .i_slot         (c3_op_r.slot),
+      .i_write        (c3_op_r.write),
+      .i_strb         (c3_wdata_r.strb),
+      .i_snp          (c3_op_r.snp),
+      .i_tracker      (c3_op_r.tracker),
+      .i_fill_way     (c3_op_r.way),
+      .i_fill_entry   (fill_entry),
+      .i_fill_tag_only(c3_op_r.tag_only),
+      .i_row          (row),
+      .i_hit          (hit_any),
+      .i_hit_way      (hit_way),
+      .i_rmw_pending  (rmw_pending),
+      .i_direct_write (i_direct_write),
+      .i_vic_read_ok  (vic_read_ok),
+      .i_mask_moved   (mask_moved),
+      .i_mshr_hit     (c3_mshr_hit_r),
+      .i_mshr_idx     (c3_mshr_idx_r),
+      .i_merge_blocked(c3_merge_blocked_r),
+      .i_own_mshr     (own_mshr),
+      .i_own_mshr_idx (own_mshr_idx),
+      .i_wbb          (c3_wbb_r),
+      .i_own_wbb      (own_wbb),
+      .i_own_wbb_idx  (own_wbb_idx),
+      .i_bias         (c3_bias_r),
+      .i_hold         (c3_hold_r),
+      .i_mshr_walk    (c3_mshr_walk_r),
+      .i_walk_set     (i_walk_set),
+      .i_walk_kind    (i_walk_op),
+      .i_walk_found   (i_walk_found),
+      .i_walk_way     (i_walk_way),
+      .i_walk_blocked (walk_blocked),
+      .i_walk_mshr_ok (walk_mshr_ok),
+      .i_walk_wbb_ok  (walk_wbb_ok),
+      .i_mshr_free    (mshr_free),
+      .i_mshr_stale   (mshr_stale),
+      .i_mshr_free_idx(i_mshr_free_idx),
+      .i_wbb_free     (wbb_free),
+      .i_wbb_stale    (wbb_stale),
+      .i_wbb_free_idx (i_wbb_free_idx),
+      .i_vic_found    (vic_found),
+      .i_vic_way      (vic_way),
+      .o_res_valid    (dec_res_valid),
+      .o_res          (dec_res),
+      .o_tag_we       (dec_tag_we),
+      .o_tag_way      (dec_tag_way),
+      .o_tag_entry    (dec_tag_entry),
+      .o_data_en      (dec_data_en),
+      .o_data_we      (dec_data_we),
+      .o_data_way     (dec_data_way),
+      .o_rmw          (dec_rmw),
+      .o_cmd_valid    (dec_cmd_valid),
+      .o_cmd          (dec_cmd),
+      .o_vict_valid   (dec_vict_valid),
+      .o_vict         (dec_vict),
+      .o_vict_data    (o_vict_data),
+      .o_snp_res_valid(o_snp_res_valid),
+      .o_snp_res      (o_snp_res),
+      .o_snp_wbb_data (o_snp_wbb_data),
+      .o_wbb_snp_valid(o_wbb_snp_valid),
+      .o_wbb_snp_idx  (o_wbb_snp_idx),
+      .o_touch        (dec_touch),
+      .o_touch_way    (dec_touch_way),
+      .o_fill_done    (o_fill_done),
+      .o_walk_advance (dec_walk_advance),
+      .o_evt          (o_evt)
+  );
+
+  assign o_wbb_snp_op = c3_op_r.snp;
+  assign o_res_valid  = dec_res_valid;
+  assign o_res        = dec_res;
+  assign o_data_en    = dec_data_en;
+  assign o_data_we    = dec_data_we;
+  assign o_data_way   = dec_data_way;
+
+  // Reads of a line whose RMW write is still pending take the merged line
+  assign o_data_rd    = dec_data_en && !dec_data_we;
+  assign o_byp_c5     = a_rmw && (c4_data_way_r == i_read_way);
+  assign o_byp_c6     = b_rmw && (c5_data_way_r == i_read_way);
+
+  // ---------------------------------------------------------------------------
+  // C4 and C5: tag writes, commands and victims in flight
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c4_slot_r       <= 1'b0;
+      c4_tag_we_r     <= 1'b0;
+      c4_rmw_r        <= 1'b0;
+      c4_cmd_valid_r  <= 1'b0;
+      c4_vict_valid_r <= 1'b0;
+      c4_walk_r       <= 1'b0;
+    end else begin
+      c4_slot_r       <= dec_tag_we || dec_rmw;
+      c4_tag_we_r     <= dec_tag_we;
+      c4_rmw_r        <= dec_rmw;
+      c4_cmd_valid_r  <= dec_cmd_valid;
+      c4_vict_valid_r <= dec_vict_valid;
+      c4_walk_r       <= c3_valid_r && (c3_op_r.kind == OP_WALK);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c4_set_r          <= c3_op_r.line[SET_W-1:0];
+    c4_row_r          <= row;
+    c4_tag_way_r      <= dec_tag_way;
+    c4_tag_entry_r    <= dec_tag_entry;
+    c4_data_way_r     <= dec_data_way;
+    c4_cmd_r          <= dec_cmd;
+    c4_vict_r         <= dec_vict;
+    c4_walk_advance_r <= dec_walk_advance;
+    c4_line_match_r   <= i_line_match;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c5_tag_we_r     <= 1'b0;
+      c5_rmw_r        <= 1'b0;
+      c5_cmd_valid_r  <= 1'b0;
+      c5_alloc_r      <= 1'b0;
+      c5_vict_valid_r <= 1'b0;
+      c5_walk_alloc_r <= 1'b0;
+      c5_walk_vict_r  <= 1'b0;
+      c6_rmw_r        <= 1'b0;
+    end else begin
+      c5_tag_we_r <= c4_tag_we_r;
+      c5_rmw_r <= c4_rmw_r;
+      c5_cmd_valid_r <= c4_cmd_valid_r;
+      c5_alloc_r      <= c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC) &&
+                         (!c4_cmd_r.walk || c4_cmd_r.upgrade);
+      c5_walk_alloc_r <= c4_cmd_valid_r && c4_cmd_r.walk;
+      c5_walk_vict_r <= c4_vict_valid_r && c4_vict_r.walk;
+      c5_vict_valid_r <= c4_vict_valid_r;
+      c6_rmw_r <= c5_rmw_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c5_tag_way_r   <= c4_tag_way_r;
+    c5_tag_entry_r <= c4_tag_entry_r;
+    c5_data_way_r  <= c4_data_way_r;
+    c5_set_r       <= c4_set_r;
+    c5_cmd_idx_r   <= c4_cmd_r.idx;
+    c5_cmd_way_r   <= c4_cmd_r.way;
+    c5_vict_idx_r  <= c4_vict_r.idx;
+  end
+
+  assign o_c4_slot         = c4_slot_r;
+  assign o_c4_tag_we       = c4_tag_we_r;
+  assign o_c4_set          = c4_set_r;
+  assign o_c4_row          = c4_row_r;
+  assign o_c4_tag_way      = c4_tag_way_r;
+  assign o_c4_tag_entry    = c4_tag_entry_r;
+  assign o_c4_rmw          = c4_rmw_r;
+  assign o_c4_data_way     = c4_data_way_r;
+  assign o_c4_cmd_valid    = c4_cmd_valid_r;
+  assign o_c4_cmd          = c4_cmd_r;
+  assign o_c4_vict_valid   = c4_vict_valid_r;
+  assign o_c4_vict         = c4_vict_r;
+  assign o_c4_walk         = c4_walk_r;
+  assign o_c4_walk_advance = c4_walk_advance_r;
+  assign o_c4_line_match   = c4_line_match_r;
+  assign o_c5_rmw          = c5_rmw_r;
+  assign o_c5_set          = c5_set_r;
+  assign o_c5_data_way     = c5_data_way_r;
+  assign o_c5_vict_idx     = c5_vict_idx_r;
+  assign o_c6_rmw          = c6_rmw_r;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Allocation uses free, unreserved resources
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_cmd_valid && (dec_cmd.op == MCMD_ALLOC) |-> i_mshr_free_avail);
+  a_alloc_rsv :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_cmd_valid && (dec_cmd.op == MCMD_ALLOC) && !dec_cmd.upgrade && !dec_cmd.walk |->
+      eligible[dec_cmd.way]);
+  a_vict_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_vict_valid |-> i_wbb_free_avail);
+  a_merge_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_cmd_valid && (dec_cmd.op == MCMD_MERGE) |-> !dec_cmd.write);
+
+  // A line sits in at most one way
+  a_one_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c3_valid_r |-> $onehot0(hit));
+
+  // Fill targets a reserved way
+  a_fill_rsv :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_valid_r && (c3_op_r.kind == OP_FILL) |-> c3_rsv_r[c3_op_r.way]);
+
+  // Ways in range left in the set after the bypass, compared afresh
+  logic c3_walk_op;
+  logic [NUM_WAYS-1:0] chk_left;
+
+  assign c3_walk_op = c3_valid_r && (c3_op_r.kind == OP_WALK);
+
+  always_comb begin
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      chk_left[w] = walk_acts(row[w].state, i_walk_op) && !rsv[w] &&
+          walk_match({row[w].tag, c3_op_r.line[SET_W-1:0], BANK}, i_walk_base, i_walk_mask);
+    end
+  end
+
+  // A set is done only when no line in range is left, and the walk picks the first
+  a_walk_done_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_walk_op && i_walk_set && dec_walk_advance |-> chk_left == '0);
+  a_walk_way_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_walk_op && i_walk_set |-> i_read_way == i_walk_way);
+  a_walk_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_walk_op && i_walk_set && i_walk_found && !walk_blocked |-> chk_left[i_walk_way]);
+
+  // Walker resources stay within the quota, own commands in flight included
+  a_walk_mshr_quota :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_cmd_valid && dec_cmd.walk |-> i_walk_mshr_avail && !(c4_cmd_valid_r && c4_cmd_r.walk) &&
+      !c5_walk_alloc_r);
+  a_walk_wbb_quota :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_vict_valid && dec_vict.walk |-> i_walk_wbb_avail && !(c4_vict_valid_r && c4_vict_r.walk) &&
+      !c5_walk_vict_r);
+
+  // Walker resources come from walk ops only, and port requests never merge into them
+  a_walk_cmd_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_cmd_valid |-> dec_cmd.walk == c3_walk_op);
+  a_walk_vict_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_vict_valid |-> dec_vict.walk == c3_walk_op);
+  a_no_walk_merge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_cmd_valid && (dec_cmd.op == MCMD_MERGE) |-> !c3_mshr_walk_r);
+  a_walk_no_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c3_walk_op |-> !dec_res_valid);
+
+  // Holds only in flipping regions, and host-to-device misses only in TO_DEVICE
+  a_hold_flip :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_res_valid && (dec_res.wait_kind == WAIT_HOLD) |->
+      (c3_bias_r == BIAS_TO_HOST) || (c3_bias_r == BIAS_TO_DEVICE));
+  a_hold_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (i_c2_valid && (i_c2_op.kind == OP_PORT) && (i_bias == BIAS_TO_DEVICE) &&
+       (i_walk_phase == PHASE_WALK)) |=> !c3_hold_r);
+  a_to_device_cmd :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dec_cmd_valid && (dec_cmd.op == MCMD_ALLOC) && !dec_cmd.walk |->
+      dec_cmd.to_device == (c3_bias_r == BIAS_TO_DEVICE));
+
+  // A tag-only fill leaves the data array alone
+  a_tag_only_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_valid_r && (c3_op_r.kind == OP_FILL) && c3_op_r.tag_only |-> !dec_data_en);
+`endif
+
+endmodule
