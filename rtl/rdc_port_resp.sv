@@ -70,6 +70,11 @@ module rdc_port_resp
   // Response buffer read stage
   logic                     inflight_valid_r;
   logic    [    SLOT_W-1:0] inflight_r;
+  logic    [     SLOTS-1:0] inflight_vec_r;
+  logic    [     SLOTS-1:0] succ_vec_r;
+  logic                     inflight_head;
+  logic    [    SLOT_W-1:0] pick_succ;
+  logic                     pick_succ_valid;
   logic    [     SLOTS-1:0] read_cand;
   logic    [     SLOTS-1:0] read_pick;
   logic    [    SLOT_W-1:0] read_pick_idx;
@@ -109,16 +114,11 @@ module rdc_port_resp
 
   // Pick the next read beat. The successor of a head in flight counts as head, so a
   // burst streams one beat per cycle; going no further keeps a stalled R from
-  // filling the read stage with beats that cannot land.
-  always_comb begin
-    read_cand = i_read_ready & i_id_head;
-    if (inflight_valid_r && i_id_head[inflight_r] && i_id_succ_valid[inflight_r]) begin
-      read_cand[i_id_succ[inflight_r]] = i_read_ready[i_id_succ[inflight_r]];
-    end
-    if (inflight_valid_r) begin
-      read_cand[inflight_r] = 1'b0;
-    end
-  end
+  // filling the read stage with beats that cannot land. The successor is decoded
+  // when its predecessor is picked, to keep the slot links off the buffer address.
+  assign inflight_head = |(inflight_vec_r & i_id_head);
+  assign read_cand = ((i_read_ready & i_id_head) | (inflight_head ? (succ_vec_r & i_read_ready) : '0))
+                     & ~inflight_vec_r;
 
   assign read_pick_valid = |read_cand;
 
@@ -147,20 +147,34 @@ module rdc_port_resp
       .i_wdata({RESP_PAD_W'(0), i_res_ruser, i_res_data})
   );
 
+  // Take the successor of the picked slot
+  always_comb begin
+    pick_succ = '0;
+    pick_succ_valid = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      pick_succ |= read_pick[s] ? i_id_succ[s] : '0;
+      pick_succ_valid |= read_pick[s] && i_id_succ_valid[s];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       inflight_valid_r <= 1'b0;
       inflight_r       <= '0;
+      inflight_vec_r   <= '0;
+      succ_vec_r       <= '0;
     end else begin
       inflight_valid_r <= read_pick_valid;
       inflight_r       <= read_pick_idx;
+      inflight_vec_r   <= read_pick;
+      succ_vec_r       <= pick_succ_valid ? (SLOTS'(1) << pick_succ) : '0;
     end
   end
 
   // Land the buffered beat, or bypass a fresh result of an ID head. Both go to the output
   // register while the skid register is empty, so RREADY only moves registers.
   assign r_accept = !rskid_valid_r;
-  assign land = inflight_valid_r && i_read_ready[inflight_r] && i_id_head[inflight_r] && r_accept;
+  assign land = (|(inflight_vec_r & i_read_ready & i_id_head)) && r_accept;
   assign bypass = i_res_valid && i_id_head[i_res_slot] && r_accept && !land;
   assign r_push = land || bypass;
 
@@ -285,6 +299,9 @@ module rdc_port_resp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_held |=> o_axi_bvalid);
   a_b_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_held |=> $stable(bbeat_r));
+  a_inflight_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    inflight_vec_r == (inflight_valid_r ? (SLOTS'(1) << inflight_r) : '0));
   a_read_pick_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(read_pick));
   a_write_pick_onehot :
