@@ -81,7 +81,6 @@ module rdc_port_tb;
   logic init_done;
   int cyc;
   int errors;
-  int known_issues;
 
   // Test knobs
   int ar_rate;
@@ -204,6 +203,16 @@ module rdc_port_tb;
   int go_cycle[NUM_BANKS];
   int go_released;
   logic [RUSER_W-1:0] last_ruser[NUM_PORTS][IDS];
+
+  // Lines that port 0 sends to bank 0 while watched
+  logic watch_bank0;
+  logic [LINE_ADDR_W-1:0] bank0_sent[$];
+
+  always @(posedge clk) begin
+    if (watch_bank0 && port_grant[0][0]) begin
+      bank0_sent.push_back(port_req[0][0].line);
+    end
+  end
 
   // Latency probe
   int ar_cycle[NUM_PORTS];
@@ -1299,8 +1308,9 @@ module rdc_port_tb;
     end
   endtask
 
-  // A bank whose MSHRs are all busy parks every request, and every freed MSHR wakes them
-  // all. Reads to the other banks must keep the rate they have with bank 0 idle.
+  // A bank whose MSHRs are all busy parks every request and frees an MSHR every four
+  // cycles. Reads to the other banks must keep at least 80 % of the rate they have with
+  // bank 0 idle.
   task automatic test_full_bank();
     int alone;
     int beside;
@@ -1319,15 +1329,117 @@ module rdc_port_tb;
     end
     repeat (20) @(posedge clk);
     time_other_banks("bank 0 full", beside);
-    // Listed as a known issue: the check reports its failure without failing the run
     if (beside > alone + alone / 4) begin
-      $display("KNOWN ISSUE full bank: reads to other banks took %0d cycles, %0d with bank 0 idle",
-               beside, alone);
-      known_issues++;
+      $error("full bank: reads to other banks took %0d cycles, %0d with bank 0 idle", beside,
+             alone);
+      errors++;
     end
     full_bank = -1;
     wait_idle("full bank");
     herd_bank = -1;
+  endtask
+
+  // Whether the reads of the first IDs of a port have all returned
+  function automatic logic reads_done(input int p, input int ids);
+    for (int i = 0; i < ids; i++) begin
+      if (rexp_q[p][i].size() != 0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  // Send a freed-MSHR wake of bank 0 in a number of cycles
+  task automatic free_bank0_mshr(input int delay);
+    wake_ev_t ev;
+    ev.due  = cyc + delay;
+    ev.bank = '0;
+    ev.kind = WAIT_MSHR_ANY;
+    ev.key  = '0;
+    wake_q.push_back(ev);
+  endtask
+
+  // Check that retries of parked requests take turns, oldest first: a retry repeats the
+  // line sent as many retries earlier as there are parked requests
+  task automatic check_retry_order(input string name, input int parked, input int first);
+    for (int k = first; k < bank0_sent.size(); k++) begin
+      if (k >= parked && bank0_sent[k] != bank0_sent[k-parked]) begin
+        $error("%s: retry %0d sent line %h, expected %h", name, k, bank0_sent[k],
+               bank0_sent[k-parked]);
+        errors++;
+        return;
+      end
+    end
+  endtask
+
+  // Each freed MSHR wakes one request that parked for want of an MSHR, oldest first, and
+  // a bank that has such requests and no wake for 16 cycles retries one of them
+  task automatic test_wake_one();
+    localparam int PARKED = 8;
+    localparam int QUIET = 16;
+    localparam int QUIET_RUN = 170;
+    localparam int FREES = 10;
+    localparam int FREE_GAP = 4;
+    int start;
+    int sent;
+    $display("[%0d] one wake-up for each freed MSHR", cyc);
+    set_quiet();
+    full_bank = 0;
+    bank0_sent.delete();
+    watch_bank0 = 1'b1;
+    for (int n = 0; n < PARKED; n++) begin
+      send_read(0, n, line_addr(3'd2, n * 4), 0);
+    end
+    while (ar_q[0].size() != 0 || arvalid[0] || bank0_sent.size() < PARKED) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+
+    // Retries with no wake, one in each quiet time
+    bank0_sent.delete();
+    repeat (QUIET_RUN) @(posedge clk);
+    sent = bank0_sent.size();
+    $display("[%0d] %0d retries in %0d cycles without a wake", cyc, sent, QUIET_RUN);
+    if (sent < QUIET_RUN / QUIET - 1 || sent > QUIET_RUN / QUIET + 1) begin
+      $error("wake one: %0d retries in %0d cycles without a wake, expected one in %0d", sent,
+             QUIET_RUN, QUIET);
+      errors++;
+    end
+
+    // Freed MSHRs right after a retry, one retry each
+    while (bank0_sent.size() == sent) begin
+      @(posedge clk);
+    end
+    sent = bank0_sent.size();
+    for (int n = 0; n < FREES; n++) begin
+      free_bank0_mshr(1 + n * FREE_GAP);
+    end
+    repeat (FREES * FREE_GAP + 12) @(posedge clk);
+    $display("[%0d] %0d retries after %0d freed MSHRs", cyc, bank0_sent.size() - sent, FREES);
+    if (bank0_sent.size() - sent != FREES) begin
+      $error("wake one: %0d retries after %0d freed MSHRs", bank0_sent.size() - sent, FREES);
+      errors++;
+    end
+    check_retry_order("wake one", PARKED, 0);
+
+    // Parked requests finish without any wake once the bank takes them
+    full_bank = -1;
+    start = cyc;
+    while (!reads_done(
+        0, PARKED
+    ) && cyc - start < PARKED * (QUIET + 8)) begin
+      @(posedge clk);
+    end
+    $display("[%0d] parked reads done %0d cycles after the bank took them", cyc, cyc - start);
+    for (int n = 0; n < PARKED; n++) begin
+      if (rexp_q[0][n].size() != 0) begin
+        $error("wake one: read %0d parked without a wake not done after %0d cycles", n,
+               cyc - start);
+        errors++;
+      end
+    end
+    watch_bank0 = 1'b0;
+    wait_idle("wake one");
   endtask
 
   // Drop everything the models hold, as the block loses it in reset
@@ -1406,7 +1518,7 @@ module rdc_port_tb;
 
   initial begin
     errors = 0;
-    known_issues = 0;
+    watch_bank0 = 1'b0;
     cyc = 0;
     r_beats = 0;
     b_resps = 0;
@@ -1466,11 +1578,9 @@ module rdc_port_tb;
     test_go_release();
     test_random_go(150);
     test_full_bank();
+    test_wake_one();
 
     $display("R beats %0d, B responses %0d, bank grants %0d", r_beats, b_resps, bank_grants);
-    if (known_issues != 0) begin
-      $display("KNOWN ISSUE: %0d listed checks failed", known_issues);
-    end
     if (errors == 0) begin
       $display("PASS");
     end else begin
