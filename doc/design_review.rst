@@ -264,3 +264,70 @@ worked through in the same way, case by case, before its RTL was written.
        to other regions is never held.
      - Top-level tests ``flip_to_host`` (traffic to the region) and
        ``measure_flip_impact_to_host``.
+
+Review of the parked-request wake-up
+------------------------------------
+
+The wake-up of requests parked for want of an MSHR was changed after the
+port's unit test showed that a full bank slowed the port's requests to the
+other banks. The changed design was worked through case by case in the same
+way before its RTL was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1
+     - A bank has all 32 MSHRs busy and 32 requests of a port parked on
+       it. Every freed MSHR wakes all 32, and they dispatch again and park
+       again, so the port spends its grants on them instead of on its
+       requests to the other banks. In the port's unit test these took 126
+       cycles instead of 97.
+     - medium
+     - Each freed MSHR wakes one parked request of the bank in each port,
+       the oldest first.
+     - Unit test ``rdc_port_tb`` (full bank, one wake-up for each freed
+       MSHR).
+   * - P2
+     - With one wake-up for each freed MSHR, the woken request merges into
+       another MSHR or hits, so the freed MSHR stays unused. If no other
+       MSHR of the bank frees, the other parked requests wait forever.
+     - high
+     - A bank with parked requests that gives no wake-up for 16 cycles
+       wakes the oldest one.
+     - Unit test ``rdc_port_tb`` (one wake-up for each freed MSHR, parked
+       reads finishing without a wake-up). Top-level test
+       ``mshr_full_same_line``.
+   * - P3
+     - The bank frees an MSHR every four cycles. Every park arrives with a
+       wake-up in its three-cycle window and dispatches again at once, so
+       no request ever waits in the queue and the herd of P1 remains.
+     - medium
+     - A wake-up in the window counts only when no queued request took it,
+       and it wakes only the first such park to arrive.
+     - Unit test ``rdc_port_tb`` (full bank).
+   * - P4
+     - Even at one wake-up for each freed MSHR, a bank that frees an MSHR
+       every four cycles takes a quarter of the port's grants, and new
+       requests to that bank take more. The port's requests to other banks
+       slow down by about a third.
+     - medium
+     - A bank with parked requests yields the port to banks without them,
+       for at most 4 cycles per request.
+     - Unit test ``rdc_port_tb`` (full bank, bound of 1.25 times the time
+       with the bank idle).
+   * - P5
+     - Requests parked on a full bank, or held by a device-to-host flip,
+       keep their response slots and can fill a port's 64 slots, so the
+       port stops accepting ARs for the other banks.
+     - medium
+     - None. A limit on the slots of one bank would hold the in-order AR
+       channel at the first request past the limit, which stops the
+       requests behind it sooner than a full slot table does. Listed in
+       the known issues of the README.
+     - Top-level tests ``measure_miss_bw_dirty`` and ``flip_to_host``.

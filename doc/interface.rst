@@ -904,7 +904,8 @@ Host data for many misses of one bank on       All accepted, one per cycle, no b
 consecutive cycles
 Speculation IDs of a port used up              The delivery waits for a free ID or for GO.
 All misses of a bank busy                      The request waits; same-line order of a port
-                                               is kept.
+                                               is kept. The port's requests to other banks
+                                               go on.
 Commit during an operation or the reset walk   Refused.
 Snoop during the reset walk                    RspI.
 AR or AW in the first cycle after reset        Accepted when the walk ends.

@@ -19,7 +19,9 @@ Units
      - Modules
      - Job
    * - Port front end
-     - ``rdc_port`` x4, ``rdc_dispatch``
+     - ``rdc_port`` x4 (``rdc_port_split``, ``rdc_port_queue``,
+       ``rdc_port_wdata``, ``rdc_port_wake``, ``rdc_port_resp``),
+       ``rdc_dispatch``
      - AXI4 slave, burst split, 64 response slots per port, per-ID
        ordering, write data buffer, per-bank dispatch queues, the 4x4
        port/bank matching and the result crossbar
@@ -158,6 +160,11 @@ in the write data buffer. In the cycle after the grant the port reads the
 write data buffer and ``rdc_dispatch`` steers the data to the bank, which
 samples it in C2.
 
+The burst split, the same-line and ID search and the AR and AW channels are in
+``rdc_port_split``, the write data buffer in ``rdc_port_wdata``, the wake-up
+of parked requests in ``rdc_port_wake`` and the R and B ordering in
+``rdc_port_resp``. ``rdc_port`` holds the slot table and the dispatch.
+
 The slot table keeps in registers only the fields that are searched or
 decoded every cycle: state, ID, ordering links, wait condition, bank and a
 16-bit line key. The line request itself (line, partition, write) is written
@@ -221,6 +228,30 @@ in the ports' slots, so it can never fill.
 The bank decides a park in C3 from state it looked up in C2 and returns it in
 C5. To avoid a lost wake-up, the port also checks the wake events of the
 three cycles before the park arrives.
+
+One freed MSHR can serve only one request, so requests parked with
+``WAIT_MSHR_ANY`` are not all woken at once. Each port keeps them in a FIFO
+per bank, in the order in which they parked. Every ``mshr_any`` pulse of the
+bank wakes the oldest one, which goes back to the tail if it parks again. A
+pulse that finds the FIFO empty is kept for the three-cycle window and wakes
+only the first such park that arrives in it. A woken request can merge into
+another MSHR or hit, which leaves the freed MSHR unused with no further pulse
+to come, so a bank whose FIFO is not empty and that gives no pulse for 16
+cycles also wakes the oldest request.
+
+While a bank has requests in this FIFO, the port offers its requests to
+``rdc_dispatch`` only when no bank without parked requests has one. They
+would most likely park again, and each of them takes the port's one grant of
+the cycle from the other banks. A request that has been offered for 4 cycles
+without a grant no longer yields, so a freed MSHR still reaches a parked
+request soon.
+
+The other wait conditions wake every matching request. A hold is released
+for a whole set at once, so counting its wake-ups would not help. Requests
+parked on a full bank or held by a flip keep their response slots. A port
+cannot limit the slots of one bank without holding its AR channel at the
+first request past the limit, which would stop the requests to the other
+banks behind it sooner than a full slot table does.
 
 Results and deliveries
 ----------------------

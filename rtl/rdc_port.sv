@@ -72,7 +72,7 @@ module rdc_port
 );
 
   localparam int LINE_KEY_W = 16;
-  localparam int YIELD_LIMIT = 8;
+  localparam int YIELD_LIMIT = 4;
   localparam int YIELD_W = $clog2(YIELD_LIMIT + 1);
 
   typedef enum logic [2:0] {
