@@ -86,7 +86,7 @@ module rdc_port_wdata
   end
 
   assign o_w_fire = w_fire;
-  assign o_w_vec  = w_fire ? head_vec_r : '0;
+  assign o_w_vec  = (i_axi_wvalid && i_init_done) ? head_vec_r : '0;
   assign o_w_slot = head_slot_r;
 
   // Buffer write data, one row per slot
