@@ -35,7 +35,9 @@ per-port sideband later commits or squashes each such delivery.
 - Four AXI4 slave ports with INCR and WRAP bursts of whole lines, 64
   response slots each, R and B in per-ID order, per-port partition IDs.
 - One tag lookup per bank per cycle, with a 4x4 port/bank matching.
-- 32 MSHRs per bank with same-line merging across ports.
+- 32 MSHRs per bank with same-line merging across ports. A request that
+  finds every MSHR of its bank busy waits in its port slot, and each freed
+  MSHR retries one such request, oldest first.
 - Speculative delivery before GO, 64 speculation IDs per port, commit and
   squash on a sideband, epoch check for late-recorded deliveries.
 - Host coherence port with RdShared, RdOwn, RdOwnNoData, posted DirtyEvict
@@ -150,16 +152,16 @@ registers and at macro pins:
   table (-1721 ps), and the response buffer's read address is at -615 ps.
 - A bank whose 32 MSHRs are all busy holds parked requests in the ports'
   response slots. When a port's 64 slots fill with them, it stops accepting
-  ARs for the other banks too: in `measure_miss_bw_dirty` the slot tables
-  were full in 81 to 86 % of cycles, and bank 1 had an idle MSHR and no
-  request in about 24 % of cycles. Each MSHR wake-up also replays every
-  parked request of that bank, which slows a port's requests to other banks:
-  the check of `rdc_port_tb` that bounds this slowdown at 1.25 times fails
-  (126 cycles against 97) and is reported as a known issue without failing
-  the run.
+  ARs for the other banks too. A limit on one bank's slots would only hold
+  the in-order AR channel sooner (design review P5). In
+  `measure_miss_bw_dirty` (`make test`, 19.19 GB/s) the slot tables were
+  full in 74 to 78 % of the cycles of the run, counted by a monitor of the
+  slot tables that is not part of the testbench.
 - Requests to a region held by a device-to-host flip wait in their port
   slots. Host software must not access a flipping region. If it does, a
   port's slots can fill with held requests until their sets are walked.
+  The wake-up of one parked request per freed MSHR does not apply to holds,
+  because a walked set releases all of its held requests at once.
 - `make ci` is above its ten-minute aim. Its longest step is the Verilator
   build of the top-level testbench, whose front end alone took more than
   20 CPU minutes once the race and reconfiguration tests were added. Before they were added, a full CI run on
