@@ -169,7 +169,7 @@ module rdc_port
   logic      [      SLOTS-1:0]                 grant_vec;
 
   // Write data
-  logic                                        w_fire;
+  logic                                        w_done;
   logic      [      SLOTS-1:0]                 w_vec;
   logic      [     SLOT_W-1:0]                 w_slot;
   logic                                        wbuf_re;
@@ -444,7 +444,7 @@ module rdc_port
       .o_axi_wready (o_axi_wready),
       .i_axi_wdata  (i_axi_wdata),
       .i_axi_wstrb  (i_axi_wstrb),
-      .o_w_fire     (w_fire),
+      .o_w_done     (w_done),
       .o_w_vec      (w_vec),
       .o_w_slot     (w_slot),
       .i_read       (wbuf_re),
@@ -651,11 +651,12 @@ module rdc_port
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_req_grant));
   a_wlast_matches :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    w_fire |-> (i_axi_wlast == slot_r[w_slot].last));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_done |-> ($past(
+      i_axi_wlast
+  ) == slot_r[w_slot].last));
   a_w_after_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    w_fire |-> slot_r[w_slot].write && !slot_r[w_slot].wdata_ok);
+    w_done |-> slot_r[w_slot].write && !slot_r[w_slot].wdata_ok);
   a_head_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_valid & ~head_ok) == '0);
 `endif

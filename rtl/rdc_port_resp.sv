@@ -67,12 +67,19 @@ module rdc_port_resp
   localparam int RESP_ROW_W = DATA_W + 64;
   localparam int RESP_PAD_W = RESP_ROW_W - DATA_W - RUSER_W;
 
-  // Response buffer read stage
+  // Response buffer address and read stages
+  logic                     addr_valid_r;
+  logic    [    SLOT_W-1:0] addr_r;
+  logic    [     SLOTS-1:0] addr_vec_r;
+  logic    [     SLOTS-1:0] addr_succ_vec_r;
+  logic                     addr_follows_r;
+  logic                     addr_head;
   logic                     inflight_valid_r;
   logic    [    SLOT_W-1:0] inflight_r;
   logic    [     SLOTS-1:0] inflight_vec_r;
   logic    [     SLOTS-1:0] succ_vec_r;
   logic                     inflight_head;
+  logic                     read_hold;
   logic    [    SLOT_W-1:0] pick_succ;
   logic                     pick_succ_valid;
   logic    [     SLOTS-1:0] read_cand;
@@ -112,13 +119,16 @@ module rdc_port_resp
   logic    [    SLOT_W-1:0] write_pick_idx;
   logic                     write_pick_valid;
 
-  // Pick the next read beat. The successor of a head in flight counts as head, so a
-  // burst streams one beat per cycle; going no further keeps a stalled R from
-  // filling the read stage with beats that cannot land. The successor is decoded
-  // when its predecessor is picked, to keep the slot links off the buffer address.
+  // Pick the next read beat; the buffer reads it in the next cycle from a register. A
+  // beat in flight that is a head, or that follows a head in flight, passes the head
+  // on to its successor, so a burst streams one beat per cycle. Going no further
+  // keeps a stalled R from filling the read stages with beats that cannot land.
   assign inflight_head = |(inflight_vec_r & i_id_head);
-  assign read_cand = ((i_read_ready & i_id_head) | (inflight_head ? (succ_vec_r & i_read_ready) : '0))
-                     & ~inflight_vec_r;
+  assign addr_head = (|(addr_vec_r & i_id_head)) || (addr_follows_r && inflight_head);
+  assign read_cand = ((i_read_ready & i_id_head)
+                      | (inflight_head ? (succ_vec_r & i_read_ready) : '0)
+                      | (addr_head ? (addr_succ_vec_r & i_read_ready) : '0))
+                     & ~inflight_vec_r & ~addr_vec_r;
 
   assign read_pick_valid = |read_cand;
 
@@ -128,10 +138,14 @@ module rdc_port_resp
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (read_cand),
-      .i_advance  (1'b1),
+      .i_advance  (!read_hold),
       .o_grant    (read_pick),
       .o_grant_idx(read_pick_idx)
   );
+
+  // Hold both read stages while a head beat waits for room on R, so that it lands as
+  // soon as there is room and the beats behind it follow without a gap
+  assign read_hold = (|(inflight_vec_r & i_read_ready & i_id_head)) && !r_accept;
 
   // Buffer read data and RUSER, one row per slot
   rdc_sram_1r1w #(
@@ -139,8 +153,8 @@ module rdc_port_resp
       .WIDTH(RESP_ROW_W)
   ) u_resp_buf (
       .i_clk  (i_clk),
-      .i_re   (read_pick_valid),
-      .i_raddr(read_pick_idx),
+      .i_re   (addr_valid_r && !read_hold),
+      .i_raddr(addr_r),
       .o_rdata({buf_pad, buf_ruser, buf_rdata}),
       .i_we   (i_res_valid),
       .i_waddr(i_res_slot),
@@ -159,15 +173,25 @@ module rdc_port_resp
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      addr_valid_r     <= 1'b0;
+      addr_r           <= '0;
+      addr_vec_r       <= '0;
+      addr_succ_vec_r  <= '0;
+      addr_follows_r   <= 1'b0;
       inflight_valid_r <= 1'b0;
       inflight_r       <= '0;
       inflight_vec_r   <= '0;
       succ_vec_r       <= '0;
-    end else begin
-      inflight_valid_r <= read_pick_valid;
-      inflight_r       <= read_pick_idx;
-      inflight_vec_r   <= read_pick;
-      succ_vec_r       <= pick_succ_valid ? (SLOTS'(1) << pick_succ) : '0;
+    end else if (!read_hold) begin
+      addr_valid_r     <= read_pick_valid;
+      addr_r           <= read_pick_idx;
+      addr_vec_r       <= read_pick;
+      addr_succ_vec_r  <= pick_succ_valid ? (SLOTS'(1) << pick_succ) : '0;
+      addr_follows_r   <= |(read_pick & addr_succ_vec_r);
+      inflight_valid_r <= addr_valid_r;
+      inflight_r       <= addr_r;
+      inflight_vec_r   <= addr_vec_r;
+      succ_vec_r       <= addr_succ_vec_r;
     end
   end
 
@@ -299,6 +323,9 @@ module rdc_port_resp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_held |=> o_axi_bvalid);
   a_b_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_held |=> $stable(bbeat_r));
+  a_addr_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    addr_vec_r == (addr_valid_r ? (SLOTS'(1) << addr_r) : '0));
   a_inflight_decoded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     inflight_vec_r == (inflight_valid_r ? (SLOTS'(1) << inflight_r) : '0));

@@ -17,8 +17,8 @@ module rdc_port_wdata
     input  logic [DATA_W-1:0] i_axi_wdata,
     input  logic [STRB_W-1:0] i_axi_wstrb,
 
-    // Slot that takes the W beat of this cycle
-    output logic              o_w_fire,
+    // Slot that took a W beat in the cycle before
+    output logic              o_w_done,
     output logic [ SLOTS-1:0] o_w_vec,
     output logic [SLOT_W-1:0] o_w_slot,
 
@@ -29,22 +29,20 @@ module rdc_port_wdata
     output wdata_t              o_wdata
 );
 
-  localparam int COUNT_W = $clog2(SLOTS + 1);
-
-  // Slots waiting for W data: the oldest in registers, decoded, the rest in a FIFO
+  // Slots waiting for W data: the oldest in registers, the rest in a FIFO. The FIFO holds
+  // at most SLOTS - 1 slots, so equal pointers always mean empty.
   logic                     head_valid_r;
   logic [       SLOT_W-1:0] head_slot_r;
-  logic [        SLOTS-1:0] head_vec_r;
   logic                     head_free;
-  logic                     head_load;
-  logic [       SLOT_W-1:0] head_next;
   logic                     w_fire;
+  logic [       SLOT_W-1:0] order_r       [SLOTS];
+  logic [       SLOT_W-1:0] wr_ptr_r;
+  logic [       SLOT_W-1:0] rd_ptr_r;
+  logic                     fifo_empty;
   logic                     fifo_push;
   logic                     fifo_pop;
-  logic                     fifo_full;
-  logic                     fifo_empty;
-  logic [       SLOT_W-1:0] fifo_slot;
-  logic [      COUNT_W-1:0] fifo_count;
+  logic                     done_r;
+  logic [       SLOT_W-1:0] done_slot_r;
   logic                     wdata_valid_r;
   logic [DATA_W+STRB_W-1:0] buf_rdata;
 
@@ -52,42 +50,53 @@ module rdc_port_wdata
   assign w_fire = i_axi_wvalid && o_axi_wready;
 
   // Refill the head from the FIFO, or straight from the allocation when the FIFO is empty
+  assign fifo_empty = wr_ptr_r == rd_ptr_r;
   assign head_free = !head_valid_r || w_fire;
   assign fifo_pop = head_free && !fifo_empty;
   assign fifo_push = i_alloc && !(head_free && fifo_empty);
-  assign head_load = head_free && (!fifo_empty || i_alloc);
-  assign head_next = fifo_empty ? i_alloc_slot : fifo_slot;
-
-  rdc_fifo #(
-      .WIDTH(SLOT_W),
-      .DEPTH(SLOTS)
-  ) u_wslot_fifo (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (fifo_push),
-      .i_data (i_alloc_slot),
-      .o_full (fifo_full),
-      .i_pop  (fifo_pop),
-      .o_data (fifo_slot),
-      .o_empty(fifo_empty),
-      .o_count(fifo_count)
-  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_valid_r <= 1'b0;
       head_slot_r  <= '0;
-      head_vec_r   <= '0;
-    end else if (head_free) begin
-      head_valid_r <= head_load;
-      head_slot_r  <= head_next;
-      head_vec_r   <= head_load ? (SLOTS'(1) << head_next) : '0;
+      wr_ptr_r     <= '0;
+      rd_ptr_r     <= '0;
+    end else begin
+      if (head_free) begin
+        head_valid_r <= !fifo_empty || i_alloc;
+        head_slot_r  <= fifo_empty ? i_alloc_slot : order_r[rd_ptr_r];
+      end
+      if (fifo_push) begin
+        wr_ptr_r <= wr_ptr_r + 1'b1;
+      end
+      if (fifo_pop) begin
+        rd_ptr_r <= rd_ptr_r + 1'b1;
+      end
     end
   end
 
-  assign o_w_fire = w_fire;
-  assign o_w_vec  = (i_axi_wvalid && i_init_done) ? head_vec_r : '0;
-  assign o_w_slot = head_slot_r;
+  // Write every allocation at the write pointer; only a push moves the pointer, so the
+  // write enables do not wait for W
+  always_ff @(posedge i_clk) begin
+    if (i_alloc) begin
+      order_r[wr_ptr_r] <= i_alloc_slot;
+    end
+  end
+
+  // Mark the slot in the next cycle, to keep W off the slot table
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_r      <= 1'b0;
+      done_slot_r <= '0;
+    end else begin
+      done_r      <= w_fire;
+      done_slot_r <= head_slot_r;
+    end
+  end
+
+  assign o_w_done = done_r;
+  assign o_w_vec  = done_r ? (SLOTS'(1) << done_slot_r) : '0;
+  assign o_w_slot = done_slot_r;
 
   // Buffer write data, one row per slot
   rdc_sram_1r1w #(
@@ -115,20 +124,25 @@ module rdc_port_wdata
   assign o_wdata = wdata_t'(buf_rdata);
 
 `ifndef SYNTHESIS
+  logic [SLOT_W-1:0] fifo_used;
+
+  assign fifo_used = wr_ptr_r - rd_ptr_r;
+
   a_w_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_axi_wvalid && !o_axi_wready |=> i_axi_wvalid);
   a_not_ready_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |-> !o_axi_wready);
-  a_wq_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push |-> !fifo_full);
-  a_wq_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_count <= COUNT_W'(SLOTS - 1));
-  a_head_decoded :
+  a_fifo_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    head_vec_r == (head_valid_r ? (SLOTS'(1) << head_slot_r) : '0));
+    fifo_push && !fifo_pop |-> fifo_used != SLOT_W'(SLOTS - 1));
+  a_no_pop_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_pop |-> !fifo_empty);
   a_head_before_fifo :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !fifo_empty |-> head_valid_r);
+  a_write_after_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_read && w_fire |-> i_read_slot != head_slot_r);
 `endif
 
 endmodule
