@@ -265,13 +265,14 @@ worked through in the same way, case by case, before its RTL was written.
      - Top-level tests ``flip_to_host`` (traffic to the region) and
        ``measure_flip_impact_to_host``.
 
-Review of the parked-request wake-up
-------------------------------------
+Review of the port changes
+--------------------------
 
 The wake-up of requests parked for want of an MSHR was changed after the
 port's unit test showed that a full bank slowed the port's requests to the
-other banks. The changed design was worked through case by case in the same
-way before its RTL was written.
+other banks, and two port paths were changed for timing. The cases below
+were worked through for these changes. P3 and P4 were found by the unit
+test of the first version.
 
 .. list-table::
    :header-rows: 1
@@ -331,3 +332,26 @@ way before its RTL was written.
        requests behind it sooner than a full slot table does. Listed in
        the known issues of the README.
      - Top-level tests ``measure_miss_bw_dirty`` and ``flip_to_host``.
+   * - P6
+     - The oldest slot waiting for W data is read from the write-slot FIFO
+       by its pointer, decoded and used to mark the slot table in the same
+       cycle. Synthesis puts this path 1721 ps over the cycle before
+       buffering.
+     - medium
+     - The oldest waiting slot is kept in a register in front of the FIFO,
+       the FIFO is written on every allocation and only its pointer waits
+       for W, and the slot table is marked from registers in the cycle
+       after the W beat.
+     - ``make synth``. Unit test ``rdc_port_tb`` (writes through the last
+       free slot).
+   * - P7
+     - The response buffer's read address passes the slot links of the
+       beat in flight, the pick among 64 slots and its encoding before it
+       reaches the nine macros (615 ps over before buffering).
+     - medium
+     - The buffer is read from a registered address in a second read
+       stage. Heads in either stage make their successors candidates, and
+       both stages hold while R is full, so bursts still leave one beat per
+       cycle.
+     - ``make synth``. Unit test ``rdc_port_tb`` (R beat rate of a
+       single-ID burst). Top-level test ``measure_hit_throughput``.

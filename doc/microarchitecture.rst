@@ -156,7 +156,8 @@ presents the oldest dispatchable request of each bank to ``rdc_dispatch``
 from registers. A port does not dispatch a request while an older request of
 the same port to the same line is unfinished, which keeps same-line requests
 of one port in arrival order. A write is dispatched only once its W data is
-in the write data buffer. In the cycle after the grant the port reads the
+in the write data buffer, which the slot table records in the cycle after
+the W beat. In the cycle after the grant the port reads the
 write data buffer and ``rdc_dispatch`` steers the data to the bank, which
 samples it in C2.
 
@@ -189,6 +190,13 @@ the six-cycle hit latency. R and B each have an output register and a skid
 register behind it. A beat or response is moved into them whenever the skid
 register is empty, so ``RREADY`` and ``BREADY`` only load and unload these
 registers and never reach the retirement logic.
+
+Other read beats wait in the response buffer. The port picks one per cycle and
+reads it in the next cycle from a registered address, so a buffered beat
+lands two cycles after its pick. A beat in the two read stages that is the
+head of its ID, or that follows such a beat, makes its successor a candidate,
+so a burst leaves one beat per cycle. While R is full, the two stages hold
+their beats instead of dropping them.
 
 Parking and wake-up
 -------------------
