@@ -29,11 +29,17 @@ module rdc_port_wdata
     output wdata_t              o_wdata
 );
 
-  // Slots waiting for W data: the oldest in registers, the rest in a FIFO. The FIFO holds
-  // at most SLOTS - 1 slots, so equal pointers always mean empty.
-  logic                     head_valid_r;
-  logic [       SLOT_W-1:0] head_slot_r;
-  logic                     head_free;
+  // Slots waiting for W data: the two oldest in a pair of registers that take turns, the
+  // rest in a FIFO. Refills look at registers only, so W reaches no more than the turn,
+  // the valid bits and the buffer write. The FIFO holds at most SLOTS - 2 slots, so
+  // equal pointers always mean empty.
+  logic                     sel_r;
+  logic [              1:0] ent_valid_r;
+  logic [       SLOT_W-1:0] ent_slot_r    [    2];
+  logic                     cur_valid;
+  logic [       SLOT_W-1:0] cur_slot;
+  logic                     refill;
+  logic                     refill_ent;
   logic                     w_fire;
   logic [       SLOT_W-1:0] order_r       [SLOTS];
   logic [       SLOT_W-1:0] wr_ptr_r;
@@ -46,25 +52,32 @@ module rdc_port_wdata
   logic                     wdata_valid_r;
   logic [DATA_W+STRB_W-1:0] buf_rdata;
 
-  assign o_axi_wready = i_init_done && head_valid_r;
+  assign cur_valid = ent_valid_r[sel_r];
+  assign cur_slot = ent_slot_r[sel_r];
+  assign o_axi_wready = i_init_done && cur_valid;
   assign w_fire = i_axi_wvalid && o_axi_wready;
 
-  // Refill the head from the FIFO, or straight from the allocation when the FIFO is empty
+  // Refill an empty register from the FIFO, or straight from the allocation when the FIFO
+  // is empty; the current one first
   assign fifo_empty = wr_ptr_r == rd_ptr_r;
-  assign head_free = !head_valid_r || w_fire;
-  assign fifo_pop = head_free && !fifo_empty;
-  assign fifo_push = i_alloc && !(head_free && fifo_empty);
+  assign refill = !(&ent_valid_r) && (!fifo_empty || i_alloc);
+  assign refill_ent = cur_valid ? !sel_r : sel_r;
+  assign fifo_pop = refill && !fifo_empty;
+  assign fifo_push = i_alloc && !(refill && fifo_empty);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_valid_r <= 1'b0;
-      head_slot_r  <= '0;
-      wr_ptr_r     <= '0;
-      rd_ptr_r     <= '0;
+      sel_r       <= 1'b0;
+      ent_valid_r <= '0;
+      wr_ptr_r    <= '0;
+      rd_ptr_r    <= '0;
     end else begin
-      if (head_free) begin
-        head_valid_r <= !fifo_empty || i_alloc;
-        head_slot_r  <= fifo_empty ? i_alloc_slot : order_r[rd_ptr_r];
+      if (w_fire) begin
+        sel_r <= !sel_r;
+        ent_valid_r[sel_r] <= 1'b0;
+      end
+      if (refill) begin
+        ent_valid_r[refill_ent] <= 1'b1;
       end
       if (fifo_push) begin
         wr_ptr_r <= wr_ptr_r + 1'b1;
@@ -75,8 +88,14 @@ module rdc_port_wdata
     end
   end
 
-  // Write every allocation at the write pointer; only a push moves the pointer, so the
-  // write enables do not wait for W
+  // Load the slots of the registers (not reset)
+  always_ff @(posedge i_clk) begin
+    if (refill) begin
+      ent_slot_r[refill_ent] <= fifo_empty ? i_alloc_slot : order_r[rd_ptr_r];
+    end
+  end
+
+  // Write every allocation at the write pointer; only a push moves the pointer
   always_ff @(posedge i_clk) begin
     if (i_alloc) begin
       order_r[wr_ptr_r] <= i_alloc_slot;
@@ -90,7 +109,7 @@ module rdc_port_wdata
       done_slot_r <= '0;
     end else begin
       done_r      <= w_fire;
-      done_slot_r <= head_slot_r;
+      done_slot_r <= cur_slot;
     end
   end
 
@@ -108,7 +127,7 @@ module rdc_port_wdata
       .i_raddr(i_read_slot),
       .o_rdata(buf_rdata),
       .i_we   (w_fire),
-      .i_waddr(head_slot_r),
+      .i_waddr(cur_slot),
       .i_wdata({i_axi_wdata, i_axi_wstrb})
   );
 
@@ -135,14 +154,16 @@ module rdc_port_wdata
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |-> !o_axi_wready);
   a_fifo_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    fifo_push && !fifo_pop |-> fifo_used != SLOT_W'(SLOTS - 1));
+    fifo_push && !fifo_pop |-> fifo_used < SLOT_W'(SLOTS - 2));
   a_no_pop_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_pop |-> !fifo_empty);
-  a_head_before_fifo :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fifo_empty |-> head_valid_r);
+  a_current_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ent_valid_r[!sel_r] |-> cur_valid);
+  a_registers_before_fifo :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fifo_empty |-> cur_valid);
   a_write_after_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_read && w_fire |-> i_read_slot != head_slot_r);
+    i_read && w_fire |-> i_read_slot != cur_slot);
 `endif
 
 endmodule
