@@ -307,7 +307,7 @@ test of the first version.
    * - P3
      - The bank frees an MSHR every four cycles. Every park arrives with a
        wake-up in its three-cycle window and dispatches again at once, so
-       no request ever waits in the queue and the herd of P1 remains.
+       no request ever waits in the queue and the retries of P1 remain.
      - medium
      - A wake-up in the window counts only when no queued request took it,
        and it wakes only the first such park to arrive.

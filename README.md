@@ -118,10 +118,10 @@ exits 0: no array above 4,096 bits is left outside the RAM wrappers.
 
 | Figure | Value |
 | --- | --- |
-| Worst setup slack, estimate after layout | -392 ps |
-| Worst setup slack, netlist before buffering | -1721 ps |
-| Cells (registers) | 738,999 (145,865) |
-| Area, macros included | 509,332 µm² |
+| Worst setup slack, estimate after layout | -346 ps |
+| Worst setup slack, netlist before buffering | -1826 ps |
+| Cells (registers) | 766,663 (153,649) |
+| Area, macros included | 513,117 µm² |
 | SRAM macros | 140 fakeram7_256x256, 8 fakeram7_64x256, 88 fakeregfile_64x64 |
 
 By unit, all instances together, with the worst slack before buffering at
@@ -129,27 +129,35 @@ registers and at macro pins:
 
 | Unit | Cells | Registers | Macros | Area (µm²) | Slack at registers (ps) | Slack at macros (ps) |
 | --- | --- | --- | --- | --- | --- | --- |
-| top-level glue | 41,273 | 0 | 0 | 2,919 | none | none |
+| top-level glue | 40,087 | 0 | 0 | 2,878 | none | none |
 | rdc_data_bank x4 | 2,368 | 16 | 128 | 352,346 | 1227 | -72 |
-| rdc_mshr_slice x4 | 229,447 | 51,853 | 8 | 42,022 | -641 | 148 |
-| rdc_tag_bank x4 | 174,793 | 38,594 | 12 | 55,908 | -570 | -107 |
-| rdc_wbb x4 | 21,082 | 9,348 | 0 | 3,772 | -512 | none |
-| rdc_port x4 | 182,668 | 32,460 | 88 | 42,193 | -1721 | -615 |
-| rdc_dispatch | 445 | 50 | 0 | 48 | 255 | none |
-| rdc_dmem_master | 8,025 | 1,149 | 0 | 969 | 64 | none |
-| rdc_host_req | 7,944 | 1,674 | 0 | 1,035 | 27 | none |
-| rdc_own | 3,359 | 624 | 0 | 388 | -326 | none |
-| rdc_regs | 9,387 | 1,105 | 0 | 1,016 | -446 | none |
-| rdc_snoop | 21,226 | 4,848 | 0 | 2,865 | -505 | none |
-| rdc_spec | 36,982 | 4,144 | 0 | 3,850 | -535 | none |
+| rdc_mshr_slice x4 | 228,554 | 51,853 | 8 | 41,997 | -496 | 247 |
+| rdc_tag_bank x4 | 174,431 | 38,594 | 12 | 55,864 | -428 | -202 |
+| rdc_wbb x4 | 21,041 | 9,348 | 0 | 3,772 | -308 | none |
+| rdc_port x4 | 212,396 | 40,244 | 88 | 46,092 | -1826 | -495 |
+| rdc_dispatch | 446 | 50 | 0 | 48 | 234 | none |
+| rdc_dmem_master | 8,040 | 1,149 | 0 | 967 | 211 | none |
+| rdc_host_req | 7,957 | 1,674 | 0 | 1,034 | 201 | none |
+| rdc_own | 3,370 | 624 | 0 | 389 | -330 | none |
+| rdc_regs | 9,414 | 1,105 | 0 | 1,015 | -585 | none |
+| rdc_snoop | 21,735 | 4,848 | 0 | 2,873 | -287 | none |
+| rdc_spec | 36,824 | 4,144 | 0 | 3,843 | -534 | none |
 
 ## Known issues
 
 - Timing is not met at 575 MHz. `make synth` reports a worst setup slack of
-  -392 ps on the synthesis estimate, after three rounds of pipeline and
-  logic changes. Before buffering, the worst path runs in the lookup port
-  from the write-slot FIFO pointer through the slot decode into the slot
-  table (-1721 ps), and the response buffer's read address is at -615 ps.
+  -346 ps on the synthesis estimate, after four rounds of pipeline and
+  logic changes. Before buffering, the worst path runs from a tag bank's
+  result register through the result crossbar into a port's slot table
+  (-1826 ps), where one unbuffered gate of the crossbar drives 14 loads
+  (1123 ps). The port's worst macro pin is the response buffer's write
+  address on the same path (-495 ps). The earlier worst paths, from the
+  write-slot FIFO pointer into the slot table (-1721 ps) and to the
+  response buffer's read address (-615 ps), were cut by registers. The
+  figures before buffering hinge on the gate that drives a large unbuffered
+  net and move by hundreds of ps between runs: three runs on successive
+  versions of the port changes gave -1447, -1039 and -1826 ps for the port,
+  the last on a path that the last change did not touch.
 - A bank whose 32 MSHRs are all busy holds parked requests in the ports'
   response slots. When a port's 64 slots fill with them, it stops accepting
   ARs for the other banks too. A limit on one bank's slots would only hold
