@@ -657,6 +657,14 @@ module rdc_port
   a_w_after_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     w_done |-> slot_r[w_slot].write && !slot_r[w_slot].wdata_ok);
+  a_yield_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (req_offer & ~o_req_valid & ~req_yield) == '0);
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_yield_check
+    a_yield_limit :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_offer[b] && yield_wait_r[b] == YIELD_W'(YIELD_LIMIT) |-> o_req_valid[b]);
+  end
   a_head_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_valid & ~head_ok) == '0);
 `endif

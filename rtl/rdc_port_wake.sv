@@ -90,7 +90,7 @@ module rdc_port_wake
   end
 
   // Give each freed MSHR to one parked request of the bank, oldest first. A bank with
-  // parked requests and no wake for QUIET_LIMIT cycles also wakes one, because a woken
+  // parked requests and no wake for 16 cycles also wakes one, because a woken
   // request that merges or hits leaves its MSHR free and no wake may follow.
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
