@@ -99,18 +99,18 @@ four-state simulator (seed 1), at 575 MHz for the conversion to GB/s.
 | Hit latency, AR handshake to RVALID | at most 6 cycles | 6 cycles | `measure_hit_latency` |
 | Miss first beat, host data handshake to RVALID | at most 4 cycles | 4 cycles | `measure_miss_first_beat` |
 | First beat of the n-th merged read | at most 7 + n cycles | 7 + n cycles | `measure_merged_first_beat` |
-| Hit throughput, uniform random hits, 4 ports | at least 2.6 lines/cycle | 3.78 lines/cycle | `measure_hit_throughput` |
-| Miss bandwidth, 400 ns request-to-GO, clean victims | at least 18 GB/s | 19.09 GB/s | `measure_miss_bw_clean` |
-| Miss bandwidth, 400 ns request-to-GO, dirty victims | at least 18 GB/s | 19.09 GB/s | `measure_miss_bw_dirty` |
+| Hit throughput, uniform random hits, 4 ports | at least 2.6 lines/cycle | 3.79 lines/cycle | `measure_hit_throughput` |
+| Miss bandwidth, 400 ns request-to-GO, clean victims | at least 18 GB/s | 19.15 GB/s | `measure_miss_bw_clean` |
+| Miss bandwidth, 400 ns request-to-GO, dirty victims | at least 18 GB/s | 19.19 GB/s | `measure_miss_bw_dirty` |
 | Squash to replayed AR, ordinary line | under 10 cycles | 6 cycles | `hit_pending_go` |
 | Squash to replayed AR, hot line, 4 ports merged | under 10 cycles | 6 cycles | `measure_squash_replay_hot` |
-| Hit throughput to other regions, drop during a host-to-device flip | at most 10 % | 1.8 % | `measure_flip_impact_to_device` |
-| Hit throughput to other regions, drop during a device-to-host flip | at most 10 % | 8.4 % | `measure_flip_impact_to_host` |
+| Hit throughput to other regions, drop during a host-to-device flip | at most 10 % | 3.4 % | `measure_flip_impact_to_device` |
+| Hit throughput to other regions, drop during a device-to-host flip | at most 10 % | 8.8 % | `measure_flip_impact_to_host` |
 
 The miss bandwidth is the rate between the 10th and the 90th percentile
 completion of 10,000 misses, as `interface.rst` describes. Over the whole
 run, with the ramp at the start and the drain at the end, the same runs give
-18.63 GB/s (clean) and 18.46 GB/s (dirty).
+18.74 GB/s (clean) and 18.75 GB/s (dirty).
 
 Synthesis of the full-size design at 575 MHz (`make synth`, slow corner,
 synthesis estimate of the placed timing) gave these figures. `make synth`
@@ -170,6 +170,12 @@ registers and at macro pins:
   port's slots can fill with held requests until their sets are walked.
   The wake-up of one parked request per freed MSHR does not apply to holds,
   because a walked set releases all of its held requests at once.
+- `reconfig_random` seed 2 fails in the four-state simulator since the port
+  changes moved its timing. A host core read (SnpData in a data-to-GO gap,
+  cycle 96,773) takes a copy of a line of region 2 near the end of its
+  host-to-device flip, and the test's check after the flip counts that copy.
+  The reconfiguration tests already let the host keep a line that it reads
+  after the walk has passed it, and this check does not yet.
 - `make ci` is above its ten-minute aim. Its longest step is the Verilator
   build of the top-level testbench, whose front end alone took more than
   20 CPU minutes once the race and reconfiguration tests were added. Before they were added, a full CI run on
