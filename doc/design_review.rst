@@ -338,10 +338,11 @@ test of the first version.
        cycle. Synthesis puts this path 1721 ps over the cycle before
        buffering.
      - medium
-     - The oldest waiting slot is kept in a register in front of the FIFO,
-       the FIFO is written on every allocation and only its pointer waits
-       for W, and the slot table is marked from registers in the cycle
-       after the W beat.
+     - The two oldest waiting slots are kept in a pair of registers that
+       take turns in front of the FIFO, and are refilled from registers
+       alone, so W reaches only the turn, their valid bits and the buffer
+       write. The slot table is marked from registers in the cycle after
+       the W beat.
      - ``make synth``. Unit test ``rdc_port_tb`` (writes through the last
        free slot).
    * - P7
