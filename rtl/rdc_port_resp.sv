@@ -67,9 +67,21 @@ module rdc_port_resp
   localparam int RESP_ROW_W = DATA_W + 64;
   localparam int RESP_PAD_W = RESP_ROW_W - DATA_W - RUSER_W;
 
-  // Response buffer read stage
+  // Response buffer address and read stages
+  logic                     addr_valid_r;
+  logic    [    SLOT_W-1:0] addr_r;
+  logic    [     SLOTS-1:0] addr_vec_r;
+  logic    [     SLOTS-1:0] addr_succ_vec_r;
+  logic                     addr_follows_r;
+  logic                     addr_head;
   logic                     inflight_valid_r;
   logic    [    SLOT_W-1:0] inflight_r;
+  logic    [     SLOTS-1:0] inflight_vec_r;
+  logic    [     SLOTS-1:0] succ_vec_r;
+  logic                     inflight_head;
+  logic                     read_hold;
+  logic    [    SLOT_W-1:0] pick_succ;
+  logic                     pick_succ_valid;
   logic    [     SLOTS-1:0] read_cand;
   logic    [     SLOTS-1:0] read_pick;
   logic    [    SLOT_W-1:0] read_pick_idx;
@@ -107,18 +119,16 @@ module rdc_port_resp
   logic    [    SLOT_W-1:0] write_pick_idx;
   logic                     write_pick_valid;
 
-  // Pick the next read beat. The successor of a head in flight counts as head, so a
-  // burst streams one beat per cycle; going no further keeps a stalled R from
-  // filling the read stage with beats that cannot land.
-  always_comb begin
-    read_cand = i_read_ready & i_id_head;
-    if (inflight_valid_r && i_id_head[inflight_r] && i_id_succ_valid[inflight_r]) begin
-      read_cand[i_id_succ[inflight_r]] = i_read_ready[i_id_succ[inflight_r]];
-    end
-    if (inflight_valid_r) begin
-      read_cand[inflight_r] = 1'b0;
-    end
-  end
+  // Pick the next read beat; the buffer reads it in the next cycle from a register. A
+  // beat in flight that is a head, or that follows a head in flight, passes the head
+  // on to its successor, so a burst streams one beat per cycle. Going no further
+  // keeps a stalled R from filling the read stages with beats that cannot land.
+  assign inflight_head = |(inflight_vec_r & i_id_head);
+  assign addr_head = (|(addr_vec_r & i_id_head)) || (addr_follows_r && inflight_head);
+  assign read_cand = ((i_read_ready & i_id_head)
+                      | (inflight_head ? (succ_vec_r & i_read_ready) : '0)
+                      | (addr_head ? (addr_succ_vec_r & i_read_ready) : '0))
+                     & ~inflight_vec_r & ~addr_vec_r;
 
   assign read_pick_valid = |read_cand;
 
@@ -128,10 +138,14 @@ module rdc_port_resp
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (read_cand),
-      .i_advance  (1'b1),
+      .i_advance  (!read_hold),
       .o_grant    (read_pick),
       .o_grant_idx(read_pick_idx)
   );
+
+  // Hold both read stages while a head beat waits for room on R, so that it lands as
+  // soon as there is room and the beats behind it follow without a gap
+  assign read_hold = (|(inflight_vec_r & i_read_ready & i_id_head)) && !r_accept;
 
   // Buffer read data and RUSER, one row per slot
   rdc_sram_1r1w #(
@@ -139,28 +153,52 @@ module rdc_port_resp
       .WIDTH(RESP_ROW_W)
   ) u_resp_buf (
       .i_clk  (i_clk),
-      .i_re   (read_pick_valid),
-      .i_raddr(read_pick_idx),
+      .i_re   (addr_valid_r && !read_hold),
+      .i_raddr(addr_r),
       .o_rdata({buf_pad, buf_ruser, buf_rdata}),
       .i_we   (i_res_valid),
       .i_waddr(i_res_slot),
       .i_wdata({RESP_PAD_W'(0), i_res_ruser, i_res_data})
   );
 
+  // Take the successor of the picked slot
+  always_comb begin
+    pick_succ = '0;
+    pick_succ_valid = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      pick_succ |= read_pick[s] ? i_id_succ[s] : '0;
+      pick_succ_valid |= read_pick[s] && i_id_succ_valid[s];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      addr_valid_r     <= 1'b0;
+      addr_r           <= '0;
+      addr_vec_r       <= '0;
+      addr_succ_vec_r  <= '0;
+      addr_follows_r   <= 1'b0;
       inflight_valid_r <= 1'b0;
       inflight_r       <= '0;
-    end else begin
-      inflight_valid_r <= read_pick_valid;
-      inflight_r       <= read_pick_idx;
+      inflight_vec_r   <= '0;
+      succ_vec_r       <= '0;
+    end else if (!read_hold) begin
+      addr_valid_r     <= read_pick_valid;
+      addr_r           <= read_pick_idx;
+      addr_vec_r       <= read_pick;
+      addr_succ_vec_r  <= pick_succ_valid ? (SLOTS'(1) << pick_succ) : '0;
+      addr_follows_r   <= |(read_pick & addr_succ_vec_r);
+      inflight_valid_r <= addr_valid_r;
+      inflight_r       <= addr_r;
+      inflight_vec_r   <= addr_vec_r;
+      succ_vec_r       <= addr_succ_vec_r;
     end
   end
 
   // Land the buffered beat, or bypass a fresh result of an ID head. Both go to the output
   // register while the skid register is empty, so RREADY only moves registers.
   assign r_accept = !rskid_valid_r;
-  assign land = inflight_valid_r && i_read_ready[inflight_r] && i_id_head[inflight_r] && r_accept;
+  assign land = (|(inflight_vec_r & i_read_ready & i_id_head)) && r_accept;
   assign bypass = i_res_valid && i_id_head[i_res_slot] && r_accept && !land;
   assign r_push = land || bypass;
 
@@ -285,6 +323,12 @@ module rdc_port_resp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_held |=> o_axi_bvalid);
   a_b_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_held |=> $stable(bbeat_r));
+  a_addr_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    addr_vec_r == (addr_valid_r ? (SLOTS'(1) << addr_r) : '0));
+  a_inflight_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    inflight_vec_r == (inflight_valid_r ? (SLOTS'(1) << inflight_r) : '0));
   a_read_pick_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(read_pick));
   a_write_pick_onehot :

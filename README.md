@@ -35,7 +35,9 @@ per-port sideband later commits or squashes each such delivery.
 - Four AXI4 slave ports with INCR and WRAP bursts of whole lines, 64
   response slots each, R and B in per-ID order, per-port partition IDs.
 - One tag lookup per bank per cycle, with a 4x4 port/bank matching.
-- 32 MSHRs per bank with same-line merging across ports.
+- 32 MSHRs per bank with same-line merging across ports. A request that
+  finds every MSHR of its bank busy waits in its port slot, and each freed
+  MSHR retries one such request, oldest first.
 - Speculative delivery before GO, 64 speculation IDs per port, commit and
   squash on a sideband, epoch check for late-recorded deliveries.
 - Host coherence port with RdShared, RdOwn, RdOwnNoData, posted DirtyEvict
@@ -98,18 +100,18 @@ four-state simulator (seed 1), at 575 MHz for the conversion to GB/s.
 | Hit latency, AR handshake to RVALID | at most 6 cycles | 6 cycles | `measure_hit_latency` |
 | Miss first beat, host data handshake to RVALID | at most 4 cycles | 4 cycles | `measure_miss_first_beat` |
 | First beat of the n-th merged read | at most 7 + n cycles | 7 + n cycles | `measure_merged_first_beat` |
-| Hit throughput, uniform random hits, 4 ports | at least 2.6 lines/cycle | 3.78 lines/cycle | `measure_hit_throughput` |
-| Miss bandwidth, 400 ns request-to-GO, clean victims | at least 18 GB/s | 19.09 GB/s | `measure_miss_bw_clean` |
-| Miss bandwidth, 400 ns request-to-GO, dirty victims | at least 18 GB/s | 19.09 GB/s | `measure_miss_bw_dirty` |
+| Hit throughput, uniform random hits, 4 ports | at least 2.6 lines/cycle | 3.79 lines/cycle | `measure_hit_throughput` |
+| Miss bandwidth, 400 ns request-to-GO, clean victims | at least 18 GB/s | 19.15 GB/s | `measure_miss_bw_clean` |
+| Miss bandwidth, 400 ns request-to-GO, dirty victims | at least 18 GB/s | 19.19 GB/s | `measure_miss_bw_dirty` |
 | Squash to replayed AR, ordinary line | under 10 cycles | 6 cycles | `hit_pending_go` |
 | Squash to replayed AR, hot line, 4 ports merged | under 10 cycles | 6 cycles | `measure_squash_replay_hot` |
-| Hit throughput to other regions, drop during a host-to-device flip | at most 10 % | 1.8 % | `measure_flip_impact_to_device` |
-| Hit throughput to other regions, drop during a device-to-host flip | at most 10 % | 8.4 % | `measure_flip_impact_to_host` |
+| Hit throughput to other regions, drop during a host-to-device flip | at most 10 % | 3.4 % | `measure_flip_impact_to_device` |
+| Hit throughput to other regions, drop during a device-to-host flip | at most 10 % | 8.8 % | `measure_flip_impact_to_host` |
 
 The miss bandwidth is the rate between the 10th and the 90th percentile
 completion of 10,000 misses, as `interface.rst` describes. Over the whole
 run, with the ramp at the start and the drain at the end, the same runs give
-18.63 GB/s (clean) and 18.46 GB/s (dirty).
+18.74 GB/s (clean) and 18.75 GB/s (dirty).
 
 Synthesis of the full-size design at 575 MHz (`make synth`, slow corner,
 synthesis estimate of the placed timing) gave these figures. `make synth`
@@ -117,10 +119,10 @@ exits 0: no array above 4,096 bits is left outside the RAM wrappers.
 
 | Figure | Value |
 | --- | --- |
-| Worst setup slack, estimate after layout | -392 ps |
-| Worst setup slack, netlist before buffering | -1721 ps |
-| Cells (registers) | 738,999 (145,865) |
-| Area, macros included | 509,332 µm² |
+| Worst setup slack, estimate after layout | -346 ps |
+| Worst setup slack, netlist before buffering | -1826 ps |
+| Cells (registers) | 766,663 (153,649) |
+| Area, macros included | 513,117 µm² |
 | SRAM macros | 140 fakeram7_256x256, 8 fakeram7_64x256, 88 fakeregfile_64x64 |
 
 By unit, all instances together, with the worst slack before buffering at
@@ -128,39 +130,53 @@ registers and at macro pins:
 
 | Unit | Cells | Registers | Macros | Area (µm²) | Slack at registers (ps) | Slack at macros (ps) |
 | --- | --- | --- | --- | --- | --- | --- |
-| top-level glue | 41,273 | 0 | 0 | 2,919 | none | none |
+| top-level glue | 40,087 | 0 | 0 | 2,878 | none | none |
 | rdc_data_bank x4 | 2,368 | 16 | 128 | 352,346 | 1227 | -72 |
-| rdc_mshr_slice x4 | 229,447 | 51,853 | 8 | 42,022 | -641 | 148 |
-| rdc_tag_bank x4 | 174,793 | 38,594 | 12 | 55,908 | -570 | -107 |
-| rdc_wbb x4 | 21,082 | 9,348 | 0 | 3,772 | -512 | none |
-| rdc_port x4 | 182,668 | 32,460 | 88 | 42,193 | -1721 | -615 |
-| rdc_dispatch | 445 | 50 | 0 | 48 | 255 | none |
-| rdc_dmem_master | 8,025 | 1,149 | 0 | 969 | 64 | none |
-| rdc_host_req | 7,944 | 1,674 | 0 | 1,035 | 27 | none |
-| rdc_own | 3,359 | 624 | 0 | 388 | -326 | none |
-| rdc_regs | 9,387 | 1,105 | 0 | 1,016 | -446 | none |
-| rdc_snoop | 21,226 | 4,848 | 0 | 2,865 | -505 | none |
-| rdc_spec | 36,982 | 4,144 | 0 | 3,850 | -535 | none |
+| rdc_mshr_slice x4 | 228,554 | 51,853 | 8 | 41,997 | -496 | 247 |
+| rdc_tag_bank x4 | 174,431 | 38,594 | 12 | 55,864 | -428 | -202 |
+| rdc_wbb x4 | 21,041 | 9,348 | 0 | 3,772 | -308 | none |
+| rdc_port x4 | 212,396 | 40,244 | 88 | 46,092 | -1826 | -495 |
+| rdc_dispatch | 446 | 50 | 0 | 48 | 234 | none |
+| rdc_dmem_master | 8,040 | 1,149 | 0 | 967 | 211 | none |
+| rdc_host_req | 7,957 | 1,674 | 0 | 1,034 | 201 | none |
+| rdc_own | 3,370 | 624 | 0 | 389 | -330 | none |
+| rdc_regs | 9,414 | 1,105 | 0 | 1,015 | -585 | none |
+| rdc_snoop | 21,735 | 4,848 | 0 | 2,873 | -287 | none |
+| rdc_spec | 36,824 | 4,144 | 0 | 3,843 | -534 | none |
 
 ## Known issues
 
 - Timing is not met at 575 MHz. `make synth` reports a worst setup slack of
-  -392 ps on the synthesis estimate, after three rounds of pipeline and
-  logic changes. Before buffering, the worst path runs in the lookup port
-  from the write-slot FIFO pointer through the slot decode into the slot
-  table (-1721 ps), and the response buffer's read address is at -615 ps.
+  -346 ps on the synthesis estimate, after four rounds of pipeline and
+  logic changes. Before buffering, the worst path runs from a tag bank's
+  result register through the result crossbar into a port's slot table
+  (-1826 ps), where one unbuffered gate of the crossbar drives 14 loads
+  (1123 ps). The port's worst macro pin is the response buffer's write
+  address on the same path (-495 ps). The earlier worst paths, from the
+  write-slot FIFO pointer into the slot table (-1721 ps) and to the
+  response buffer's read address (-615 ps), were cut by registers. The
+  figures before buffering hinge on the gate that drives a large unbuffered
+  net and move by hundreds of ps between runs: three runs on successive
+  versions of the port changes gave -1447, -1039 and -1826 ps for the port,
+  the last on a path that the last change did not touch.
 - A bank whose 32 MSHRs are all busy holds parked requests in the ports'
   response slots. When a port's 64 slots fill with them, it stops accepting
-  ARs for the other banks too: in `measure_miss_bw_dirty` the slot tables
-  were full in 81 to 86 % of cycles, and bank 1 had an idle MSHR and no
-  request in about 24 % of cycles. Each MSHR wake-up also replays every
-  parked request of that bank, which slows a port's requests to other banks:
-  the check of `rdc_port_tb` that bounds this slowdown at 1.25 times fails
-  (126 cycles against 97) and is reported as a known issue without failing
-  the run.
+  ARs for the other banks too. A limit on one bank's slots would only hold
+  the in-order AR channel sooner (design review P5). In
+  `measure_miss_bw_dirty` (`make test`, 19.19 GB/s) the slot tables were
+  full in 74 to 78 % of the cycles of the run, counted by a monitor of the
+  slot tables that is not part of the testbench.
 - Requests to a region held by a device-to-host flip wait in their port
   slots. Host software must not access a flipping region. If it does, a
   port's slots can fill with held requests until their sets are walked.
+  The wake-up of one parked request per freed MSHR does not apply to holds,
+  because a walked set releases all of its held requests at once.
+- `reconfig_random` seed 2 fails in the four-state simulator since the port
+  changes moved its timing. A host core read (SnpData in a data-to-GO gap,
+  cycle 96,773) takes a copy of a line of region 2 near the end of its
+  host-to-device flip, and the test's check after the flip counts that copy.
+  The reconfiguration tests already let the host keep a line that it reads
+  after the walk has passed it, and this check does not yet.
 - `make ci` is above its ten-minute aim. Its longest step is the Verilator
   build of the top-level testbench, whose front end alone took more than
   20 CPU minutes once the race and reconfiguration tests were added. Before they were added, a full CI run on
