@@ -26,7 +26,9 @@ Units
        ordering, write data buffer, per-bank dispatch queues, the 4x4
        port/bank matching and the result crossbar
    * - Tag pipeline
-     - ``rdc_tag_bank`` x4
+     - ``rdc_tag_bank`` x4 (``rdc_tag_bank_lookup``,
+       ``rdc_tag_bank_resolve``, ``rdc_tag_bank_result``,
+       ``rdc_tag_bank_array``, ``rdc_tag_bank_walk``)
      - One operation per cycle: port requests, fills, snoops, walk ops. Hit,
        miss, merge, hold and park decisions, victim choice under the way
        mask, the bank walker of flips and range operations

@@ -92,6 +92,38 @@ task automatic expect_started(string what);
   end
 endtask
 
+// First RdOwnNoData of every line of a running host-to-device flip. The walk
+// steps through each bank by address, so the request of a line the device
+// never held shows how far the walk of its bank had come.
+longint walk_request[tb_laddr_t];
+
+always @(posedge clk) begin
+  if (rst_n && req_rd_valid && req_rd_ready && req_rd_opcode == REQ_RD_OWN_NO_DATA &&
+      host.in_to_device_region(
+          req_rd_addr
+      ) && !walk_request.exists(
+          req_rd_addr
+      )) begin
+    walk_request[req_rd_addr] = cycle;
+  end
+end
+
+// Cycle the walk had passed a line by: the first request for the nearest line
+// below it in its bank that is outside the pool, or -1 when none was seen
+function automatic longint walk_passed(tb_laddr_t line, tb_addr_t pool[$]);
+  bit in_pool[tb_laddr_t];
+  tb_laddr_t below;
+  foreach (pool[index]) in_pool[line_of(pool[index])] = 1'b1;
+  below = line;
+  while (below[14:2] != '0) begin
+    below = below - tb_laddr_t'(4);
+    if (!in_pool.exists(below)) begin
+      return walk_request.exists(below) ? walk_request[below] : -1;
+    end
+  end
+  return -1;
+endfunction
+
 // Start a flip and update the bias mirrors
 task automatic flip_start(int region, bit to_device);
   reg_write(REG_FLIP_CMD, {1'b1, 22'd0, to_device, 8'(region)});
@@ -100,7 +132,10 @@ task automatic flip_start(int region, bit to_device);
   bias_shadow[region] = to_device;
   op_flip_region = region;
   op_flip_to_device = to_device;
-  if (to_device) host.to_device_region = region;
+  if (to_device) begin
+    walk_request.delete();
+    host.to_device_region = region;
+  end
   if (!to_device) begin
     device_bias[region] = 1'b0;
     if (op_watch_region == region) op_watch_region = -1;
@@ -1419,15 +1454,24 @@ task automatic measure_flip_impact(bit to_device);
   if (flip_cycles < 0) tb_error("the flip never ended");
 endtask
 
-// After a flip to device the host keeps no copy of the region
-task automatic expect_no_host_copy(int region);
+// After a flip to device the host keeps no copy of the region. A host core read
+// of a line after the walk had passed it is the host's own access during the
+// flip, so the copy it took may stay.
+task automatic expect_no_host_copy(int region, tb_addr_t pool[$]);
   int copies;
+  tb_laddr_t line;
+  longint since;
+  longint passed;
   copies = 0;
   for (int index = 0; index < REGION_LINES; index++) begin
-    if (host.host_has_copy(region_line(region, index))) begin
+    line = region_line(region, index);
+    if (host.host_has_copy(line)) begin
+      since  = host.core_copy_since(line);
+      passed = walk_passed(line, pool);
+      if (since >= 0 && passed >= 0 && since > passed) continue;
       if (copies < 4) begin
-        $display("%0d: host still holds line 0x%0h after the flip of region %0d", cycle,
-                 region_line(region, index), region);
+        $display("%0d: host still holds line 0x%0h after the flip of region %0d", cycle, line,
+                 region);
       end
       copies++;
     end
@@ -1512,7 +1556,7 @@ task automatic test_reconfig_random();
           flip_start(regions[pick], !device[pick]);
           device[pick] = !device[pick];
           op_wait(op_cycles, 600000);
-          if (device[pick]) expect_no_host_copy(regions[pick]);
+          if (device[pick]) expect_no_host_copy(regions[pick], pool);
         end else if (roll < 75) begin
           int sizes[5];
           int log2_bytes;

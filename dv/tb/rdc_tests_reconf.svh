@@ -46,38 +46,6 @@ always @(posedge clk) begin
   end
 end
 
-// First RdOwnNoData of every line of a running host-to-device flip. The walk
-// steps through each bank by address, so the request of a line the device
-// never held shows how far the walk of its bank had come.
-longint reconf_walk_request[tb_laddr_t];
-
-always @(posedge clk) begin
-  if (rst_n && req_rd_valid && req_rd_ready && req_rd_opcode == REQ_RD_OWN_NO_DATA &&
-        host.in_to_device_region(
-          req_rd_addr
-      ) && !reconf_walk_request.exists(
-          req_rd_addr
-      )) begin
-    reconf_walk_request[req_rd_addr] = cycle;
-  end
-end
-
-// Cycle the walk had passed a line by: the first request for the nearest line
-// below it in its bank that is outside the pool, or -1 when none was seen
-function automatic longint reconf_walk_passed(tb_laddr_t line);
-  bit in_pool[tb_laddr_t];
-  tb_laddr_t below;
-  foreach (reconf_pool[index]) in_pool[line_of(reconf_pool[index])] = 1'b1;
-  below = line;
-  while (below[14:2] != '0) begin
-    below = below - tb_laddr_t'(4);
-    if (!in_pool.exists(below)) begin
-      return reconf_walk_request.exists(below) ? reconf_walk_request[below] : -1;
-    end
-  end
-  return -1;
-endfunction
-
 // Trace the ports in a window of cycles (+RECONF_TRACE=first,last)
 longint reconf_trace_first = -1;
 longint reconf_trace_last = -1;
@@ -394,7 +362,7 @@ task automatic reconf_flip(int region, bit to_device, bit quiet);
     reconf_state[region] = to_device ? BIAS_CODE_TO_DEVICE : BIAS_CODE_TO_HOST;
     bias_shadow[region]  = to_device;
     if (to_device) begin
-      reconf_walk_request.delete();
+      walk_request.delete();
       host.to_device_region = region;
     end
     if (!to_device) begin
@@ -424,7 +392,7 @@ task automatic reconf_flip(int region, bit to_device, bit quiet);
       line = line_of(reconf_pool[index]);
       if (reconf_region_of(reconf_pool[index]) == region && host.host_has_copy(line)) begin
         access_cycle = host.core_copy_since(line);
-        passed_cycle = reconf_walk_passed(line);
+        passed_cycle = walk_passed(line, reconf_pool);
         if (access_cycle >= start_cycle && passed_cycle >= 0 && access_cycle > passed_cycle) begin
           $display(
               "%s: the host keeps line 0x%0h, read by a host core at %0d after the walk passed it by %0d",

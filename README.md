@@ -197,11 +197,4 @@ registers and at macro pins:
   end of an array; M30 is also proved equivalent. M12 and M13 now follow
   their old text to the same line. Five rows whose lines were removed by the
   port and ownership changes were dropped and five drawn in their place.
-- The flip, range-operation, way-mask, register and reconfiguration tests
-  (the `sim_only` list of `dv/run_tests.sh`) run in the four-state
-  simulator only. They have not been run in Verilator, because the
-  Verilator build of the testbench that holds them did not finish while
-  they were written. `make test` reports them as skipped in Verilator.
 - `make pnr` (layout, routed equivalence, gate-level test) is not set up.
-- The testbench include files and the reference model are not formatted
-  with Verible, which strips the indentation of include fragments.
