@@ -75,7 +75,8 @@ skipped=0
 failed=()
 logs=()
 
-# Build the Verilator model once for every seed, with unique X values. The
+# Build the Verilator model once for every seed, with unique X values and
+# line, branch and cover property coverage, each run writing its own file. The
 # test sequences are compiled unoptimised, because the C++ compiler takes far
 # too long on their large functions, and the rest of the model optimised.
 # Their files include the plain header instead of the precompiled one, which
@@ -83,6 +84,7 @@ logs=()
 build_verilator() {
   local dir=$build/vl
   verilator --cc --exe --main --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
+    --coverage-line --coverage-user dv/coverage/coverage.vlt \
     --output-groups 0 --top-module rdc_tb -Mdir "$dir" -o rdc_tb -f "$flist" || return 1
   {
     echo "include Vrdc_tb.mk"
@@ -122,8 +124,9 @@ run_one() {
   if [ "$sim" = sim ]; then
     $SIM_RUN -f "$flist" --top rdc_tb --seed "$seed" "+TEST=$name" "+SEED=$seed" >"$log" 2>&1
   else
+    rm -f "$build/$name.$seed.coverage.dat"
     "$build/vl/rdc_tb" "+TEST=$name" "+SEED=$seed" +verilator+rand+reset+2 "+verilator+seed+$seed" \
-      >"$log" 2>&1
+      "+verilator+coverage+file+$build/$name.$seed.coverage.dat" >"$log" 2>&1
   fi
   local status=$?
   if [ $status -eq 0 ] && [ "$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)" = "PASS $name" ]; then

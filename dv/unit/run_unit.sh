@@ -55,17 +55,20 @@ run_sim() {
 
 # Build with unique X values and run from a random state drawn from the seed.
 # The testbench tasks compile into one large function, so the build is
-# unoptimised.
+# unoptimised. Line, branch and cover property counts of the run go to its
+# own coverage file, which make coverage reads.
 run_verilator() {
   local top=$1 flist=$2
   local started
   started=$(date +%s)
+  rm -f "$build/$top.coverage.dat"
   if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$vl_jobs" -CFLAGS -O0 \
-      --x-initial unique --x-assign unique \
+      --x-initial unique --x-assign unique --coverage-line --coverage-user dv/coverage/coverage.vlt \
       --top-module "$top" -Mdir "$build/$top.vl" -f rtl/rdc_macros_sim.f -f "$flist" \
       >"$build/$top.vl.build.log" 2>&1; then
     echo "unit: $top Verilator build done after $(($(date +%s) - started)) s"
-    "$build/$top.vl/V$top" +verilator+rand+reset+2 "+verilator+seed+$seed" >"$build/$top.vl.log" 2>&1
+    "$build/$top.vl/V$top" +verilator+rand+reset+2 "+verilator+seed+$seed" \
+      "+verilator+coverage+file+$build/$top.coverage.dat" >"$build/$top.vl.log" 2>&1
     judge $? "$build/$top.vl.log" >"$build/$top.vl.verdict"
   else
     echo "unit: $top Verilator build FAILED"
