@@ -11,13 +11,15 @@ SLANG      ?= slang
 JOBS       ?= $(shell nproc)
 CI_JOBS    ?= 4
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model synth mutants formal clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top coverage model synth mutants formal clean
 
 all: ci
 
-# The checks of CI share no files, so they run side by side
+# The checks of CI share no files, so they run side by side. Coverage
+# reads the data of the Verilator runs of the tests, so it follows them.
 ci:
 	$(MAKE) -j$(CI_JOBS) --no-print-directory lint elab test-unit test-top mutants formal
+	$(MAKE) --no-print-directory coverage
 
 # Lint the shipped file list
 lint: lint-verilator lint-slang
@@ -44,6 +46,10 @@ test-unit:
 
 test-top:
 	dv/run_tests.sh all
+
+# Line, branch and cover point coverage of the last unit and top-level runs
+coverage:
+	dv/coverage/report.py
 
 # Protocol models, outside CI
 model:
