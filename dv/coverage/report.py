@@ -5,6 +5,7 @@ import argparse
 import glob
 import os
 import re
+import shutil
 import subprocess
 import sys
 
@@ -86,7 +87,8 @@ def find_data(data_pattern, verdict_suffix):
             problems.append(f"{verdict} passed but wrote no {data}")
     for data in sorted(glob.glob(data_pattern)):
         if data not in files and data not in skipped:
-            problems.append(f"{data} has no verdict {data[: -len('.coverage.dat')] + verdict_suffix}")
+            verdict = data[: -len(".coverage.dat")] + verdict_suffix
+            problems.append(f"{data} has no verdict {verdict}")
     return files, problems, skipped
 
 
@@ -208,8 +210,8 @@ def gaps_of(lines):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Merge and judge the coverage of the Verilator runs")
-    parser.add_argument("data", nargs="*", help="coverage files instead of those of build/unit and build/tb")
+    parser = argparse.ArgumentParser(description="Merge and judge the Verilator coverage")
+    parser.add_argument("data", nargs="*", help="data files instead of build/unit and build/tb")
     parser.add_argument("--gaps", type=int, default=4, help="largest gaps shown per unit")
     args = parser.parse_args()
     os.chdir(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
@@ -222,14 +224,17 @@ def main():
         if absent:
             raise CoverageError("no such data file: " + " ".join(absent))
     else:
-        unit_files, unit_missing, unit_skipped = find_data("build/unit/*.coverage.dat", ".vl.verdict")
-        top_files, top_missing, top_skipped = find_data("build/tb/*.coverage.dat", ".verilator.verdict")
+        unit_files, unit_missing, unit_skipped = find_data(
+            "build/unit/*.coverage.dat", ".vl.verdict")
+        top_files, top_missing, top_skipped = find_data(
+            "build/tb/*.coverage.dat", ".verilator.verdict")
         print(f"coverage: {len(unit_files)} unit testbench runs, {len(top_files)} top-level runs")
         for data in unit_skipped + top_skipped:
             print(f"coverage: {data} not counted, its run failed")
         missing = unit_missing + top_missing
         if not unit_files:
-            missing.append("no unit testbench data in build/unit (run dv/unit/run_unit.sh verilator)")
+            missing.append("no unit testbench data in build/unit "
+                           "(run dv/unit/run_unit.sh verilator)")
         if not top_files:
             missing.append("no top-level test data in build/tb (run dv/run_tests.sh verilator)")
         files = unit_files + top_files
@@ -241,6 +246,7 @@ def main():
     merged = f"{OUT}/merged.dat"
     run_tool(["verilator_coverage", "--write", merged] + files)
     run_tool(["verilator_coverage", "--write-info", f"{OUT}/merged.info", merged])
+    shutil.rmtree(f"{OUT}/annotated", ignore_errors=True)
     run_tool(["verilator_coverage", "--annotate", f"{OUT}/annotated", "--annotate-all",
               "--annotate-points", merged])
 
@@ -254,12 +260,13 @@ def main():
     for point in points:
         if point["kind"] == "user" or not in_scope(point["file"]):
             continue
-        entry = files_seen.setdefault(point["file"], {"lines": {}, "branches": [], "excluded": 0})
+        entry = files_seen.setdefault(point["file"], {"lines": {}, "branches": [],
+                                                      "excluded": [0, 0]})
         for line in point["lines"]:
             entry["lines"][line] = entry["lines"].get(line, 0) + point["count"]
         if point["comment"] in BRANCH_KINDS:
             if excluded(exclusions, point["file"], point["line"]):
-                entry["excluded"] += 1
+                entry["excluded"][1] += 1
             else:
                 entry["branches"].append(point)
     if not files_seen:
@@ -268,7 +275,7 @@ def main():
         for line in list(entry["lines"]):
             if excluded(exclusions, file, line):
                 del entry["lines"][line]
-                entry["excluded"] += 1
+                entry["excluded"][0] += 1
     unused = [item for item in exclusions if not item["used"]]
     if unused:
         raise CoverageError("exclusions that match no line or branch: "
@@ -280,8 +287,7 @@ def main():
     report = []
     for file in sorted(files_seen):
         entry = files_seen[file]
-        unit = units.setdefault(unit_of(file), {"lines": [0, 0], "branches": [0, 0],
-                                                "excluded": 0, "gaps": []})
+        unit = units.setdefault(unit_of(file), {"lines": [0, 0], "branches": [0, 0], "gaps": []})
         lines = entry["lines"]
         missed_lines = {line for line, count in lines.items() if count == 0}
         missed_branches = [point for point in entry["branches"] if point["count"] == 0]
@@ -289,13 +295,13 @@ def main():
         unit["lines"][1] += len(lines)
         unit["branches"][0] += len(entry["branches"]) - len(missed_branches)
         unit["branches"][1] += len(entry["branches"])
-        unit["excluded"] += entry["excluded"]
         with open(file, encoding="utf-8") as handle:
             source = handle.read().split("\n")
         for first, last, size in gaps_of(lines):
             unit["gaps"].append((size, file, first, last, source[first - 1].strip()))
         if missed_lines or missed_branches:
-            report.append(f"{file}: {len(missed_lines)} lines, {len(missed_branches)} branches not reached")
+            report.append(f"{file}: {len(missed_lines)} lines and {len(missed_branches)} "
+                          "branches not reached")
             for line in sorted(missed_lines):
                 report.append(f"  {line:5d} line      {source[line - 1].strip()}")
             for point in sorted(missed_branches, key=lambda item: item["line"]):
@@ -305,8 +311,10 @@ def main():
         handle.write("\n".join(report) + "\n")
 
     # Print the figures per unit and in total
-    print(f"coverage: {len(files)} data files, {len(files_seen)} RTL files, "
-          f"{sum(item['used'] for item in exclusions)} points excluded by {len(exclusions)} exclusions")
+    excluded_lines = sum(entry["excluded"][0] for entry in files_seen.values())
+    excluded_branches = sum(entry["excluded"][1] for entry in files_seen.values())
+    print(f"coverage: {len(files)} data files, {len(files_seen)} RTL files, {excluded_lines} "
+          f"lines and {excluded_branches} branches excluded by {len(exclusions)} exclusions")
     print(f"coverage: {'unit':<20s} {'lines':<26s} {'branches':<26s}")
     total_lines = [0, 0]
     total_branches = [0, 0]
@@ -314,7 +322,8 @@ def main():
         if unit not in units:
             continue
         figures = units[unit]
-        print(f"coverage: {unit:<20s} {figure(*figures['lines']):<26s} {figure(*figures['branches']):<26s}")
+        print(f"coverage: {unit:<20s} {figure(*figures['lines']):<26s} "
+              f"{figure(*figures['branches']):<26s}")
         for index in (0, 1):
             total_lines[index] += figures["lines"][index]
             total_branches[index] += figures["branches"][index]
@@ -322,7 +331,8 @@ def main():
 
     # Show the largest gaps of each unit
     for unit, _ in UNITS:
-        gaps = sorted(units.get(unit, {}).get("gaps", []), key=lambda gap: (-gap[0], gap[1], gap[2]))
+        gaps = units.get(unit, {}).get("gaps", [])
+        gaps = sorted(gaps, key=lambda gap: (-gap[0], gap[1], gap[2]))
         for size, file, first, last, text in gaps[: args.gaps]:
             span = f"{first}" if first == last else f"{first}-{last}"
             count = f"{size} line" + ("s" if size > 1 else "")
@@ -342,7 +352,8 @@ def main():
     # Judge each figure against its target
     results = [
         ("line", f"line coverage {figure(*total_lines)}", percent(*total_lines) >= TARGET),
-        ("branch", f"branch coverage {figure(*total_branches)}", percent(*total_branches) >= TARGET),
+        ("branch", f"branch coverage {figure(*total_branches)}",
+         percent(*total_branches) >= TARGET),
         ("cover", f"cover points hit {covers_hit} of {len(covers)}",
          bool(covers) and covers_hit == len(covers)),
     ]
