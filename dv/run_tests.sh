@@ -84,7 +84,7 @@ logs=()
 build_verilator() {
   local dir=$build/vl
   verilator --cc --exe --main --timing --assert -Wno-fatal --x-initial unique --x-assign unique \
-    --coverage-line --coverage-user dv/coverage/coverage.vlt \
+    --coverage-line --coverage-user --coverage-per-instance dv/coverage/coverage.vlt \
     --output-groups 0 --top-module rdc_tb -Mdir "$dir" -o rdc_tb -f "$flist" || return 1
   {
     echo "include Vrdc_tb.mk"

@@ -114,6 +114,14 @@ def run_tool(command):
     return result.stdout
 
 
+# Name a cover point by its label and the generate scopes around it
+# (cp_ar_stalled g_port[2]), which the per-instance counts keep apart
+def cover_name(fields):
+    path = fields.get("h", "").replace("__BRA__", "[").replace("__KET__", "]")
+    scopes = [part for part in path.replace("__DOT__", ".").split(".")[:-1] if "[" in part]
+    return " ".join([fields["o"]] + scopes)
+
+
 # Read the merged data, one point a line
 def read_points(path):
     points = {}
@@ -144,13 +152,15 @@ def read_points(path):
             where = f"{fields['f']}:{fields['l']}"
             lines = line_set(fields["S"], where) if "S" in fields else {int(fields["l"])}
             key = (fields["f"], int(fields["l"]), fields.get("n", ""), kind, comment)
+            if kind == "user":
+                key += (cover_name(fields),)
             if key in points:
                 points[key]["count"] += int(match.group(2))
                 points[key]["lines"] |= lines
             else:
                 points[key] = {"file": fields["f"], "line": int(fields["l"]), "kind": kind,
                                "comment": comment, "lines": lines,
-                               "count": int(match.group(2))}
+                               "count": int(match.group(2)), "name": key[-1]}
     return list(points.values())
 
 
@@ -342,7 +352,7 @@ def main():
     covers = {}
     for point in points:
         if point["kind"] == "user" and point["comment"].startswith(COVER_PREFIX):
-            covers[point["comment"]] = covers.get(point["comment"], 0) + point["count"]
+            covers[point["name"]] = covers.get(point["name"], 0) + point["count"]
     for name in sorted(covers):
         print(f"coverage: cover point {name} hit {covers[name]} times"
               + ("" if covers[name] else ", NOT HIT"))

@@ -63,7 +63,8 @@ run_verilator() {
   started=$(date +%s)
   rm -f "$build/$top.coverage.dat"
   if verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j "$vl_jobs" -CFLAGS -O0 \
-      --x-initial unique --x-assign unique --coverage-line --coverage-user dv/coverage/coverage.vlt \
+      --x-initial unique --x-assign unique \
+      --coverage-line --coverage-user --coverage-per-instance dv/coverage/coverage.vlt \
       --top-module "$top" -Mdir "$build/$top.vl" -f rtl/rdc_macros_sim.f -f "$flist" \
       >"$build/$top.vl.build.log" 2>&1; then
     echo "unit: $top Verilator build done after $(($(date +%s) - started)) s"
