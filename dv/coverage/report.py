@@ -22,7 +22,7 @@ known_unmet = {
 
 # Units of the design by file, as the microarchitecture lists them
 UNITS = [
-    ("Port front end", r"rdc_(port|port_queue|port_resp|dispatch)\.sv"),
+    ("Port front end", r"rdc_(port\w*|dispatch)\.sv"),
     ("Tag pipeline", r"rdc_tag_bank\w*\.sv"),
     ("Data array", r"rdc_data_bank\.sv"),
     ("Miss tracker", r"rdc_(mshr_\w+|host_req|dmem_master)\.sv"),
@@ -107,7 +107,10 @@ def check_fresh(files):
 
 def run_tool(command):
     print("coverage: " + " ".join(command[:3]) + (" ..." if len(command) > 3 else ""))
-    result = subprocess.run(command, capture_output=True, text=True)
+    try:
+        result = subprocess.run(command, capture_output=True, text=True)
+    except OSError as error:
+        raise CoverageError(f"cannot run {command[0]}: {error}") from error
     if result.returncode != 0:
         raise CoverageError(f"{command[0]} failed (exit {result.returncode}): "
                             + (result.stderr or result.stdout).strip()[-800:])
