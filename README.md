@@ -70,7 +70,8 @@ It runs `make lint` (Verilator `-Wall` and slang on `rtl/rdc_top.f`),
 (planted faults of the units whose tests pass, with equivalence proofs for
 the survivors that have one) and `make formal` (proofs of the FIFO, the
 round-robin arbiter, the speculation ID table and the writeback buffer, then
-their harnesses in the simulator) side by side. `make model` runs the
+their harnesses in the simulator) side by side, and then `make coverage`,
+which judges the coverage of the tests' Verilator runs. `make model` runs the
 protocol models and `make synth` the full-size synthesis. The tools behind
 these targets are listed in [tools/README.rst](tools/README.rst).
 
@@ -86,6 +87,35 @@ name[:seed]` and one unit testbench with `dv/unit/run_unit.sh
 sim|verilator|all rdc_<unit>_tb`. `JOBS` limits the runs at once. A planted
 fault counts as caught when its test fails in either simulator
 ([dv/mutants/README.rst](dv/mutants/README.rst)).
+
+### Coverage
+
+Every Verilator build of the unit and top-level testbenches counts the line
+and branch coverage of the RTL (`--coverage-line`) and the hits of the test
+plan's cover properties (`--coverage-user`, per instance, so that a cover
+point of each port counts on its own). Each run writes its own data file,
+`build/unit/<testbench>.coverage.dat` or `build/tb/<test>.<seed>.coverage.dat`.
+`make coverage` runs `dv/coverage/report.py`, which merges the data of the
+passing runs with `verilator_coverage` and prints the line and branch figures
+per unit and in total, the largest unreached stretches of each unit, and the
+hit count of every cover point named `cp_*`. It writes the merged data, an
+lcov file, the annotated sources and the list of every unreached line and
+branch (`uncovered.txt`) to `build/coverage/`.
+
+Only `rtl/` is counted. The testbenches and the RAM macro models are left out
+by `dv/coverage/coverage.vlt`. A line is counted when a statement on it has
+run, and a branch is an arm of an `if`, a `case` or a `?:` operator.
+Continuous assignments without `?:` and the functions of the packages carry
+no points. Exclusions are listed in `dv/coverage/exclusions.txt`, one a line
+with its reason. The report fails on missing or stale data, a line it cannot
+parse, an exclusion that matches nothing, a figure below 90 % and a cover
+point that was never hit, unless that figure is listed in `known_unmet` in
+the script with its reason and in the known issues below.
+
+Verilator 5.052 does not count a statement that returns from a function from
+inside an `if` or a `case`. The case items of `wait_hit` in `rdc_port` and
+the first return of `region_bias` in `rdc_own` are therefore shown as
+unreached although they run every cycle. They are not excluded.
 
 ## Measured results
 
@@ -104,11 +134,18 @@ four-state simulator (seed 1), at 575 MHz for the conversion to GB/s.
 | Squash to replayed AR, hot line, 4 ports merged | under 10 cycles | 6 cycles | `measure_squash_replay_hot` |
 | Hit throughput to other regions, drop during a host-to-device flip | at most 10 % | 1.8 % | `measure_flip_impact_to_device` |
 | Hit throughput to other regions, drop during a device-to-host flip | at most 10 % | 8.4 % | `measure_flip_impact_to_host` |
+| Line and branch coverage of `rtl/` in the Verilator runs | at least 90 % each | 99.5 % of lines, 98.8 % of branches | `make coverage` |
 
 The miss bandwidth is the rate between the 10th and the 90th percentile
 completion of 10,000 misses, as `interface.rst` describes. Over the whole
 run, with the ramp at the start and the drain at the end, the same runs give
 18.63 GB/s (clean) and 18.46 GB/s (dirty).
+
+The coverage figures were measured on the eight unit testbenches and on the
+top-level tests `read_hit_miss` (seed 1) and `random` (seeds 1 to 4), with a
+top-level build that held only these two tests, because the Verilator build
+of the whole testbench did not finish in time. They count 2,878 lines and
+1,075 branches, with no exclusion.
 
 Synthesis of the full-size design at 575 MHz (`make synth`, slow corner,
 synthesis estimate of the placed timing) gave these figures. `make synth`
@@ -168,8 +205,12 @@ registers and at macro pins:
   tests in both simulators, top-level tests in the four-state simulator,
   planted faults and formal proofs) passed within 12 minutes on the same
   machine, while the Verilator build was still running.
-- Coverage (line and branch, 90 %) is not set up. The speculation ID and
-  writeback buffer proofs of `make formal` are bounded (12 and 9 cycles)
+- Not every cover point of the test plan is hit in the Verilator runs, which
+  `dv/coverage/report.py` lists as a known issue (`known_unmet`). The cover
+  points were not in the testbench when coverage was set up, and the tests of
+  the `sim_only` list do not run in Verilator. The coverage figures were
+  measured with two top-level tests only, as the measured results say.
+- The speculation ID and writeback buffer proofs of `make formal` are bounded (12 and 9 cycles)
   and cover parts of their units, as [doc/formal.rst](doc/formal.rst) says.
 - Two planted faults are waived with their reasons in
   `dv/mutants/waivers.tsv`. M14 adds a queue entry that no test can reach.
