@@ -112,6 +112,12 @@ parse, an exclusion that matches nothing, a figure below 90 % and a cover
 point that was never hit, unless that figure is listed in `known_unmet` in
 the script with its reason and in the known issues below.
 
+The instrumentation makes the Verilator runs slower by about 22 % at the top
+level (CPU time, best of six runs each of `read_hit_miss` and `random` with
+seeds 1 to 4, against the same build without coverage) and by about 5 % in
+the unit testbenches, whose models are compiled unoptimised. The generated
+C++ of the top level grows by 2.4 %.
+
 Verilator 5.052 does not count a statement that returns from a function from
 inside an `if` or a `case`. The case items of `wait_hit` in `rdc_port` and
 the first return of `region_bias` in `rdc_own` are therefore shown as
