@@ -140,7 +140,7 @@ four-state simulator (seed 1), at 575 MHz for the conversion to GB/s.
 | Squash to replayed AR, hot line, 4 ports merged | under 10 cycles | 6 cycles | `measure_squash_replay_hot` |
 | Hit throughput to other regions, drop during a host-to-device flip | at most 10 % | 1.8 % | `measure_flip_impact_to_device` |
 | Hit throughput to other regions, drop during a device-to-host flip | at most 10 % | 8.4 % | `measure_flip_impact_to_host` |
-| Line and branch coverage of `rtl/` in the Verilator runs | at least 90 % each | 99.5 % of lines, 98.8 % of branches | `make coverage` |
+| Line and branch coverage of `rtl/` in the Verilator runs | at least 90 % each | 99.6 % of lines, 99.0 % of branches | `make coverage` |
 
 The miss bandwidth is the rate between the 10th and the 90th percentile
 completion of 10,000 misses, as `interface.rst` describes. Over the whole
@@ -148,10 +148,13 @@ run, with the ramp at the start and the drain at the end, the same runs give
 18.63 GB/s (clean) and 18.46 GB/s (dirty).
 
 The coverage figures were measured on the eight unit testbenches and on the
-top-level tests `read_hit_miss` (seed 1) and `random` (seeds 1 to 4), with a
-top-level build that held only these two tests, because the Verilator build
-of the whole testbench did not finish in time. They count 2,878 lines and
-1,075 branches, with no exclusion.
+27 top-level runs of the tests in `rdc_tests.svh` (seeds as in the test
+list), with a top-level build that held only these tests, because the
+Verilator build of the whole testbench did not finish in time. The race,
+flip, range-operation, register and reconfiguration tests were not run in
+Verilator. The figures count 2,877 lines and 1,074 branches, after one
+exclusion. The top-level runs alone reach 94.1 % of lines and 91.0 % of
+branches, and 68.0 % of lines of the ownership unit.
 
 Synthesis of the full-size design at 575 MHz (`make synth`, slow corner,
 synthesis estimate of the placed timing) gave these figures. `make synth`
@@ -215,7 +218,8 @@ registers and at macro pins:
   `dv/coverage/report.py` lists as a known issue (`known_unmet`). The cover
   points were not in the testbench when coverage was set up, and the tests of
   the `sim_only` list do not run in Verilator. The coverage figures were
-  measured with two top-level tests only, as the measured results say.
+  measured without the race and reconfiguration tests, as the measured
+  results say.
 - The speculation ID and writeback buffer proofs of `make formal` are bounded (12 and 9 cycles)
   and cover parts of their units, as [doc/formal.rst](doc/formal.rst) says.
 - Two planted faults are waived with their reasons in
