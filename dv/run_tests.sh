@@ -65,7 +65,8 @@ known_fail=0
 failed=()
 logs=()
 
-# Build the Verilator model once for every seed, with unique X values.
+# Build the Verilator model once for every seed, with unique X values and
+# line, branch and cover property coverage, each run writing its own file.
 # Verilator's own optimisations are off (-O0): on this design its dataflow and
 # gate passes ran for tens of CPU minutes, against about one minute for the
 # whole front end without them, and the tests run fast enough unoptimised. The
@@ -76,6 +77,7 @@ logs=()
 build_verilator() {
   local dir=$build/vl
   verilator --cc --exe --main --timing --assert -Wno-fatal -O0 --x-initial unique --x-assign unique \
+    --coverage-line --coverage-user --coverage-per-instance dv/coverage/coverage.vlt \
     --output-groups 0 --top-module rdc_tb -Mdir "$dir" -o rdc_tb -f "$flist" || return 1
   {
     echo "include Vrdc_tb.mk"
@@ -115,8 +117,9 @@ run_one() {
   if [ "$sim" = sim ]; then
     $SIM_RUN -f "$flist" --top rdc_tb --seed "$seed" "+TEST=$name" "+SEED=$seed" >"$log" 2>&1
   else
+    rm -f "$build/$name.$seed.coverage.dat"
     "$build/vl/rdc_tb" "+TEST=$name" "+SEED=$seed" +verilator+rand+reset+2 "+verilator+seed+$seed" \
-      >"$log" 2>&1
+      "+verilator+coverage+file+$build/$name.$seed.coverage.dat" >"$log" 2>&1
   fi
   local status=$?
   if [ $status -eq 0 ] && [ "$(grep -E '^(PASS|FAIL) ' "$log" | tail -1)" = "PASS $name" ]; then
