@@ -1,0 +1,30 @@
+# Layout settings shared by every unit, on the ASAP7 platform
+#
+# UNIT names the module, UNIT_NETLIST its synthesized netlist and UNIT_MACROS
+# the SRAM macros that it holds.
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
+export SDC_FILE := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))rdc_unit.sdc)
+
+# Slow and fast corners
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# SRAM macros
+export ADDITIONAL_LEFS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 4 4
+
+# Floorplan and placement
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# Repairs
+export HOLD_SLACK_MARGIN = 20
+export SETUP_SLACK_MARGIN = 0
