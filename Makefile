@@ -11,7 +11,7 @@ SLANG      ?= slang
 JOBS       ?= $(shell nproc)
 CI_JOBS    ?= 4
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model synth mutants formal clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top model synth pnr mutants formal clean
 
 all: ci
 
@@ -52,6 +52,12 @@ model:
 # Full-size synthesis and timing at 575 MHz
 synth:
 	tools/synth.sh
+
+# Layout of every unit with its routed equivalence, then the gate-level
+# checks of the whole netlist, outside CI. PNR_UNITS picks some units.
+pnr:
+	@status=0; PNR_EXE=$(PNR_EXE) tools/pnr.sh $(PNR_UNITS) || status=1; \
+	  tools/gate_sim.sh || status=1; exit $$status
 
 # Formal proofs at small sizes
 formal:

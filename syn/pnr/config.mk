@@ -1,7 +1,8 @@
 # Layout settings shared by every unit, on the ASAP7 platform
 #
 # UNIT names the module, UNIT_NETLIST its synthesized netlist and UNIT_MACROS
-# the SRAM macros that it holds.
+# the SRAM macros that it holds. A unit with more pins than the edges of its
+# die at CORE_UTILIZATION can take gets UNIT_DIE_AREA and UNIT_CORE_AREA.
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(UNIT)
@@ -19,10 +20,16 @@ export ADDITIONAL_LEFS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 4 4
 
-# Floorplan and placement
+# Floorplan, or a die sized by the pins where UNIT_DIE_AREA is given
+ifneq ($(UNIT_DIE_AREA),)
+export DIE_AREA = $(UNIT_DIE_AREA)
+export CORE_AREA = $(UNIT_CORE_AREA)
+else
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
+endif
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PLACE_DENSITY ?= 0.60
 
 # Repairs
