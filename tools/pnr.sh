@@ -11,6 +11,7 @@ units_all="rdc_regs rdc_own rdc_dispatch rdc_spec rdc_dmem_master rdc_host_req r
   rdc_data_bank rdc_tag_bank rdc_port rdc_mshr_slice"
 units=${*:-$units_all}
 cores=${NUM_CORES:-2}
+pnr_exe=${PNR_EXE:-/usr/local/bin/laypnr}
 out_root=$root/build/pnr
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 mkdir -p "$out_root"
@@ -54,15 +55,36 @@ synth_unit() {
     -o "$dir/eq/in/ref.v" -f rtl/rdc_top.f >"$dir/ref.log" 2>&1 || return 1
 }
 
+# Size the die by the pins where the edges at the set utilization are too short
+die_for_pins() {
+  local dir=$1
+  awk '/ port bits$/ {bits = $1} / cells$/ && !area {area = $2}
+    END {
+      pin_side = bits * 0.05 * 1.25 / 4 + 4
+      area_side = sqrt(area / 0.45) + 4
+      if (pin_side > area_side) {
+        printf "%.2f", pin_side
+      }
+    }' "$dir/synth_stat.txt"
+}
+
 # Place and route through the stock flow
 layout_unit() {
-  local unit=$1 dir=$2
-  echo "pnr: $unit: layout"
+  local unit=$1 dir=$2 side die_area="" core_area=""
+  side=$(die_for_pins "$dir")
+  if [ -n "$side" ]; then
+    die_area="0 0 $side $side"
+    core_area="2 2 $(awk -v side="$side" 'BEGIN {printf "%.2f %.2f", side - 2, side - 2}')"
+    echo "pnr: $unit: layout, die of $side um a side for its pins"
+  else
+    echo "pnr: $unit: layout"
+  fi
   mkdir -p "$dir/flow"
   (cd "$dir/flow" && nice -n 10 make -f "$FLOW_HOME/Makefile" \
     DESIGN_CONFIG="$root/syn/pnr/config.mk" \
     UNIT="$unit" UNIT_NETLIST="$dir/$unit.v" UNIT_MACROS="$(macros_of "$unit")" \
-    OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES="$cores" \
+    UNIT_DIE_AREA="$die_area" UNIT_CORE_AREA="$core_area" \
+    OPENROAD_EXE="$pnr_exe" NUM_CORES="$cores" \
     WORK_HOME="$dir/flow" FLOW_VARIANT=base finish) >"$dir/flow.log" 2>&1
 }
 
@@ -74,7 +96,7 @@ report_unit() {
   (cd "$dir/flow" && REPORT_FILE="$dir/signoff.txt" nice -n 10 make -f "$FLOW_HOME/Makefile" \
     DESIGN_CONFIG="$root/syn/pnr/config.mk" \
     UNIT="$unit" UNIT_NETLIST="$dir/$unit.v" UNIT_MACROS="$(macros_of "$unit")" \
-    OPENROAD_EXE=/usr/local/bin/laypnr NUM_CORES="$cores" \
+    OPENROAD_EXE="$pnr_exe" NUM_CORES="$cores" \
     WORK_HOME="$dir/flow" FLOW_VARIANT=base \
     RUN_SCRIPT="$root/syn/pnr/report_unit.tcl" run) >"$dir/report.log" 2>&1 || return 1
   [ -f "$dir/signoff.txt" ] || return 1
@@ -117,7 +139,27 @@ equiv_unit() {
   (cd "$dir/eq" && nice -n 10 eqcheck --config job.yaml) >"$dir/eq.out" 2>&1
 }
 
-summary=$out_root/summary.txt
+# Read one figure of a unit's sign-off file, or "-" where it is missing
+figure() {
+  local value
+  value=$(awk -v key="$2" '$1 == key {print $2}' "$1/signoff.txt" 2>/dev/null)
+  echo "${value:--}"
+}
+
+# Judge a unit: routed, no DRC violation, no negative slack, proved equal
+judge_unit() {
+  local dir=$1 key value
+  [ "$(figure "$dir" open_nets)" = 0 ] || return 1
+  [ "$(figure "$dir" drc_violations)" = 0 ] || return 1
+  for key in setup_WC_wns_ps hold_WC_wns_ps setup_BC_wns_ps hold_BC_wns_ps; do
+    value=$(figure "$dir" "$key")
+    [ "$value" != - ] || return 1
+    awk -v slack="$value" 'BEGIN {exit !(slack >= 0)}' || return 1
+  done
+  [ "$(cat "$dir/equivalence.txt" 2>/dev/null)" = pass ] || return 1
+}
+
+status=0
 for unit in $units; do
   dir=$out_root/$unit
   rm -rf "$dir"
@@ -135,11 +177,36 @@ for unit in $units; do
     if equiv_unit "$unit" "$dir"; then
       equiv=pass
     else
-      equiv="fail($?)"
+      equiv="fail(exit $?)"
     fi
   fi
-  seconds=$(($(date +%s) - start))
-  echo "pnr: $unit: synthesis $synth, layout $layout, reports $report, equivalence $equiv, ${seconds} s"
-  [ -f "$dir/signoff.txt" ] && cat "$dir/signoff.txt"
-  echo "$unit synthesis=$synth layout=$layout reports=$report equivalence=$equiv seconds=$seconds" >>"$summary"
+  echo "$equiv" >"$dir/equivalence.txt"
+  echo "$(($(date +%s) - start))" >"$dir/seconds.txt"
+  echo "pnr: $unit: synthesis $synth, layout $layout, reports $report, equivalence $equiv," \
+    "$(cat "$dir/seconds.txt") s"
+  [ -f "$dir/signoff.txt" ] && sed 's/^/pnr:   /' "$dir/signoff.txt"
+  if judge_unit "$dir"; then
+    echo "pnr: $unit PASS"
+  else
+    echo "pnr: $unit FAIL"
+    status=1
+  fi
 done
+
+# Table of every unit that has results, WNS/TNS in ps
+echo "pnr: unit, cells, macros, area (um2), open nets, DRC, setup WC, hold WC, setup BC, hold BC," \
+  "equivalence, seconds"
+for unit in $units_all; do
+  dir=$out_root/$unit
+  [ -f "$dir/seconds.txt" ] || continue
+  line="| $unit"
+  for key in cells macros area_um2 open_nets drc_violations; do
+    line+=" | $(figure "$dir" $key)"
+  done
+  for key in setup_WC hold_WC setup_BC hold_BC; do
+    line+=" | $(figure "$dir" ${key}_wns_ps) / $(figure "$dir" ${key}_tns_ps)"
+  done
+  line+=" | $(cat "$dir/equivalence.txt") | $(cat "$dir/seconds.txt") |"
+  echo "$line"
+done
+exit $status
