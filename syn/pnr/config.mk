@@ -33,5 +33,5 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 export PLACE_DENSITY ?= 0.60
 
 # Repairs
-export HOLD_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = 5
 export SETUP_SLACK_MARGIN = 0
