@@ -103,6 +103,10 @@ report_unit() {
   # A missing router report counts as a failure, an empty one as no violation
   [ -f "$drc_file" ] || return 1
   echo "drc_violations $(grep -c 'violation type' "$drc_file")" >>"$dir/signoff.txt"
+  # The router's own count after its last pass, which must agree
+  local route_log=$dir/flow/logs/asap7/$unit/base/5_2_route.log last
+  last=$(grep 'DRT-0199' "$route_log" 2>/dev/null | tail -1 | sed 's/.*= *\([0-9]*\).*/\1/')
+  echo "router_violations ${last:--}" >>"$dir/signoff.txt"
 }
 
 # Prove the routed netlist equal to the RTL of the unit
@@ -151,6 +155,7 @@ judge_unit() {
   local dir=$1 key value
   [ "$(figure "$dir" open_nets)" = 0 ] || return 1
   [ "$(figure "$dir" drc_violations)" = 0 ] || return 1
+  [ "$(figure "$dir" router_violations)" = 0 ] || return 1
   for key in setup_WC_wns_ps hold_WC_wns_ps setup_BC_wns_ps hold_BC_wns_ps; do
     value=$(figure "$dir" "$key")
     [ "$value" != - ] || return 1
