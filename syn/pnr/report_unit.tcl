@@ -4,6 +4,11 @@ source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
 set_propagated_clock [all_clocks]
 
+# Apply the port clock setting of the flow, where one is given
+if {[info exists ::env(PORT_CLOCK_TCL)]} {
+  source $::env(PORT_CLOCK_TCL)
+}
+
 # Take the wire loads from the extraction of the finish step
 read_spef $::env(RESULTS_DIR)/6_final.spef
 
