@@ -84,6 +84,7 @@ layout_unit() {
     DESIGN_CONFIG="$root/syn/pnr/config.mk" \
     UNIT="$unit" UNIT_NETLIST="$dir/$unit.v" UNIT_MACROS="$(macros_of "$unit")" \
     UNIT_DIE_AREA="$die_area" UNIT_CORE_AREA="$core_area" \
+    POST_FLOORPLAN_TCL="$root/tools/pnr_port_clock.tcl" \
     OPENROAD_EXE="$pnr_exe" NUM_CORES="$cores" \
     WORK_HOME="$dir/flow" FLOW_VARIANT=base finish) >"$dir/flow.log" 2>&1
 }
@@ -93,7 +94,7 @@ report_unit() {
   local unit=$1 dir=$2
   echo "pnr: $unit: sign-off reports"
   local drc_file=$dir/flow/reports/asap7/$unit/base/5_route_drc.rpt
-  (cd "$dir/flow" && REPORT_FILE="$dir/signoff.txt" nice -n 10 make -f "$FLOW_HOME/Makefile" \
+  (cd "$dir/flow" && REPORT_FILE="$dir/signoff.txt" PORT_CLOCK_TCL="$root/tools/pnr_port_clock.tcl" nice -n 10 make -f "$FLOW_HOME/Makefile" \
     DESIGN_CONFIG="$root/syn/pnr/config.mk" \
     UNIT="$unit" UNIT_NETLIST="$dir/$unit.v" UNIT_MACROS="$(macros_of "$unit")" \
     OPENROAD_EXE="$pnr_exe" NUM_CORES="$cores" \
