@@ -20,6 +20,9 @@ export ADDITIONAL_LEFS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lef/$(ma
 export ADDITIONAL_LIBS = $(foreach macro,$(UNIT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 4 4
 
+# The fakeram and fakeregfile macros have no layout of their own
+export GDS_ALLOW_EMPTY = fakeram.*|fakeregfile.*
+
 # Floorplan, or a die sized by the pins where UNIT_DIE_AREA is given
 ifneq ($(UNIT_DIE_AREA),)
 export DIE_AREA = $(UNIT_DIE_AREA)
