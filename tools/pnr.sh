@@ -154,6 +154,7 @@ figure() {
 # Judge a unit: routed, no DRC violation, no negative slack, proved equal
 judge_unit() {
   local dir=$1 key value
+  [ "$(cat "$dir/layout.txt" 2>/dev/null)" = ok ] || return 1
   [ "$(figure "$dir" open_nets)" = 0 ] || return 1
   [ "$(figure "$dir" drc_violations)" = 0 ] || return 1
   [ "$(figure "$dir" router_violations)" = 0 ] || return 1
@@ -186,6 +187,7 @@ for unit in $units; do
       equiv="fail(exit $?)"
     fi
   fi
+  echo "$layout" >"$dir/layout.txt"
   echo "$equiv" >"$dir/equivalence.txt"
   echo "$(($(date +%s) - start))" >"$dir/seconds.txt"
   echo "pnr: $unit: synthesis $synth, layout $layout, reports $report, equivalence $equiv," \
