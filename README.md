@@ -71,7 +71,8 @@ It runs `make lint` (Verilator `-Wall` and slang on `rtl/rdc_top.f`),
 the survivors that have one) and `make formal` (proofs of the FIFO, the
 round-robin arbiter, the speculation ID table and the writeback buffer, then
 their harnesses in the simulator) side by side. `make model` runs the
-protocol models and `make synth` the full-size synthesis. The tools behind
+protocol models, `make synth` the full-size synthesis and `make pnr` the
+layout and gate-level checks described under Layout. The tools behind
 these targets are listed in [tools/README.rst](tools/README.rst).
 
 Every test starts from an unknown state. The four-state simulator starts
@@ -141,6 +142,81 @@ registers and at macro pins:
 | rdc_snoop | 21,226 | 4,848 | 0 | 2,865 | -505 | none |
 | rdc_spec | 36,982 | 4,144 | 0 | 3,850 | -535 | none |
 
+## Layout
+
+`make pnr` takes the design through synthesis and layout unit by unit, proves
+each routed netlist equal to its RTL, and then runs the gate-level checks of
+the whole netlist. It runs outside CI. `PNR_UNITS="rdc_regs rdc_own"` limits
+it to some units, and `NUM_CORES` sets the cores of the layout flow (2 by
+default). The tools and their options are in [tools/README.rst](tools/README.rst).
+
+The whole design is about 740,000 cells (780,000 in the flat synthesis
+below), far past the 40,000 cells up to which a block is laid out whole, so
+every leaf unit that `rdc_top` instantiates is laid out on its own, from one
+set of settings (`syn/pnr/config.mk`) and one constraint file
+(`syn/pnr/rdc_unit.sdc`). The units have no size parameters, so those that
+pass 40,000 cells after layout (`rdc_port`, `rdc_tag_bank`, `rdc_mshr_slice`
+and `rdc_spec`) are laid out whole. One instance stands for the four of each
+banked unit and port (`BANK` = 0). Units that hold SRAM macros get the ASAP7
+fakeram macros, as in `make synth`. A unit whose pins do not fit along the
+edges of a die at 45 % utilization is placed on a square die sized by its
+pin count (`rdc_dispatch`, `rdc_host_req` and `rdc_dmem_master`).
+
+The constraints give a 1739 ps clock (575 MHz) on `i_clk` and, on every
+other port, the reset included, a maximum delay of 520 ps (30 % of the
+period) and a minimum delay of 50 ps on inputs and 0 ps on outputs. The port
+delays count from a virtual clock of the same period, which the router
+aligns with the clock at the unit's registers, because a neighbouring unit
+launches and captures these signals on the same balanced tree. Timing is
+read at the slow (WC) and fast (BC) corners of the platform, from the
+parasitics extracted after routing. Note that the port budgets stand in for
+the neighbouring units, so the unit results do not time the paths between
+units. The estimate of `make synth` above, which does, remains the figure
+for the whole design.
+
+A unit passes when its flow finishes, every net is routed, the router
+reports no DRC violation, no setup or hold slack is negative at either
+corner, and the equivalence checker proves the routed netlist equal to the
+RTL. Cells and area count the placed cells with the buffers of layout and
+the macros, without fill and tap cells. Slacks are in ps, as WNS / TNS. The
+run times are on 2 cores of a shared machine.
+
+| Unit | Cells | Macros | Area (µm²) | Routed | DRC | Setup WC | Hold WC | Setup BC | Hold BC | Equivalence | Run time (s) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| rdc_port | 69,105 | 22 | 13,437 | yes | 0 | 16 / 0 | 27 / 0 | 264 / 0 | 11 / 0 | proved | 534 |
+| rdc_dispatch | 29,869 | 0 | 3,142 | yes | 0 | 31 / 0 | 58 / 0 | 312 / 0 | 31 / 0 | proved | 381 |
+| rdc_tag_bank | 64,965 | 3 | 16,054 | yes | 0 | 156 / 0 | 44 / 0 | 399 / 0 | 6 / 0 | proved | 464 |
+| rdc_data_bank | 21,187 | 32 | 91,540 | yes | 0 | -174 / -14070 | 28 / 0 | 401 / 0 | 41 / 0 | proved | 943 |
+| rdc_mshr_slice | 90,452 | 2 | 14,393 | yes | 0 | 26 / 0 | 33 / 0 | 302 / 0 | 12 / 0 | proved | 716 |
+| rdc_wbb | 16,379 | 0 | 2,015 | yes | 0 | 36 / 0 | 27 / 0 | 347 / 0 | 14 / 0 | proved | 130 |
+| rdc_host_req | 14,864 | 0 | 1,681 | yes | 0 | -21 / -167 | 18 / 0 | 300 / 0 | 14 / 0 | proved | 162 |
+| rdc_dmem_master | 11,962 | 0 | 1,284 | yes | 0 | 270 / 0 | 17 / 0 | 451 / 0 | 9 / 0 | proved | 118 |
+| rdc_spec | 40,214 | 0 | 4,800 | yes | 0 | 392 / 0 | 36 / 0 | 766 / 0 | 12 / 0 | proved | 252 |
+| rdc_snoop | 31,277 | 0 | 4,268 | yes | 0 | 485 / 0 | 13 / 0 | 551 / 0 | 9 / 0 | proved | 311 |
+| rdc_own | 6,859 | 0 | 842 | yes | 0 | 92 / 0 | 24 / 0 | 377 / 0 | 10 / 0 | proved | 139 |
+| rdc_regs | 8,233 | 0 | 971 | yes | 0 | 85 / 0 | 34 / 0 | 383 / 0 | 11 / 0 | proved | 115 |
+
+The table comes from one run of the layout script over all twelve units.
+`rdc_port` was run again after the GDS merge was allowed to leave its
+register-file macros empty, with the same figures.
+
+The gate-level checks run a flat synthesis of the whole design (779,996
+cells, 146,133 of them registers, with `syn/rdc_top.sdc`) in the four-state
+simulator, with the platform's cell models and their timing left out. Every
+register and macro word starts at X. The reset check holds reset for 8
+cycles with every input idle. It then checks that every control output (the
+AXI valids and readies, the sideband valids, the host and device-memory
+channel valids and readies, `o_apb_pready`, `o_apb_pslverr` and `o_irq`) is
+0 or 1 on each of the next 600 cycles, which cover the reset walk of the tag
+banks.
+
+| Check | Result | Run time |
+| --- | --- | --- |
+| Reset from X, every control output known (`dv/gate/rdc_gate_reset_tb.sv`) | pass | 37 s |
+| `read_hit_miss`, seed 1, on the netlist in place of the RTL | pass, 142 reads checked | 32 s |
+
+The synthesis for these checks took about 7 minutes on 2 threads.
+
 ## Known issues
 
 - Timing is not met at 575 MHz. `make synth` reports a worst setup slack of
@@ -184,6 +260,13 @@ registers and at macro pins:
   simulator only. They have not been run in Verilator, because the
   Verilator build of the testbench that holds them did not finish while
   they were written. `make test` reports them as skipped in Verilator.
-- `make pnr` (layout, routed equivalence, gate-level test) is not set up.
+- `make pnr` fails on two units, both at the slow corner. `rdc_data_bank`
+  misses setup by 174 ps (TNS -14,070 ps) on the path from the way select
+  register `rd_way_r` through the 16-way read multiplexer to `o_rdata`,
+  because the multiplexer gathers its inputs from 32 macros spread over a
+  450 µm die. `rdc_host_req` misses setup by 21 ps (TNS -167 ps) on the
+  combinational path from `i_mshr_ev_valid` to `o_wbb_ev_take`, which has
+  only the time between the two port budgets. Both paths must be fixed in
+  the RTL. The unit results do not time the paths between units.
 - The testbench include files and the reference model are not formatted
   with Verible, which strips the indentation of include fragments.
