@@ -260,13 +260,16 @@ The synthesis for these checks took about 7 minutes on 2 threads.
   simulator only. They have not been run in Verilator, because the
   Verilator build of the testbench that holds them did not finish while
   they were written. `make test` reports them as skipped in Verilator.
-- `make pnr` fails on two units, both at the slow corner. `rdc_data_bank`
-  misses setup by 174 ps (TNS -14,070 ps) on the path from the way select
-  register `rd_way_r` through the 16-way read multiplexer to `o_rdata`,
-  because the multiplexer gathers its inputs from 32 macros spread over a
-  450 µm die. `rdc_host_req` misses setup by 21 ps (TNS -167 ps) on the
-  combinational path from `i_mshr_ev_valid` to `o_wbb_ev_take`, which has
-  only the time between the two port budgets. Both paths must be fixed in
-  the RTL. The unit results do not time the paths between units.
+- `make pnr` fails on `rdc_data_bank`, which misses setup at the slow
+  corner by 174 ps (TNS -14,070 ps). The worst path runs from the way select
+  register `rd_way_r` through the 16-way read multiplexer to `o_rdata`, and
+  the multiplexer gathers its inputs from 32 macros spread over a 450 µm
+  die. The path must be fixed in the RTL.
+- `make pnr` fails on `rdc_host_req`, which misses setup at the slow corner
+  by 21 ps (TNS -167 ps) on the combinational path from `i_mshr_ev_valid` to
+  `o_wbb_ev_take`. That path has only the time between its two port budgets
+  and must be fixed in the RTL.
+- The unit results of `make pnr` do not time the paths between units, and
+  only `BANK` = 0 of the banked units is laid out.
 - The testbench include files and the reference model are not formatted
   with Verible, which strips the indentation of include fragments.
