@@ -212,10 +212,13 @@ banks.
 
 | Check | Result | Run time |
 | --- | --- | --- |
-| Reset from X, every control output known (`dv/gate/rdc_gate_reset_tb.sv`) | pass | 37 s |
-| `read_hit_miss`, seed 1, on the netlist in place of the RTL | pass, 142 reads checked | 32 s |
+| Reset from X, every control output known (`dv/gate/rdc_gate_reset_tb.sv`) | pass | 7 s (37 s in an earlier run) |
+| `read_hit_miss`, seed 1, on the netlist in place of the RTL | pass, 142 reads checked | 14 s (32 s in an earlier run) |
 
-The synthesis for these checks took about 7 minutes on 2 threads.
+These are the results of `make pnr PNR_UNITS=rdc_regs`, which also passed
+`rdc_regs` again with the figures of the table. The synthesis for these
+checks takes a few minutes on 2 threads. It turns 484 register bits into
+constants, and takes those that no reset sets to power up at that value.
 
 ## Known issues
 
