@@ -1,0 +1,220 @@
+#!/usr/bin/env bash
+# Layout, routed equivalence and timing of each unit
+#
+# tools/pnr.sh [unit ..]   with no unit, all units in turn
+set -uo pipefail
+cd "$(dirname "$0")/.."
+root=$PWD
+: "${FLOW_HOME:?FLOW_HOME must point to the layout flow}"
+
+units_all="rdc_regs rdc_own rdc_dispatch rdc_spec rdc_dmem_master rdc_host_req rdc_wbb rdc_snoop
+  rdc_data_bank rdc_tag_bank rdc_port rdc_mshr_slice"
+units=${*:-$units_all}
+cores=${NUM_CORES:-2}
+pnr_exe=${PNR_EXE:-/usr/local/bin/laypnr}
+out_root=$root/build/pnr
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+mkdir -p "$out_root"
+
+# Macros that a unit holds, by the RAM wrappers it instantiates
+macros_of() {
+  case $1 in
+    rdc_data_bank) echo fakeram7_256x256 ;;
+    rdc_tag_bank) echo fakeram7_256x256 ;;
+    rdc_port) echo fakeregfile_64x64 ;;
+    rdc_mshr_slice) echo fakeram7_64x256 ;;
+    *) echo "" ;;
+  esac
+}
+
+# Slow-corner libraries for synthesis, macros last
+synth_libs() {
+  local group
+  for group in AO INVBUF OA SIMPLE; do
+    printf -- '--lib %s ' "$(ls "$lib_dir"/asap7sc7p5t_${group}_RVT_SS_nldm_2*.lib.gz)"
+  done
+  printf -- '--lib %s ' "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+  for macro in fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64; do
+    printf -- '--lib %s ' "$lib_dir/$macro.lib"
+  done
+}
+
+# Synthesize one unit for layout, with the stages that guide the checker
+synth_unit() {
+  local unit=$1 dir=$2
+  mkdir -p "$dir/eq/in"
+  echo "pnr: $unit: synthesis"
+  # shellcheck disable=SC2046
+  TMPDIR=/tmp nice -n 10 gatesyn --top "$unit" $(synth_libs) \
+    --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+    --sdc syn/pnr/rdc_unit.sdc --reset i_rst_n --same-polarity --ignore-assertions --threads "$cores" \
+    --stages "$dir/eq/in/stages" --stat "$dir/synth_stat.txt" -o "$dir/$unit.v" \
+    -f rtl/rdc_top.f >"$dir/synth.log" 2>&1 || return 1
+  # shellcheck disable=SC2046
+  TMPDIR=/tmp nice -n 10 gatesyn ref --top "$unit" $(synth_libs) --ignore-assertions \
+    -o "$dir/eq/in/ref.v" -f rtl/rdc_top.f >"$dir/ref.log" 2>&1 || return 1
+}
+
+# Size the die by the pins where the edges at the set utilization are too short
+die_for_pins() {
+  local dir=$1
+  awk '/ port bits$/ {bits = $1} / cells$/ && !area {area = $2}
+    END {
+      pin_side = bits * 0.05 * 1.25 / 4 + 4
+      area_side = sqrt(area / 0.45) + 4
+      if (pin_side > area_side) {
+        printf "%.2f", pin_side
+      }
+    }' "$dir/synth_stat.txt"
+}
+
+# Place and route through the stock flow
+layout_unit() {
+  local unit=$1 dir=$2 side die_area="" core_area=""
+  side=$(die_for_pins "$dir")
+  if [ -n "$side" ]; then
+    die_area="0 0 $side $side"
+    core_area="2 2 $(awk -v side="$side" 'BEGIN {printf "%.2f %.2f", side - 2, side - 2}')"
+    echo "pnr: $unit: layout, die of $side um a side for its pins"
+  else
+    echo "pnr: $unit: layout"
+  fi
+  mkdir -p "$dir/flow"
+  (cd "$dir/flow" && nice -n 10 make -f "$FLOW_HOME/Makefile" \
+    DESIGN_CONFIG="$root/syn/pnr/config.mk" \
+    UNIT="$unit" UNIT_NETLIST="$dir/$unit.v" UNIT_MACROS="$(macros_of "$unit")" \
+    UNIT_DIE_AREA="$die_area" UNIT_CORE_AREA="$core_area" \
+    POST_FLOORPLAN_TCL="$root/tools/pnr_port_clock.tcl" \
+    OPENROAD_EXE="$pnr_exe" NUM_CORES="$cores" \
+    WORK_HOME="$dir/flow" FLOW_VARIANT=base finish) >"$dir/flow.log" 2>&1
+}
+
+# Timing at both corners, routing and DRC figures of the routed unit
+report_unit() {
+  local unit=$1 dir=$2
+  echo "pnr: $unit: sign-off reports"
+  local drc_file=$dir/flow/reports/asap7/$unit/base/5_route_drc.rpt
+  (cd "$dir/flow" && REPORT_FILE="$dir/signoff.txt" PORT_CLOCK_TCL="$root/tools/pnr_port_clock.tcl" nice -n 10 make -f "$FLOW_HOME/Makefile" \
+    DESIGN_CONFIG="$root/syn/pnr/config.mk" \
+    UNIT="$unit" UNIT_NETLIST="$dir/$unit.v" UNIT_MACROS="$(macros_of "$unit")" \
+    OPENROAD_EXE="$pnr_exe" NUM_CORES="$cores" \
+    WORK_HOME="$dir/flow" FLOW_VARIANT=base \
+    RUN_SCRIPT="$root/syn/pnr/report_unit.tcl" run) >"$dir/report.log" 2>&1 || return 1
+  [ -f "$dir/signoff.txt" ] || return 1
+  # A missing router report counts as a failure, an empty one as no violation
+  [ -f "$drc_file" ] || return 1
+  echo "drc_violations $(grep -c 'violation type' "$drc_file")" >>"$dir/signoff.txt"
+  # The router's own count after its last pass, which must agree
+  local route_log=$dir/flow/logs/asap7/$unit/base/5_2_route.log last
+  last=$(grep 'DRT-0199' "$route_log" 2>/dev/null | tail -1 | sed 's/.*= *\([0-9]*\).*/\1/')
+  echo "router_violations ${last:--}" >>"$dir/signoff.txt"
+}
+
+# Prove the routed netlist equal to the RTL of the unit
+equiv_unit() {
+  local unit=$1 dir=$2 routed
+  routed=$dir/flow/results/asap7/$unit/base/6_final.v
+  echo "pnr: $unit: equivalence of the routed netlist"
+  [ -f "$routed" ] || return 1
+  cp "$routed" "$dir/eq/in/routed.v"
+  {
+    echo "input_paths:"
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+    echo "  - ['in/routed.v', 'in/ref.v.boxes']"
+    echo "verilog_design1_top: '$unit'"
+    echo "verilog_design2_top: '$unit'"
+    printf "liberty_files: ["
+    local sep="" lib
+    for lib in $(synth_libs | sed 's/--lib //g'); do
+      printf "%s'%s'" "$sep" "$lib"
+      sep=", "
+    done
+    echo "]"
+    echo "mode: replace"
+    echo "golden_x: free"
+    echo "coarse_cells: true"
+    echo "clock: ['i_clk']"
+    echo "ignored_cells: ['TAPCELL*', 'FILLER*', 'DECAP*']"
+    echo "hints: ['in/stages']"
+    echo "threads: $cores"
+    echo "budget_wall_s: ${EQ_BUDGET_S:-1800}"
+    echo "report_json: 'report.json'"
+    echo "log_file: 'eq.log'"
+  } >"$dir/eq/job.yaml"
+  (cd "$dir/eq" && nice -n 10 eqcheck --config job.yaml) >"$dir/eq.out" 2>&1
+}
+
+# Read one figure of a unit's sign-off file, or "-" where it is missing
+figure() {
+  local value
+  value=$(awk -v key="$2" '$1 == key {print $2}' "$1/signoff.txt" 2>/dev/null)
+  echo "${value:--}"
+}
+
+# Judge a unit: routed, no DRC violation, no negative slack, proved equal
+judge_unit() {
+  local dir=$1 key value
+  [ "$(cat "$dir/layout.txt" 2>/dev/null)" = ok ] || return 1
+  [ "$(figure "$dir" open_nets)" = 0 ] || return 1
+  [ "$(figure "$dir" drc_violations)" = 0 ] || return 1
+  [ "$(figure "$dir" router_violations)" = 0 ] || return 1
+  for key in setup_WC_wns_ps hold_WC_wns_ps setup_BC_wns_ps hold_BC_wns_ps; do
+    value=$(figure "$dir" "$key")
+    [ "$value" != - ] || return 1
+    awk -v slack="$value" 'BEGIN {exit !(slack >= 0)}' || return 1
+  done
+  [ "$(cat "$dir/equivalence.txt" 2>/dev/null)" = pass ] || return 1
+}
+
+status=0
+for unit in $units; do
+  dir=$out_root/$unit
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  start=$(date +%s)
+  synth=fail layout=fail report=fail equiv=fail
+  if synth_unit "$unit" "$dir"; then
+    synth=ok
+    if layout_unit "$unit" "$dir"; then
+      layout=ok
+    fi
+    if report_unit "$unit" "$dir"; then
+      report=ok
+    fi
+    if equiv_unit "$unit" "$dir"; then
+      equiv=pass
+    else
+      equiv="fail(exit $?)"
+    fi
+  fi
+  echo "$layout" >"$dir/layout.txt"
+  echo "$equiv" >"$dir/equivalence.txt"
+  echo "$(($(date +%s) - start))" >"$dir/seconds.txt"
+  echo "pnr: $unit: synthesis $synth, layout $layout, reports $report, equivalence $equiv," \
+    "$(cat "$dir/seconds.txt") s"
+  [ -f "$dir/signoff.txt" ] && sed 's/^/pnr:   /' "$dir/signoff.txt"
+  if judge_unit "$dir"; then
+    echo "pnr: $unit PASS"
+  else
+    echo "pnr: $unit FAIL"
+    status=1
+  fi
+done
+
+# Table of every unit that has results, WNS/TNS in ps
+echo "pnr: unit, cells, macros, area (um2), open nets, DRC, setup WC, hold WC, setup BC, hold BC," \
+  "equivalence, seconds"
+for unit in $units_all; do
+  dir=$out_root/$unit
+  [ -f "$dir/seconds.txt" ] || continue
+  line="| $unit"
+  for key in cells macros area_um2 open_nets drc_violations; do
+    line+=" | $(figure "$dir" $key)"
+  done
+  for key in setup_WC hold_WC setup_BC hold_BC; do
+    line+=" | $(figure "$dir" ${key}_wns_ps) / $(figure "$dir" ${key}_tns_ps)"
+  done
+  line+=" | $(cat "$dir/equivalence.txt") | $(cat "$dir/seconds.txt") |"
+  echo "$line"
+done
+exit $status
