@@ -385,14 +385,17 @@ module rdc_tb;
   // The reset check starts one edge into reset, when the block's outputs have taken it
   initial begin
     cycle = 0;
-    tb_cycle = 0;
     cycles_since_reset = 0;
     rst_n_q = 1'b1;
   end
 
+  // Copy the cycle count for the class models at the falling edge. Verilator
+  // gives class code the value of a package variable written by a nonblocking
+  // assignment at once, so the copy is written where no model reads it.
+  always @(negedge clk) tb_cycle = cycle;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    tb_cycle <= tb_cycle + 1;
     rst_n_q <= rst_n;
     cycles_since_reset <= rst_n ? cycles_since_reset + 1 : 0;
     if (cycle >= max_cycles) begin

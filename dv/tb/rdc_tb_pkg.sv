@@ -118,7 +118,8 @@ package rdc_tb_pkg;
   int max_errors = 20;
   bit verbose;
 
-  // Clock cycles since time 0, counted like every model's own count
+  // Clock cycles since time 0, as the models' own counts give them between
+  // rising edges
   longint tb_cycle;
 
   // Reference model, and host-side writes waiting to be reported to it
