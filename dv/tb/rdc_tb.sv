@@ -389,9 +389,9 @@ module rdc_tb;
     rst_n_q = 1'b1;
   end
 
-  // Copy the cycle count for the class models at the falling edge. Verilator
-  // gives class code the value of a package variable written by a nonblocking
-  // assignment at once, so the copy is written where no model reads it.
+  // Copy the cycle count for the class models at the falling edge. Written by a
+  // nonblocking assignment at the rising edge, the copy read one cycle ahead in
+  // the models under Verilator, so it is written where no model reads it.
   always @(negedge clk) tb_cycle = cycle;
 
   always @(posedge clk) begin
