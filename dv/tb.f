@@ -7,4 +7,5 @@ dv/tb/rdc_apb_master.sv
 dv/tb/rdc_dmem_model.sv
 dv/tb/rdc_host_agent.sv
 dv/tb/rdc_lookup_bfm.sv
+dv/tb/rdc_cover.sv
 dv/tb/rdc_tb.sv
