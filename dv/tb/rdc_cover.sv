@@ -128,6 +128,8 @@ module rdc_cover
   localparam int RESET_WALK_CYCLES = 256;
   localparam int DATA_RUN = 16;
   localparam int SQUASH_WINDOW = 16;
+  localparam int HELD_WINDOW = 64;
+  localparam int COMMIT_WINDOW = 16;
   localparam int WAY_MASKS = 8;
   localparam int REGIONS = 256;
   localparam int WINDOW_W = ADDR_W - 29;
@@ -209,6 +211,7 @@ module rdc_cover
     int first_port;
     int first_spec;
     bit first_committed;
+    longint first_commit_cycle;
   } line_attempt_t;
 
   // One snoop between its acceptance and its response
@@ -216,6 +219,7 @@ module rdc_cover
     logic [1:0] opcode;
     line_t line;
     bit during_walk;
+    bit lane_blocked;
   } snoop_t;
 
   // Hit counts of the cover properties
@@ -268,8 +272,15 @@ module rdc_cover
   logic [NUM_PORTS-1:0] squash_ports[int];
   longint squash_cycle[int];
 
-  // Snoops in flight
+  // Snoops in flight, and lines whose request waited for a snoop response
   snoop_t snoop_q[$];
+  longint snoop_held_line[line_t];
+
+  // Lines whose evict was held on the lane, or whose device-memory write has just ended
+  bit evict_waited;
+  longint evict_held_line[line_t];
+  longint dm_written_line[line_t];
+  int bank_misses[4];
 
   // Device-memory transfers
   bit dm_read_open[DM_IDS];
@@ -278,6 +289,7 @@ module rdc_cover
   int dm_writes;
   line_t dm_write_line[DM_IDS];
   bit dm_write_failed[DM_IDS];
+  bit dm_write_open[DM_IDS];
 
   // Registers as written, and their live copies
   logic [WINDOW_W-1:0] hdm_shadow;
@@ -329,6 +341,8 @@ module rdc_cover
   logic ev_merge_four;
   logic ev_merge_over_limit;
   logic ev_merged_first_committed;
+  logic ev_read_after_first_commit;
+  logic ev_merge_after_go_before_data;
   logic ev_retry_after_spec;
   logic ev_poison_after_spec;
   logic ev_snpinv_same_cycle_go;
@@ -340,6 +354,10 @@ module rdc_cover
   logic ev_snoop_pending_keep;
   logic ev_snoop_after_go_before_data;
   logic ev_snoop_presented_request;
+  logic ev_request_after_snoop;
+  logic ev_read_after_held_evict;
+  logic ev_dm_read_after_write;
+  logic ev_bank_misses_full;
   logic ev_poison_resend;
   logic ev_poison_cleanevict;
   logic ev_retry_resend;
@@ -350,7 +368,9 @@ module rdc_cover
   logic ev_two_snoops_same_line;
   logic ev_flip_to_device;
   logic ev_flip_to_host;
-  logic ev_flip_misses_outstanding;
+  logic ev_flip_to_device_misses_outstanding;
+  logic ev_flip_to_host_misses_outstanding;
+  logic ev_flip_no_change;
   logic ev_flip_port_requests_outstanding;
   logic ev_flip_walk_rdownnodata;
   logic ev_flip_region_traffic;
@@ -569,9 +589,15 @@ module rdc_cover
     squash_ports.delete();
     squash_cycle.delete();
     snoop_q.delete();
+    snoop_held_line.delete();
+    evict_waited = 1'b0;
+    evict_held_line.delete();
+    dm_written_line.delete();
+    for (int bank = 0; bank < 4; bank++) bank_misses[bank] = 0;
     for (int id = 0; id < DM_IDS; id++) begin
       dm_read_open[id] = 1'b0;
       dm_write_failed[id] = 1'b0;
+      dm_write_open[id] = 1'b0;
     end
     dm_reads = 0;
     dm_writes = 0;
@@ -619,6 +645,8 @@ module rdc_cover
     ev_merge_four = 1'b0;
     ev_merge_over_limit = 1'b0;
     ev_merged_first_committed = 1'b0;
+    ev_read_after_first_commit = 1'b0;
+    ev_merge_after_go_before_data = 1'b0;
     ev_retry_after_spec = 1'b0;
     ev_poison_after_spec = 1'b0;
     ev_snpinv_same_cycle_go = 1'b0;
@@ -630,6 +658,10 @@ module rdc_cover
     ev_snoop_pending_keep = 1'b0;
     ev_snoop_after_go_before_data = 1'b0;
     ev_snoop_presented_request = 1'b0;
+    ev_request_after_snoop = 1'b0;
+    ev_read_after_held_evict = 1'b0;
+    ev_dm_read_after_write = 1'b0;
+    ev_bank_misses_full = 1'b0;
     ev_poison_resend = 1'b0;
     ev_poison_cleanevict = 1'b0;
     ev_retry_resend = 1'b0;
@@ -640,7 +672,9 @@ module rdc_cover
     ev_two_snoops_same_line = 1'b0;
     ev_flip_to_device = 1'b0;
     ev_flip_to_host = 1'b0;
-    ev_flip_misses_outstanding = 1'b0;
+    ev_flip_to_device_misses_outstanding = 1'b0;
+    ev_flip_to_host_misses_outstanding = 1'b0;
+    ev_flip_no_change = 1'b0;
     ev_flip_port_requests_outstanding = 1'b0;
     ev_flip_walk_rdownnodata = 1'b0;
     ev_flip_region_traffic = 1'b0;
@@ -697,6 +731,7 @@ module rdc_cover
   function automatic void end_attempt(int tag);
     att_open[tag] = 1'b0;
     open_attempts--;
+    bank_misses[tag[6:5]]--;
     if (line_open_tag.exists(att_line[tag]) && line_open_tag[att_line[tag]] == tag) begin
       line_open_tag.delete(att_line[tag]);
     end
@@ -787,6 +822,8 @@ module rdc_cover
     entry.opcode = i_snp_opcode;
     entry.line = line;
     entry.during_walk = since_reset < longint'(RESET_WALK_CYCLES);
+    entry.lane_blocked = (i_req_rd_valid && !i_req_rd_ready && i_req_rd_addr != line) ||
+        (i_req_ev_valid && !i_req_ev_ready && i_req_ev_addr != line);
     snoop_q.push_back(entry);
     if (snoop_q.size() >= SNOOPS) ev_snoops_in_flight_8 = 1'b1;
 
@@ -849,10 +886,23 @@ module rdc_cover
       end
     endcase
     if (entry.during_walk && i_snprsp_opcode == RSP_I) ev_snoop_walk_rspi = 1'b1;
+    if (entry.lane_blocked) snoop_held_line[entry.line] = cycle;
   endfunction
 
   // Device requests on the read and evict lanes
   function automatic void device_requests();
+    if (i_req_rd_valid && snoop_held_line.exists(i_req_rd_addr)) begin
+      if (cycle - snoop_held_line[i_req_rd_addr] <= longint'(HELD_WINDOW)) begin
+        ev_request_after_snoop = 1'b1;
+      end
+      snoop_held_line.delete(i_req_rd_addr);
+    end
+    if (i_req_ev_valid && snoop_held_line.exists(i_req_ev_addr)) begin
+      if (cycle - snoop_held_line[i_req_ev_addr] <= longint'(HELD_WINDOW)) begin
+        ev_request_after_snoop = 1'b1;
+      end
+      snoop_held_line.delete(i_req_ev_addr);
+    end
     if (i_req_rd_valid && i_req_rd_ready) begin
       int tag;
       int total;
@@ -869,7 +919,11 @@ module rdc_cover
           ) == op_region) begin
         ev_flip_walk_rdownnodata = 1'b1;
       end
-      if (!att_open[tag]) open_attempts++;
+      if (!att_open[tag]) begin
+        open_attempts++;
+        bank_misses[tag[6:5]]++;
+        if (bank_misses[tag[6:5]] >= 32) ev_bank_misses_full = 1'b1;
+      end
       att_was_retried[tag] = resend_kind[tag] == RESEND_RETRY && resend_line[tag] == line;
       resend_kind[tag] = RESEND_NONE;
       att_open[tag] = 1'b1;
@@ -895,13 +949,21 @@ module rdc_cover
           has_first: 1'b0,
           first_port: -1,
           first_spec: -1,
-          first_committed: 1'b0
+          first_committed: 1'b0,
+          first_commit_cycle: -1
       };
       if (open_attempts >= 128) ev_reads_open_128 = 1'b1;
+    end
+    if (i_req_rd_valid && evict_held_line.exists(i_req_rd_addr)) begin
+      if (cycle - evict_held_line[i_req_rd_addr] <= longint'(HELD_WINDOW)) begin
+        ev_read_after_held_evict = 1'b1;
+      end
+      evict_held_line.delete(i_req_rd_addr);
     end
     if (i_req_ev_valid && i_req_ev_ready) begin
       line_t line;
       line = i_req_ev_addr;
+      if (evict_waited) evict_held_line[line] = cycle;
       if (i_req_ev_opcode == EV_CLEAN && poisoned_grant.exists(line)) begin
         ev_poison_cleanevict = 1'b1;
       end
@@ -910,17 +972,31 @@ module rdc_cover
       if (op_kind == OP_RANGE && i_req_ev_opcode == EV_DIRTY) ev_range_dirty_evict = 1'b1;
     end
     if (i_req_ev_valid && !i_req_ev_ready && op_kind == OP_FLIP) ev_flip_evict_stalled = 1'b1;
+    evict_waited = i_req_ev_valid && !i_req_ev_ready;
   endfunction
 
   // Device-memory transfers
   function automatic void device_memory();
     if (i_dm_arvalid && i_dm_arready) begin
-      if (!dm_read_open[int'(i_dm_arid)]) dm_reads++;
+      if (dm_written_line.exists(line_of(i_dm_araddr))) begin
+        if (cycle - dm_written_line[line_of(i_dm_araddr)] <= longint'(HELD_WINDOW)) begin
+          ev_dm_read_after_write = 1'b1;
+        end
+        dm_written_line.delete(line_of(i_dm_araddr));
+      end
+      if (!dm_read_open[int'(i_dm_arid)]) begin
+        dm_reads++;
+        bank_misses[i_dm_arid[6:5]]++;
+        if (bank_misses[i_dm_arid[6:5]] >= 32) ev_bank_misses_full = 1'b1;
+      end
       dm_read_open[int'(i_dm_arid)] = 1'b1;
       dm_read_line[int'(i_dm_arid)] = line_of(i_dm_araddr);
     end
     if (i_dm_rvalid && i_dm_rready) begin
-      if (dm_read_open[int'(i_dm_rid)]) dm_reads--;
+      if (dm_read_open[int'(i_dm_rid)]) begin
+        dm_reads--;
+        bank_misses[i_dm_rid[6:5]]--;
+      end
       dm_read_open[int'(i_dm_rid)] = 1'b0;
     end
     if (i_dm_awvalid && i_dm_awready) begin
@@ -930,6 +1006,7 @@ module rdc_cover
         ev_dm_write_retry = 1'b1;
       end
       dm_write_failed[id] = 1'b0;
+      dm_write_open[id]   = 1'b1;
       dm_write_line[id]   = line_of(i_dm_awaddr);
       dm_writes++;
       if (op_kind == OP_FLIP && !op_to_device) ev_flip_dm_write = 1'b1;
@@ -937,6 +1014,10 @@ module rdc_cover
     end
     if (i_dm_bvalid && i_dm_bready) begin
       if (dm_writes > 0) dm_writes--;
+      if (!i_dm_bresp[1] && dm_write_open[int'(i_dm_bid)]) begin
+        dm_written_line[dm_write_line[int'(i_dm_bid)]] = cycle;
+      end
+      dm_write_open[int'(i_dm_bid)] = 1'b0;
       if (i_dm_bresp[1]) begin
         dm_write_failed[int'(i_dm_bid)] = 1'b1;
         if (op_kind != OP_NONE) ev_op_dm_write_error = 1'b1;
@@ -971,6 +1052,7 @@ module rdc_cover
             line_attempt[spec_line[port][id]].first_port == port &&
             line_attempt[spec_line[port][id]].first_spec == id) begin
           line_attempt[spec_line[port][id]].first_committed = 1'b1;
+          line_attempt[spec_line[port][id]].first_commit_cycle = cycle;
         end
       end
     end
@@ -1001,9 +1083,19 @@ module rdc_cover
           entry.supported = supported;
           entry.ar_cycle = cycle;
           entry.after_data_before_go = 1'b0;
+          if (supported && line_attempt.exists(entry.line)) begin
+            if (line_attempt[entry.line].first_committed &&
+                line_attempt[entry.line].first_port != port &&
+                cycle - line_attempt[entry.line].first_commit_cycle <= longint'(COMMIT_WINDOW)) begin
+              ev_read_after_first_commit = 1'b1;
+            end
+          end
           if (supported && line_open_tag.exists(entry.line)) begin
             int tag;
             tag = line_open_tag[entry.line];
+            if (att_go[tag] && !att_data[tag] && att_opcode[tag] != RD_OWN_NO_DATA) begin
+              ev_merge_after_go_before_data = 1'b1;
+            end
             if (!att_go[tag]) begin
               entry.after_data_before_go = att_data[tag];
               if ((att_ports[tag] & ~(NUM_PORTS'(1) << port)) != '0) ev_merge_two_ports = 1'b1;
@@ -1155,7 +1247,11 @@ module rdc_cover
       op_region = window_region(int'(flip_cmd[7:0]));
       if (flip_cmd[8]) ev_flip_to_device = 1'b1;
       else ev_flip_to_host = 1'b1;
-      if (misses_to_region(op_region)) ev_flip_misses_outstanding = 1'b1;
+      if (misses_to_region(op_region)) begin
+        if (flip_cmd[8]) ev_flip_to_device_misses_outstanding = 1'b1;
+        else ev_flip_to_host_misses_outstanding = 1'b1;
+      end
+      if (bias_live[int'(flip_cmd[7:0])] == flip_cmd[8]) ev_flip_no_change = 1'b1;
       if (region_requests.exists(op_region)) ev_flip_port_requests_outstanding = 1'b1;
       bias_shadow[int'(flip_cmd[7:0])] = flip_cmd[8];
       bias_live[int'(flip_cmd[7:0])] = flip_cmd[8];
@@ -1317,6 +1413,7 @@ module rdc_cover
   `RDC_COVER(cp_unexpected_go, ev_unexpected_go)
   `RDC_COVER(cp_unexpected_data, ev_unexpected_data)
   `RDC_COVER(cp_reads_open_128, ev_reads_open_128)
+  `RDC_COVER(cp_bank_misses_full, ev_bank_misses_full)
   `RDC_COVER(cp_req_rd_stalled, i_req_rd_valid && !i_req_rd_ready)
   `RDC_COVER(cp_req_ev_stalled, i_req_ev_valid && !i_req_ev_ready)
   `RDC_COVER(cp_snp_stalled, i_snp_valid && !i_snp_ready)
@@ -1345,6 +1442,8 @@ module rdc_cover
   `RDC_COVER(cp_merge_four, ev_merge_four)
   `RDC_COVER(cp_merge_over_limit, ev_merge_over_limit)
   `RDC_COVER(cp_merged_first_committed, ev_merged_first_committed)
+  `RDC_COVER(cp_read_after_first_commit, ev_read_after_first_commit)
+  `RDC_COVER(cp_merge_after_go_before_data, ev_merge_after_go_before_data)
   `RDC_COVER(cp_retry_after_spec, ev_retry_after_spec)
   `RDC_COVER(cp_poison_after_spec, ev_poison_after_spec)
 
@@ -1358,6 +1457,8 @@ module rdc_cover
   `RDC_COVER(cp_snoop_pending_keep, ev_snoop_pending_keep)
   `RDC_COVER(cp_snoop_after_go_before_data, ev_snoop_after_go_before_data)
   `RDC_COVER(cp_snoop_presented_request, ev_snoop_presented_request)
+  `RDC_COVER(cp_request_after_snoop, ev_request_after_snoop)
+  `RDC_COVER(cp_read_after_held_evict, ev_read_after_held_evict)
   `RDC_COVER(cp_poison_resend, ev_poison_resend)
   `RDC_COVER(cp_poison_cleanevict, ev_poison_cleanevict)
   `RDC_COVER(cp_retry_resend, ev_retry_resend)
@@ -1370,7 +1471,9 @@ module rdc_cover
   // Bias flips
   `RDC_COVER(cp_flip_to_device, ev_flip_to_device)
   `RDC_COVER(cp_flip_to_host, ev_flip_to_host)
-  `RDC_COVER(cp_flip_misses_outstanding, ev_flip_misses_outstanding)
+  `RDC_COVER(cp_flip_to_device_misses_outstanding, ev_flip_to_device_misses_outstanding)
+  `RDC_COVER(cp_flip_to_host_misses_outstanding, ev_flip_to_host_misses_outstanding)
+  `RDC_COVER(cp_flip_no_change, ev_flip_no_change)
   `RDC_COVER(cp_flip_port_requests_outstanding, ev_flip_port_requests_outstanding)
   `RDC_COVER(cp_flip_walk_rdownnodata, ev_flip_walk_rdownnodata)
   `RDC_COVER(cp_flip_region_traffic, ev_flip_region_traffic)
@@ -1447,6 +1550,7 @@ module rdc_cover
   `RDC_COVER(cp_dm_read_error, i_dm_rvalid && i_dm_rready && i_dm_rresp[1])
   `RDC_COVER(cp_dm_write_error, i_dm_bvalid && i_dm_bready && i_dm_bresp[1])
   `RDC_COVER(cp_dm_write_retry, ev_dm_write_retry)
+  `RDC_COVER(cp_dm_read_after_write, ev_dm_read_after_write)
   `RDC_COVER(cp_dm_ar_stalled, i_dm_arvalid && !i_dm_arready)
   `RDC_COVER(cp_dm_aw_stalled, i_dm_awvalid && !i_dm_awready)
   `RDC_COVER(cp_dm_w_stalled, i_dm_wvalid && !i_dm_wready)
