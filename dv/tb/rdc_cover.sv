@@ -317,110 +317,114 @@ module rdc_cover
   longint since_reset;
 
   // Events of the coming clock edge
-  logic ev_data_before_go;
-  logic ev_go_before_data;
-  logic ev_go_data_same_cycle;
-  logic ev_host_data_bank_run;
-  logic ev_unexpected_go;
-  logic ev_unexpected_data;
-  logic ev_reads_open_128;
-  logic ev_snoops_in_flight_8;
-  logic ev_snpinv_rspi;
-  logic ev_snpinv_rspfwdm;
-  logic ev_snpdata_rspi;
-  logic ev_snpdata_rsps;
-  logic ev_snpdata_rspfwdm;
-  logic ev_snpcur_rspi;
-  logic ev_snpcur_rsps;
-  logic ev_snpcur_rspfwdm;
-  logic ev_spec_after_data_before_go;
-  logic ev_spec_ids_full;
-  logic ev_spec_per_miss_limit;
-  logic ev_squash_two_ports;
-  logic ev_merge_two_ports;
-  logic ev_merge_four;
-  logic ev_merge_over_limit;
-  logic ev_merged_first_committed;
-  logic ev_read_after_first_commit;
-  logic ev_merge_after_go_before_data;
-  logic ev_retry_after_spec;
-  logic ev_poison_after_spec;
-  logic ev_snpinv_same_cycle_go;
-  logic ev_snoop_same_cycle_go;
-  logic ev_snpinv_after_data;
-  logic ev_snpinv_same_cycle_data;
-  logic ev_snpinv_before_data;
-  logic ev_snpinv_upgrade;
-  logic ev_snoop_pending_keep;
-  logic ev_snoop_after_go_before_data;
-  logic ev_snoop_presented_request;
-  logic ev_request_after_snoop;
-  logic ev_read_after_held_evict;
-  logic ev_dm_read_after_write;
-  logic ev_bank_misses_full;
-  logic ev_poison_resend;
-  logic ev_poison_cleanevict;
-  logic ev_retry_resend;
-  logic ev_retry_twice;
-  logic ev_snoop_presented_dirty_evict;
-  logic ev_snoop_presented_clean_evict;
-  logic ev_snoop_behind_stalled_evict;
-  logic ev_two_snoops_same_line;
-  logic ev_flip_to_device;
-  logic ev_flip_to_host;
-  logic ev_flip_to_device_misses_outstanding;
-  logic ev_flip_to_host_misses_outstanding;
-  logic ev_flip_no_change;
-  logic ev_flip_port_requests_outstanding;
-  logic ev_flip_walk_rdownnodata;
-  logic ev_flip_region_traffic;
-  logic ev_flip_other_traffic;
-  logic ev_flip_dm_write;
-  logic ev_flip_evict_stalled;
-  logic ev_op_dm_write_error;
-  logic ev_way_mask_commit;
-  logic ev_way_mask_commit_fill_outstanding;
-  logic ev_way_mask_shrink_fill_outstanding;
-  logic ev_way_mask_one_way;
-  logic ev_part_commit_traffic;
-  logic ev_range_flush;
-  logic ev_range_invalidate;
-  logic ev_range_nothing;
-  logic ev_range_misses_outstanding;
-  logic ev_range_one_line;
-  logic ev_range_whole_space;
-  logic ev_range_dirty_evict;
-  logic ev_range_dm_write;
-  logic ev_commit;
-  logic ev_commit_refused_busy;
-  logic ev_commit_refused_walk;
-  logic ev_commit_refused_zero_mask;
-  logic ev_commit_refused_both_start;
-  logic ev_commit_refused_hdm;
-  logic ev_err_protocol;
-  logic ev_err_refused;
-  logic ev_err_dm_read;
-  logic ev_err_dm_write;
-  logic ev_counter_clear;
-  logic ev_counter_read_nonzero;
-  logic ev_apb_partial_strobe;
-  logic ev_slots_full;
-  logic ev_burst_incr_long;
-  logic ev_burst_wrap;
-  logic ev_burst_4k_cross;
-  logic ev_burst_unsupported;
-  logic ev_r_interleave;
-  logic ev_rresp_slverr;
-  logic ev_bresp_slverr;
-  logic ev_dm_write_retry;
-  logic ev_reset_port_traffic;
-  logic ev_reset_host_traffic;
-  logic ev_reset_snoops;
-  logic ev_reset_dm_traffic;
-  logic ev_reset_operation;
-  logic ev_reset_during_walk;
-  logic ev_ar_first_cycle_accepted;
-  logic ev_snoop_walk_rspi;
+  typedef struct packed {
+    logic data_before_go;
+    logic go_before_data;
+    logic go_data_same_cycle;
+    logic host_data_bank_run;
+    logic unexpected_go;
+    logic unexpected_data;
+    logic reads_open_128;
+    logic snoops_in_flight_8;
+    logic snpinv_rspi;
+    logic snpinv_rspfwdm;
+    logic snpdata_rspi;
+    logic snpdata_rsps;
+    logic snpdata_rspfwdm;
+    logic snpcur_rspi;
+    logic snpcur_rsps;
+    logic snpcur_rspfwdm;
+    logic spec_after_data_before_go;
+    logic spec_ids_full;
+    logic spec_per_miss_limit;
+    logic squash_two_ports;
+    logic merge_two_ports;
+    logic merge_four;
+    logic merge_over_limit;
+    logic merged_first_committed;
+    logic read_after_first_commit;
+    logic merge_after_go_before_data;
+    logic retry_after_spec;
+    logic poison_after_spec;
+    logic snpinv_same_cycle_go;
+    logic snoop_same_cycle_go;
+    logic snpinv_after_data;
+    logic snpinv_same_cycle_data;
+    logic snpinv_before_data;
+    logic snpinv_upgrade;
+    logic snoop_pending_keep;
+    logic snoop_after_go_before_data;
+    logic snoop_presented_request;
+    logic request_after_snoop;
+    logic read_after_held_evict;
+    logic dm_read_after_write;
+    logic bank_misses_full;
+    logic poison_resend;
+    logic poison_cleanevict;
+    logic retry_resend;
+    logic retry_twice;
+    logic snoop_presented_dirty_evict;
+    logic snoop_presented_clean_evict;
+    logic snoop_behind_stalled_evict;
+    logic two_snoops_same_line;
+    logic flip_to_device;
+    logic flip_to_host;
+    logic flip_to_device_misses_outstanding;
+    logic flip_to_host_misses_outstanding;
+    logic flip_no_change;
+    logic flip_port_requests_outstanding;
+    logic flip_walk_rdownnodata;
+    logic flip_region_traffic;
+    logic flip_other_traffic;
+    logic flip_dm_write;
+    logic flip_evict_stalled;
+    logic op_dm_write_error;
+    logic way_mask_commit;
+    logic way_mask_commit_fill_outstanding;
+    logic way_mask_shrink_fill_outstanding;
+    logic way_mask_one_way;
+    logic part_commit_traffic;
+    logic range_flush;
+    logic range_invalidate;
+    logic range_nothing;
+    logic range_misses_outstanding;
+    logic range_one_line;
+    logic range_whole_space;
+    logic range_dirty_evict;
+    logic range_dm_write;
+    logic commit;
+    logic commit_refused_busy;
+    logic commit_refused_walk;
+    logic commit_refused_zero_mask;
+    logic commit_refused_both_start;
+    logic commit_refused_hdm;
+    logic err_protocol;
+    logic err_refused;
+    logic err_dm_read;
+    logic err_dm_write;
+    logic counter_clear;
+    logic counter_read_nonzero;
+    logic apb_partial_strobe;
+    logic slots_full;
+    logic burst_incr_long;
+    logic burst_wrap;
+    logic burst_4k_cross;
+    logic burst_unsupported;
+    logic r_interleave;
+    logic rresp_slverr;
+    logic bresp_slverr;
+    logic dm_write_retry;
+    logic reset_port_traffic;
+    logic reset_host_traffic;
+    logic reset_snoops;
+    logic reset_dm_traffic;
+    logic reset_operation;
+    logic reset_during_walk;
+    logic ar_first_cycle_accepted;
+    logic snoop_walk_rspi;
+  } events_t;
+
+  events_t ev;
 
   // Address helpers
   function automatic line_t line_of(logic [ADDR_W-1:0] address);
@@ -549,7 +553,7 @@ module rdc_cover
     if (spec_of_serial[serial] <= 0) spec_of_serial.delete(serial);
     if (!spec_of_port_serial.exists(key)) spec_of_port_serial[key] = 0;
     spec_of_port_serial[key] += step;
-    if (spec_of_port_serial[key] >= SPEC_PER_MISS) ev_spec_per_miss_limit = 1'b1;
+    if (spec_of_port_serial[key] >= SPEC_PER_MISS) ev.spec_per_miss_limit = 1'b1;
     if (spec_of_port_serial[key] <= 0) spec_of_port_serial.delete(key);
   endfunction
 
@@ -620,113 +624,6 @@ module rdc_cover
     op_kind = OP_NONE;
   endfunction
 
-  function automatic void clear_events();
-    ev_data_before_go = 1'b0;
-    ev_go_before_data = 1'b0;
-    ev_go_data_same_cycle = 1'b0;
-    ev_host_data_bank_run = 1'b0;
-    ev_unexpected_go = 1'b0;
-    ev_unexpected_data = 1'b0;
-    ev_reads_open_128 = 1'b0;
-    ev_snoops_in_flight_8 = 1'b0;
-    ev_snpinv_rspi = 1'b0;
-    ev_snpinv_rspfwdm = 1'b0;
-    ev_snpdata_rspi = 1'b0;
-    ev_snpdata_rsps = 1'b0;
-    ev_snpdata_rspfwdm = 1'b0;
-    ev_snpcur_rspi = 1'b0;
-    ev_snpcur_rsps = 1'b0;
-    ev_snpcur_rspfwdm = 1'b0;
-    ev_spec_after_data_before_go = 1'b0;
-    ev_spec_ids_full = 1'b0;
-    ev_spec_per_miss_limit = 1'b0;
-    ev_squash_two_ports = 1'b0;
-    ev_merge_two_ports = 1'b0;
-    ev_merge_four = 1'b0;
-    ev_merge_over_limit = 1'b0;
-    ev_merged_first_committed = 1'b0;
-    ev_read_after_first_commit = 1'b0;
-    ev_merge_after_go_before_data = 1'b0;
-    ev_retry_after_spec = 1'b0;
-    ev_poison_after_spec = 1'b0;
-    ev_snpinv_same_cycle_go = 1'b0;
-    ev_snoop_same_cycle_go = 1'b0;
-    ev_snpinv_after_data = 1'b0;
-    ev_snpinv_same_cycle_data = 1'b0;
-    ev_snpinv_before_data = 1'b0;
-    ev_snpinv_upgrade = 1'b0;
-    ev_snoop_pending_keep = 1'b0;
-    ev_snoop_after_go_before_data = 1'b0;
-    ev_snoop_presented_request = 1'b0;
-    ev_request_after_snoop = 1'b0;
-    ev_read_after_held_evict = 1'b0;
-    ev_dm_read_after_write = 1'b0;
-    ev_bank_misses_full = 1'b0;
-    ev_poison_resend = 1'b0;
-    ev_poison_cleanevict = 1'b0;
-    ev_retry_resend = 1'b0;
-    ev_retry_twice = 1'b0;
-    ev_snoop_presented_dirty_evict = 1'b0;
-    ev_snoop_presented_clean_evict = 1'b0;
-    ev_snoop_behind_stalled_evict = 1'b0;
-    ev_two_snoops_same_line = 1'b0;
-    ev_flip_to_device = 1'b0;
-    ev_flip_to_host = 1'b0;
-    ev_flip_to_device_misses_outstanding = 1'b0;
-    ev_flip_to_host_misses_outstanding = 1'b0;
-    ev_flip_no_change = 1'b0;
-    ev_flip_port_requests_outstanding = 1'b0;
-    ev_flip_walk_rdownnodata = 1'b0;
-    ev_flip_region_traffic = 1'b0;
-    ev_flip_other_traffic = 1'b0;
-    ev_flip_dm_write = 1'b0;
-    ev_flip_evict_stalled = 1'b0;
-    ev_op_dm_write_error = 1'b0;
-    ev_way_mask_commit = 1'b0;
-    ev_way_mask_commit_fill_outstanding = 1'b0;
-    ev_way_mask_shrink_fill_outstanding = 1'b0;
-    ev_way_mask_one_way = 1'b0;
-    ev_part_commit_traffic = 1'b0;
-    ev_range_flush = 1'b0;
-    ev_range_invalidate = 1'b0;
-    ev_range_nothing = 1'b0;
-    ev_range_misses_outstanding = 1'b0;
-    ev_range_one_line = 1'b0;
-    ev_range_whole_space = 1'b0;
-    ev_range_dirty_evict = 1'b0;
-    ev_range_dm_write = 1'b0;
-    ev_commit = 1'b0;
-    ev_commit_refused_busy = 1'b0;
-    ev_commit_refused_walk = 1'b0;
-    ev_commit_refused_zero_mask = 1'b0;
-    ev_commit_refused_both_start = 1'b0;
-    ev_commit_refused_hdm = 1'b0;
-    ev_err_protocol = 1'b0;
-    ev_err_refused = 1'b0;
-    ev_err_dm_read = 1'b0;
-    ev_err_dm_write = 1'b0;
-    ev_counter_clear = 1'b0;
-    ev_counter_read_nonzero = 1'b0;
-    ev_apb_partial_strobe = 1'b0;
-    ev_slots_full = 1'b0;
-    ev_burst_incr_long = 1'b0;
-    ev_burst_wrap = 1'b0;
-    ev_burst_4k_cross = 1'b0;
-    ev_burst_unsupported = 1'b0;
-    ev_r_interleave = 1'b0;
-    ev_rresp_slverr = 1'b0;
-    ev_bresp_slverr = 1'b0;
-    ev_dm_write_retry = 1'b0;
-    ev_reset_port_traffic = 1'b0;
-    ev_reset_host_traffic = 1'b0;
-    ev_reset_snoops = 1'b0;
-    ev_reset_dm_traffic = 1'b0;
-    ev_reset_operation = 1'b0;
-    ev_reset_during_walk = 1'b0;
-    ev_ar_first_cycle_accepted = 1'b0;
-    ev_snoop_walk_rspi = 1'b0;
-  endfunction
-
   // End a host attempt and note what must follow it
   function automatic void end_attempt(int tag);
     att_open[tag] = 1'b0;
@@ -766,12 +663,12 @@ module rdc_cover
     go_ok = i_rsp_go_valid && i_rsp_ready && att_open[go_tag] && !att_go[go_tag];
     data_ok = i_rsp_data_valid && i_rsp_ready && att_open[data_tag] && !att_data[data_tag] &&
         att_opcode[data_tag] != RD_OWN_NO_DATA;
-    if (i_rsp_go_valid && i_rsp_ready && !go_ok) ev_unexpected_go = 1'b1;
-    if (i_rsp_data_valid && i_rsp_ready && !data_ok) ev_unexpected_data = 1'b1;
+    if (i_rsp_go_valid && i_rsp_ready && !go_ok) ev.unexpected_go = 1'b1;
+    if (i_rsp_data_valid && i_rsp_ready && !data_ok) ev.unexpected_data = 1'b1;
 
     // Data
     if (data_ok) begin
-      if (!att_go[data_tag] && !(go_ok && go_tag == data_tag)) ev_data_before_go = 1'b1;
+      if (!att_go[data_tag] && !(go_ok && go_tag == data_tag)) ev.data_before_go = 1'b1;
       att_data[data_tag] = 1'b1;
       data_now = 1'b1;
       data_now_line = att_line[data_tag];
@@ -779,8 +676,8 @@ module rdc_cover
 
     // GO
     if (go_ok) begin
-      if (data_ok && data_tag == go_tag) ev_go_data_same_cycle = 1'b1;
-      else if (!att_data[go_tag] && att_opcode[go_tag] != RD_OWN_NO_DATA) ev_go_before_data = 1'b1;
+      if (data_ok && data_tag == go_tag) ev.go_data_same_cycle = 1'b1;
+      else if (!att_data[go_tag] && att_opcode[go_tag] != RD_OWN_NO_DATA) ev.go_before_data = 1'b1;
       att_go[go_tag] = 1'b1;
       att_go_kind[go_tag] = i_rsp_go_kind;
       go_now = 1'b1;
@@ -792,8 +689,8 @@ module rdc_cover
         line_attempt[att_line[go_tag]].go_cycle = cycle;
       end
       if (i_rsp_go_kind == GO_RETRY) begin
-        if (spec_of_serial.exists(att_serial[go_tag])) ev_retry_after_spec = 1'b1;
-        if (att_was_retried[go_tag]) ev_retry_twice = 1'b1;
+        if (spec_of_serial.exists(att_serial[go_tag])) ev.retry_after_spec = 1'b1;
+        if (att_was_retried[go_tag]) ev.retry_twice = 1'b1;
         end_attempt(go_tag);
       end else begin
         try_end_attempt(go_tag);
@@ -806,7 +703,7 @@ module rdc_cover
       if (data_run > 0 && data_run_bank == i_rsp_data_tag[6:5]) data_run++;
       else data_run = 1;
       data_run_bank = i_rsp_data_tag[6:5];
-      if (data_run == DATA_RUN) ev_host_data_bank_run = 1'b1;
+      if (data_run == DATA_RUN) ev.host_data_bank_run = 1'b1;
     end else begin
       data_run = 0;
     end
@@ -818,37 +715,37 @@ module rdc_cover
     snoop_t entry;
     if (!(i_snp_valid && i_snp_ready)) return;
     line = i_snp_addr;
-    foreach (snoop_q[index]) if (snoop_q[index].line == line) ev_two_snoops_same_line = 1'b1;
+    foreach (snoop_q[index]) if (snoop_q[index].line == line) ev.two_snoops_same_line = 1'b1;
     entry.opcode = i_snp_opcode;
     entry.line = line;
     entry.during_walk = since_reset < longint'(RESET_WALK_CYCLES);
     entry.lane_blocked = (i_req_rd_valid && !i_req_rd_ready && i_req_rd_addr != line) ||
         (i_req_ev_valid && !i_req_ev_ready && i_req_ev_addr != line);
     snoop_q.push_back(entry);
-    if (snoop_q.size() >= SNOOPS) ev_snoops_in_flight_8 = 1'b1;
+    if (snoop_q.size() >= SNOOPS) ev.snoops_in_flight_8 = 1'b1;
 
     // Outstanding read-type request of the line
     if (i_req_rd_valid && !i_req_rd_ready && i_req_rd_addr == line) begin
-      ev_snoop_presented_request = 1'b1;
+      ev.snoop_presented_request = 1'b1;
     end
     if (go_now && go_now_line == line) begin
-      ev_snoop_same_cycle_go = 1'b1;
-      if (i_snp_opcode == SNP_INV) ev_snpinv_same_cycle_go = 1'b1;
+      ev.snoop_same_cycle_go = 1'b1;
+      if (i_snp_opcode == SNP_INV) ev.snpinv_same_cycle_go = 1'b1;
     end else if (line_open_tag.exists(line)) begin
       int tag;
       tag = line_open_tag[line];
       if (att_go[tag] && !att_data[tag] && att_opcode[tag] != RD_OWN_NO_DATA) begin
-        ev_snoop_after_go_before_data = 1'b1;
+        ev.snoop_after_go_before_data = 1'b1;
       end else if (!att_go[tag]) begin
         if (i_snp_opcode == SNP_INV) begin
-          if (data_now && data_now_line == line) ev_snpinv_same_cycle_data = 1'b1;
-          else if (att_data[tag]) ev_snpinv_after_data = 1'b1;
-          else ev_snpinv_before_data = 1'b1;
-          if (att_opcode[tag] != RD_SHARED) ev_snpinv_upgrade = 1'b1;
-          if (spec_of_serial.exists(att_serial[tag])) ev_poison_after_spec = 1'b1;
+          if (data_now && data_now_line == line) ev.snpinv_same_cycle_data = 1'b1;
+          else if (att_data[tag]) ev.snpinv_after_data = 1'b1;
+          else ev.snpinv_before_data = 1'b1;
+          if (att_opcode[tag] != RD_SHARED) ev.snpinv_upgrade = 1'b1;
+          if (spec_of_serial.exists(att_serial[tag])) ev.poison_after_spec = 1'b1;
           att_poisoned[tag] = 1'b1;
         end else begin
-          ev_snoop_pending_keep = 1'b1;
+          ev.snoop_pending_keep = 1'b1;
         end
       end
     end
@@ -856,10 +753,10 @@ module rdc_cover
     // Evicts of the line and of its bank
     if (i_req_ev_valid && !i_req_ev_ready) begin
       if (i_req_ev_addr == line) begin
-        if (i_req_ev_opcode == EV_DIRTY) ev_snoop_presented_dirty_evict = 1'b1;
-        else ev_snoop_presented_clean_evict = 1'b1;
+        if (i_req_ev_opcode == EV_DIRTY) ev.snoop_presented_dirty_evict = 1'b1;
+        else ev.snoop_presented_clean_evict = 1'b1;
       end else if (owned.exists(line) && bank_of(i_req_ev_addr) == bank_of(line)) begin
-        ev_snoop_behind_stalled_evict = 1'b1;
+        ev.snoop_behind_stalled_evict = 1'b1;
       end
     end
     if (i_snp_opcode != SNP_CUR) owned.delete(line);
@@ -871,21 +768,21 @@ module rdc_cover
     entry = snoop_q.pop_front();
     case (entry.opcode)
       SNP_INV: begin
-        if (i_snprsp_opcode == RSP_I) ev_snpinv_rspi = 1'b1;
-        if (i_snprsp_opcode == RSP_FWD_M) ev_snpinv_rspfwdm = 1'b1;
+        if (i_snprsp_opcode == RSP_I) ev.snpinv_rspi = 1'b1;
+        if (i_snprsp_opcode == RSP_FWD_M) ev.snpinv_rspfwdm = 1'b1;
       end
       SNP_DATA: begin
-        if (i_snprsp_opcode == RSP_I) ev_snpdata_rspi = 1'b1;
-        if (i_snprsp_opcode == RSP_S) ev_snpdata_rsps = 1'b1;
-        if (i_snprsp_opcode == RSP_FWD_M) ev_snpdata_rspfwdm = 1'b1;
+        if (i_snprsp_opcode == RSP_I) ev.snpdata_rspi = 1'b1;
+        if (i_snprsp_opcode == RSP_S) ev.snpdata_rsps = 1'b1;
+        if (i_snprsp_opcode == RSP_FWD_M) ev.snpdata_rspfwdm = 1'b1;
       end
       default: begin
-        if (i_snprsp_opcode == RSP_I) ev_snpcur_rspi = 1'b1;
-        if (i_snprsp_opcode == RSP_S) ev_snpcur_rsps = 1'b1;
-        if (i_snprsp_opcode == RSP_FWD_M) ev_snpcur_rspfwdm = 1'b1;
+        if (i_snprsp_opcode == RSP_I) ev.snpcur_rspi = 1'b1;
+        if (i_snprsp_opcode == RSP_S) ev.snpcur_rsps = 1'b1;
+        if (i_snprsp_opcode == RSP_FWD_M) ev.snpcur_rspfwdm = 1'b1;
       end
     endcase
-    if (entry.during_walk && i_snprsp_opcode == RSP_I) ev_snoop_walk_rspi = 1'b1;
+    if (entry.during_walk && i_snprsp_opcode == RSP_I) ev.snoop_walk_rspi = 1'b1;
     if (entry.lane_blocked) snoop_held_line[entry.line] = cycle;
   endfunction
 
@@ -893,13 +790,13 @@ module rdc_cover
   function automatic void device_requests();
     if (i_req_rd_valid && snoop_held_line.exists(i_req_rd_addr)) begin
       if (cycle - snoop_held_line[i_req_rd_addr] <= longint'(HELD_WINDOW)) begin
-        ev_request_after_snoop = 1'b1;
+        ev.request_after_snoop = 1'b1;
       end
       snoop_held_line.delete(i_req_rd_addr);
     end
     if (i_req_ev_valid && snoop_held_line.exists(i_req_ev_addr)) begin
       if (cycle - snoop_held_line[i_req_ev_addr] <= longint'(HELD_WINDOW)) begin
-        ev_request_after_snoop = 1'b1;
+        ev.request_after_snoop = 1'b1;
       end
       snoop_held_line.delete(i_req_ev_addr);
     end
@@ -911,18 +808,18 @@ module rdc_cover
       tag  = int'(i_req_rd_tag);
       line = i_req_rd_addr;
       if (resend_kind[tag] != RESEND_NONE && resend_line[tag] == line) begin
-        if (resend_kind[tag] == RESEND_POISON) ev_poison_resend = 1'b1;
-        else ev_retry_resend = 1'b1;
+        if (resend_kind[tag] == RESEND_POISON) ev.poison_resend = 1'b1;
+        else ev.retry_resend = 1'b1;
       end
       if (op_kind == OP_FLIP && op_to_device && i_req_rd_opcode == RD_OWN_NO_DATA && region_of(
               line
           ) == op_region) begin
-        ev_flip_walk_rdownnodata = 1'b1;
+        ev.flip_walk_rdownnodata = 1'b1;
       end
       if (!att_open[tag]) begin
         open_attempts++;
         bank_misses[tag[6:5]]++;
-        if (bank_misses[tag[6:5]] >= 32) ev_bank_misses_full = 1'b1;
+        if (bank_misses[tag[6:5]] >= 32) ev.bank_misses_full = 1'b1;
       end
       att_was_retried[tag] = resend_kind[tag] == RESEND_RETRY && resend_line[tag] == line;
       resend_kind[tag] = RESEND_NONE;
@@ -937,9 +834,9 @@ module rdc_cover
       total = reads_of_line(line, ports);
       att_requests[tag] = total;
       att_ports[tag] = ports;
-      if ($countones(ports) >= 2) ev_merge_two_ports = 1'b1;
-      if (total >= MERGE_LIMIT) ev_merge_four = 1'b1;
-      if (total > MERGE_LIMIT) ev_merge_over_limit = 1'b1;
+      if ($countones(ports) >= 2) ev.merge_two_ports = 1'b1;
+      if (total >= MERGE_LIMIT) ev.merge_four = 1'b1;
+      if (total > MERGE_LIMIT) ev.merge_over_limit = 1'b1;
       line_open_tag[line] = tag;
       line_attempt[line] = '{
           serial: att_serial[tag],
@@ -952,11 +849,11 @@ module rdc_cover
           first_committed: 1'b0,
           first_commit_cycle: -1
       };
-      if (open_attempts >= 128) ev_reads_open_128 = 1'b1;
+      if (open_attempts >= 128) ev.reads_open_128 = 1'b1;
     end
     if (i_req_rd_valid && evict_held_line.exists(i_req_rd_addr)) begin
       if (cycle - evict_held_line[i_req_rd_addr] <= longint'(HELD_WINDOW)) begin
-        ev_read_after_held_evict = 1'b1;
+        ev.read_after_held_evict = 1'b1;
       end
       evict_held_line.delete(i_req_rd_addr);
     end
@@ -965,13 +862,13 @@ module rdc_cover
       line = i_req_ev_addr;
       if (evict_waited) evict_held_line[line] = cycle;
       if (i_req_ev_opcode == EV_CLEAN && poisoned_grant.exists(line)) begin
-        ev_poison_cleanevict = 1'b1;
+        ev.poison_cleanevict = 1'b1;
       end
       poisoned_grant.delete(line);
       owned.delete(line);
-      if (op_kind == OP_RANGE && i_req_ev_opcode == EV_DIRTY) ev_range_dirty_evict = 1'b1;
+      if (op_kind == OP_RANGE && i_req_ev_opcode == EV_DIRTY) ev.range_dirty_evict = 1'b1;
     end
-    if (i_req_ev_valid && !i_req_ev_ready && op_kind == OP_FLIP) ev_flip_evict_stalled = 1'b1;
+    if (i_req_ev_valid && !i_req_ev_ready && op_kind == OP_FLIP) ev.flip_evict_stalled = 1'b1;
     evict_waited = i_req_ev_valid && !i_req_ev_ready;
   endfunction
 
@@ -980,14 +877,14 @@ module rdc_cover
     if (i_dm_arvalid && i_dm_arready) begin
       if (dm_written_line.exists(line_of(i_dm_araddr))) begin
         if (cycle - dm_written_line[line_of(i_dm_araddr)] <= longint'(HELD_WINDOW)) begin
-          ev_dm_read_after_write = 1'b1;
+          ev.dm_read_after_write = 1'b1;
         end
         dm_written_line.delete(line_of(i_dm_araddr));
       end
       if (!dm_read_open[int'(i_dm_arid)]) begin
         dm_reads++;
         bank_misses[i_dm_arid[6:5]]++;
-        if (bank_misses[i_dm_arid[6:5]] >= 32) ev_bank_misses_full = 1'b1;
+        if (bank_misses[i_dm_arid[6:5]] >= 32) ev.bank_misses_full = 1'b1;
       end
       dm_read_open[int'(i_dm_arid)] = 1'b1;
       dm_read_line[int'(i_dm_arid)] = line_of(i_dm_araddr);
@@ -1003,14 +900,14 @@ module rdc_cover
       int id;
       id = int'(i_dm_awid);
       if (dm_write_failed[id] && dm_write_line[id] == line_of(i_dm_awaddr)) begin
-        ev_dm_write_retry = 1'b1;
+        ev.dm_write_retry = 1'b1;
       end
       dm_write_failed[id] = 1'b0;
       dm_write_open[id]   = 1'b1;
       dm_write_line[id]   = line_of(i_dm_awaddr);
       dm_writes++;
-      if (op_kind == OP_FLIP && !op_to_device) ev_flip_dm_write = 1'b1;
-      if (op_kind == OP_RANGE) ev_range_dm_write = 1'b1;
+      if (op_kind == OP_FLIP && !op_to_device) ev.flip_dm_write = 1'b1;
+      if (op_kind == OP_RANGE) ev.range_dm_write = 1'b1;
     end
     if (i_dm_bvalid && i_dm_bready) begin
       if (dm_writes > 0) dm_writes--;
@@ -1020,7 +917,7 @@ module rdc_cover
       dm_write_open[int'(i_dm_bid)] = 1'b0;
       if (i_dm_bresp[1]) begin
         dm_write_failed[int'(i_dm_bid)] = 1'b1;
-        if (op_kind != OP_NONE) ev_op_dm_write_error = 1'b1;
+        if (op_kind != OP_NONE) ev.op_dm_write_error = 1'b1;
       end
     end
   endfunction
@@ -1044,7 +941,7 @@ module rdc_cover
           squash_ports[serial] = '0;
           squash_cycle[serial] = cycle;
         end
-        if ((squash_ports[serial] & ~(NUM_PORTS'(1) << port)) != '0) ev_squash_two_ports = 1'b1;
+        if ((squash_ports[serial] & ~(NUM_PORTS'(1) << port)) != '0) ev.squash_two_ports = 1'b1;
         squash_ports[serial][port] = 1'b1;
       end
       if (!i_spec_squash[port] && line_attempt.exists(spec_line[port][id])) begin
@@ -1068,13 +965,13 @@ module rdc_cover
         id = int'(i_axi_arid[port]);
         first = line_of(i_axi_araddr[port]);
         supported = burst_supported(i_axi_arlen[port], i_axi_arsize[port], i_axi_arburst[port]);
-        if (!supported) ev_burst_unsupported = 1'b1;
-        if (supported && i_axi_arburst[port] == 2'd2) ev_burst_wrap = 1'b1;
+        if (!supported) ev.burst_unsupported = 1'b1;
+        if (supported && i_axi_arburst[port] == 2'd2) ev.burst_wrap = 1'b1;
         if (supported && i_axi_arburst[port] == 2'd1 && i_axi_arlen[port] != 0) begin
-          ev_burst_incr_long = 1'b1;
-          if (int'(first[5:0]) + int'(i_axi_arlen[port]) > 63) ev_burst_4k_cross = 1'b1;
+          ev.burst_incr_long = 1'b1;
+          if (int'(first[5:0]) + int'(i_axi_arlen[port]) > 63) ev.burst_4k_cross = 1'b1;
         end
-        if (ar_first_cycle[port]) ev_ar_first_cycle_accepted = 1'b1;
+        if (ar_first_cycle[port]) ev.ar_first_cycle_accepted = 1'b1;
         ar_first_cycle[port] = 1'b0;
         for (int beat = 0; beat <= int'(i_axi_arlen[port]); beat++) begin
           beat_t entry;
@@ -1087,22 +984,22 @@ module rdc_cover
             if (line_attempt[entry.line].first_committed &&
                 line_attempt[entry.line].first_port != port &&
                 cycle - line_attempt[entry.line].first_commit_cycle <= longint'(COMMIT_WINDOW)) begin
-              ev_read_after_first_commit = 1'b1;
+              ev.read_after_first_commit = 1'b1;
             end
           end
           if (supported && line_open_tag.exists(entry.line)) begin
             int tag;
             tag = line_open_tag[entry.line];
             if (att_go[tag] && !att_data[tag] && att_opcode[tag] != RD_OWN_NO_DATA) begin
-              ev_merge_after_go_before_data = 1'b1;
+              ev.merge_after_go_before_data = 1'b1;
             end
             if (!att_go[tag]) begin
               entry.after_data_before_go = att_data[tag];
-              if ((att_ports[tag] & ~(NUM_PORTS'(1) << port)) != '0) ev_merge_two_ports = 1'b1;
+              if ((att_ports[tag] & ~(NUM_PORTS'(1) << port)) != '0) ev.merge_two_ports = 1'b1;
               att_ports[tag][port] = 1'b1;
               att_requests[tag]++;
-              if (att_requests[tag] == MERGE_LIMIT) ev_merge_four = 1'b1;
-              if (att_requests[tag] > MERGE_LIMIT) ev_merge_over_limit = 1'b1;
+              if (att_requests[tag] == MERGE_LIMIT) ev.merge_four = 1'b1;
+              if (att_requests[tag] > MERGE_LIMIT) ev.merge_over_limit = 1'b1;
             end
           end
           read_q[port][id].push_back(entry);
@@ -1110,7 +1007,7 @@ module rdc_cover
           if (supported) count_read_line(port, entry.line, 1);
           count_region(entry.line, 1);
           if (op_kind == OP_FLIP && region_of(entry.line) == op_region) begin
-            ev_flip_region_traffic = 1'b1;
+            ev.flip_region_traffic = 1'b1;
           end
         end
       end
@@ -1118,8 +1015,8 @@ module rdc_cover
         int id;
         beat_t entry;
         id = int'(i_axi_rid[port]);
-        if (r_in_burst[port] && i_axi_rid[port] != r_last_id[port]) ev_r_interleave = 1'b1;
-        if (i_axi_rresp[port][1]) ev_rresp_slverr = 1'b1;
+        if (r_in_burst[port] && i_axi_rid[port] != r_last_id[port]) ev.r_interleave = 1'b1;
+        if (i_axi_rresp[port][1]) ev.rresp_slverr = 1'b1;
         r_in_burst[port] = !i_axi_rlast[port];
         r_last_id[port]  = i_axi_rid[port];
         if (read_q[port][id].size() > 0) begin
@@ -1128,7 +1025,7 @@ module rdc_cover
           if (entry.supported) count_read_line(port, entry.line, -1);
           count_region(entry.line, -1);
           if (op_kind == OP_FLIP && region_of(entry.line) != op_region) begin
-            ev_flip_other_traffic = 1'b1;
+            ev.flip_other_traffic = 1'b1;
           end
 
           // First requester of the line's attempt already committed
@@ -1136,7 +1033,7 @@ module rdc_cover
             if (line_attempt[entry.line].first_committed &&
                 line_attempt[entry.line].first_port != port &&
                 entry.ar_cycle < line_attempt[entry.line].go_cycle) begin
-              ev_merged_first_committed = 1'b1;
+              ev.merged_first_committed = 1'b1;
             end
           end
 
@@ -1154,13 +1051,13 @@ module rdc_cover
                 line_attempt[entry.line].first_spec = spec;
               end
             end
-            if (entry.after_data_before_go) ev_spec_after_data_before_go = 1'b1;
+            if (entry.after_data_before_go) ev.spec_after_data_before_go = 1'b1;
             if (!spec_open[port][spec]) spec_count[port]++;
             spec_open[port][spec]   = 1'b1;
             spec_line[port][spec]   = entry.line;
             spec_serial[port][spec] = serial;
             if (serial >= 0) count_spec(port, serial, 1);
-            if (spec_count[port] >= SPEC_IDS) ev_spec_ids_full = 1'b1;
+            if (spec_count[port] >= SPEC_IDS) ev.spec_ids_full = 1'b1;
           end
         end
       end
@@ -1170,10 +1067,10 @@ module rdc_cover
         entry.len   = i_axi_awlen[port];
         entry.burst = i_axi_awburst[port];
         if (!burst_supported(i_axi_awlen[port], i_axi_awsize[port], i_axi_awburst[port])) begin
-          ev_burst_unsupported = 1'b1;
+          ev.burst_unsupported = 1'b1;
           entry.burst = 2'd0;
         end
-        if (ar_first_cycle[port]) ev_ar_first_cycle_accepted = 1'b1;
+        if (ar_first_cycle[port]) ev.ar_first_cycle_accepted = 1'b1;
         ar_first_cycle[port] = 1'b0;
         write_q[port][int'(i_axi_awid[port])].push_back(entry);
         for (int beat = 0; beat <= int'(entry.len); beat++) begin
@@ -1182,13 +1079,13 @@ module rdc_cover
               beat_line(entry.line, entry.len, entry.burst, beat);
           port_lines[port]++;
           count_region(line, 1);
-          if (op_kind == OP_FLIP && region_of(line) == op_region) ev_flip_region_traffic = 1'b1;
+          if (op_kind == OP_FLIP && region_of(line) == op_region) ev.flip_region_traffic = 1'b1;
         end
       end
       if (i_axi_bvalid[port] && i_axi_bready[port] &&
           write_q[port][int'(i_axi_bid[port])].size() > 0) begin
         burst_t entry;
-        if (i_axi_bresp[port][1]) ev_bresp_slverr = 1'b1;
+        if (i_axi_bresp[port][1]) ev.bresp_slverr = 1'b1;
         entry = write_q[port][int'(i_axi_bid[port])].pop_front();
         for (int beat = 0; beat <= int'(entry.len); beat++) begin
           line_t line;
@@ -1199,7 +1096,7 @@ module rdc_cover
         end
       end
       if (i_axi_arvalid[port] && !i_axi_arready[port] && port_lines[port] >= SLOTS) begin
-        ev_slots_full = 1'b1;
+        ev.slots_full = 1'b1;
       end
     end
   endfunction
@@ -1212,29 +1109,29 @@ module rdc_cover
     zero_mask = 1'b0;
     for (int part = 0; part < WAY_MASKS; part++) if (mask_shadow[part] == '0) zero_mask = 1'b1;
     refused = 1'b1;
-    if (since_reset < longint'(RESET_WALK_CYCLES)) ev_commit_refused_walk = 1'b1;
-    else if (op_kind != OP_NONE) ev_commit_refused_busy = op_busy_seen;
-    else if (zero_mask) ev_commit_refused_zero_mask = 1'b1;
-    else if (flip_cmd[31] && range_cmd[31]) ev_commit_refused_both_start = 1'b1;
-    else if (hdm_shadow != hdm_live && region_busy_live()) ev_commit_refused_hdm = 1'b1;
+    if (since_reset < longint'(RESET_WALK_CYCLES)) ev.commit_refused_walk = 1'b1;
+    else if (op_kind != OP_NONE) ev.commit_refused_busy = op_busy_seen;
+    else if (zero_mask) ev.commit_refused_zero_mask = 1'b1;
+    else if (flip_cmd[31] && range_cmd[31]) ev.commit_refused_both_start = 1'b1;
+    else if (hdm_shadow != hdm_live && region_busy_live()) ev.commit_refused_hdm = 1'b1;
     else refused = 1'b0;
     if (refused) return;
-    ev_commit   = 1'b1;
+    ev.commit   = 1'b1;
     outstanding = open_attempts > 0 || dm_reads > 0;
 
     // Way masks and partitions
     for (int part = 0; part < WAY_MASKS; part++) begin
       if (mask_shadow[part] != mask_live[part]) begin
-        ev_way_mask_commit = 1'b1;
-        if (outstanding) ev_way_mask_commit_fill_outstanding = 1'b1;
+        ev.way_mask_commit = 1'b1;
+        if (outstanding) ev.way_mask_commit_fill_outstanding = 1'b1;
         if (outstanding && (mask_live[part] & ~mask_shadow[part]) != '0) begin
-          ev_way_mask_shrink_fill_outstanding = 1'b1;
+          ev.way_mask_shrink_fill_outstanding = 1'b1;
         end
-        if ($countones(mask_shadow[part]) == 1) ev_way_mask_one_way = 1'b1;
+        if ($countones(mask_shadow[part]) == 1) ev.way_mask_one_way = 1'b1;
       end
       mask_live[part] = mask_shadow[part];
     end
-    if (part_shadow != part_live && any_port_lines()) ev_part_commit_traffic = 1'b1;
+    if (part_shadow != part_live && any_port_lines()) ev.part_commit_traffic = 1'b1;
     part_live = part_shadow;
     hdm_live  = hdm_shadow;
     for (int region = 0; region < REGIONS; region++) bias_live[region] = bias_shadow[region];
@@ -1245,14 +1142,14 @@ module rdc_cover
       op_kind = OP_FLIP;
       op_to_device = flip_cmd[8];
       op_region = window_region(int'(flip_cmd[7:0]));
-      if (flip_cmd[8]) ev_flip_to_device = 1'b1;
-      else ev_flip_to_host = 1'b1;
+      if (flip_cmd[8]) ev.flip_to_device = 1'b1;
+      else ev.flip_to_host = 1'b1;
       if (misses_to_region(op_region)) begin
-        if (flip_cmd[8]) ev_flip_to_device_misses_outstanding = 1'b1;
-        else ev_flip_to_host_misses_outstanding = 1'b1;
+        if (flip_cmd[8]) ev.flip_to_device_misses_outstanding = 1'b1;
+        else ev.flip_to_host_misses_outstanding = 1'b1;
       end
-      if (bias_live[int'(flip_cmd[7:0])] == flip_cmd[8]) ev_flip_no_change = 1'b1;
-      if (region_requests.exists(op_region)) ev_flip_port_requests_outstanding = 1'b1;
+      if (bias_live[int'(flip_cmd[7:0])] == flip_cmd[8]) ev.flip_no_change = 1'b1;
+      if (region_requests.exists(op_region)) ev.flip_port_requests_outstanding = 1'b1;
       bias_shadow[int'(flip_cmd[7:0])] = flip_cmd[8];
       bias_live[int'(flip_cmd[7:0])] = flip_cmd[8];
       flip_cmd[31] = 1'b0;
@@ -1262,13 +1159,13 @@ module rdc_cover
     if (range_cmd[31]) begin
       op_kind = OP_RANGE;
       case (range_cmd[9:8])
-        2'd1: ev_range_flush = 1'b1;
-        2'd2: ev_range_invalidate = 1'b1;
-        default: ev_range_nothing = 1'b1;
+        2'd1: ev.range_flush = 1'b1;
+        2'd2: ev.range_invalidate = 1'b1;
+        default: ev.range_nothing = 1'b1;
       endcase
-      if (range_cmd[5:0] <= 6'd6) ev_range_one_line = 1'b1;
-      if (range_cmd[5:0] >= 6'd52) ev_range_whole_space = 1'b1;
-      if (misses_to_range()) ev_range_misses_outstanding = 1'b1;
+      if (range_cmd[5:0] <= 6'd6) ev.range_one_line = 1'b1;
+      if (range_cmd[5:0] >= 6'd52) ev.range_whole_space = 1'b1;
+      if (misses_to_range()) ev.range_misses_outstanding = 1'b1;
       range_cmd[31] = 1'b0;
     end
   endfunction
@@ -1280,9 +1177,9 @@ module rdc_cover
     address = i_apb_paddr;
     if (i_apb_pslverr) return;
     if (i_apb_pwrite) begin
-      if (i_apb_pstrb != 4'hf) ev_apb_partial_strobe = 1'b1;
+      if (i_apb_pstrb != 4'hf) ev.apb_partial_strobe = 1'b1;
       case (address)
-        REG_CTRL: if (i_apb_pstrb[0] && i_apb_pwdata[1]) ev_counter_clear = 1'b1;
+        REG_CTRL: if (i_apb_pstrb[0] && i_apb_pwdata[1]) ev.counter_clear = 1'b1;
         REG_HDM_BASE_LO: begin
           if (i_apb_pstrb[3]) hdm_shadow[2:0] = i_apb_pwdata[31:29];
         end
@@ -1321,13 +1218,13 @@ module rdc_cover
           op_busy_seen = i_apb_prdata[1] && op_kind != OP_NONE;
         end
         REG_ERR_STATUS: begin
-          if (i_apb_prdata[0]) ev_err_protocol = 1'b1;
-          if (i_apb_prdata[1]) ev_err_refused = 1'b1;
-          if (i_apb_prdata[2]) ev_err_dm_read = 1'b1;
-          if (i_apb_prdata[3]) ev_err_dm_write = 1'b1;
+          if (i_apb_prdata[0]) ev.err_protocol = 1'b1;
+          if (i_apb_prdata[1]) ev.err_refused = 1'b1;
+          if (i_apb_prdata[2]) ev.err_dm_read = 1'b1;
+          if (i_apb_prdata[3]) ev.err_dm_write = 1'b1;
         end
         REG_IRQ_STATUS: if (i_apb_prdata[4]) op_kind = OP_NONE;
-        REG_SQUASH, REG_RETRY: if (i_apb_prdata != '0) ev_counter_read_nonzero = 1'b1;
+        REG_SQUASH, REG_RETRY: if (i_apb_prdata != '0) ev.counter_read_nonzero = 1'b1;
         default: ;
       endcase
     end
@@ -1342,22 +1239,22 @@ module rdc_cover
     since_reset = longint'(RESET_WALK_CYCLES);
     next_serial = 0;
     for (int port = 0; port < NUM_PORTS; port++) ar_first_cycle[port] = 1'b0;
-    clear_events();
+    ev = '0;
     clear_state();
   end
 
   always @(negedge i_clk) begin
-    clear_events();
+    ev = '0;
     cycle++;
     if (i_rst_n !== 1'b1) begin
       // Note what the reset cut short, then forget it
       if (rst_prev) begin
-        ev_reset_port_traffic = any_port_lines();
-        ev_reset_host_traffic = open_attempts > 0;
-        ev_reset_snoops = snoop_q.size() > 0;
-        ev_reset_dm_traffic = dm_reads > 0 || dm_writes > 0;
-        ev_reset_operation = op_kind != OP_NONE;
-        ev_reset_during_walk = since_reset < longint'(RESET_WALK_CYCLES);
+        ev.reset_port_traffic = any_port_lines();
+        ev.reset_host_traffic = open_attempts > 0;
+        ev.reset_snoops = snoop_q.size() > 0;
+        ev.reset_dm_traffic = dm_reads > 0 || dm_writes > 0;
+        ev.reset_operation = op_kind != OP_NONE;
+        ev.reset_during_walk = since_reset < longint'(RESET_WALK_CYCLES);
         clear_state();
       end
       rst_prev = 1'b0;
@@ -1406,14 +1303,14 @@ module rdc_cover
   `RDC_COVER(cp_go_e, i_rsp_go_valid && i_rsp_ready && i_rsp_go_kind == GO_E)
   `RDC_COVER(cp_go_m, i_rsp_go_valid && i_rsp_ready && i_rsp_go_kind == GO_M)
   `RDC_COVER(cp_go_retry, i_rsp_go_valid && i_rsp_ready && i_rsp_go_kind == GO_RETRY)
-  `RDC_COVER(cp_data_before_go, ev_data_before_go)
-  `RDC_COVER(cp_go_before_data, ev_go_before_data)
-  `RDC_COVER(cp_go_data_same_cycle, ev_go_data_same_cycle)
-  `RDC_COVER(cp_host_data_bank_run, ev_host_data_bank_run)
-  `RDC_COVER(cp_unexpected_go, ev_unexpected_go)
-  `RDC_COVER(cp_unexpected_data, ev_unexpected_data)
-  `RDC_COVER(cp_reads_open_128, ev_reads_open_128)
-  `RDC_COVER(cp_bank_misses_full, ev_bank_misses_full)
+  `RDC_COVER(cp_data_before_go, ev.data_before_go)
+  `RDC_COVER(cp_go_before_data, ev.go_before_data)
+  `RDC_COVER(cp_go_data_same_cycle, ev.go_data_same_cycle)
+  `RDC_COVER(cp_host_data_bank_run, ev.host_data_bank_run)
+  `RDC_COVER(cp_unexpected_go, ev.unexpected_go)
+  `RDC_COVER(cp_unexpected_data, ev.unexpected_data)
+  `RDC_COVER(cp_reads_open_128, ev.reads_open_128)
+  `RDC_COVER(cp_bank_misses_full, ev.bank_misses_full)
   `RDC_COVER(cp_req_rd_stalled, i_req_rd_valid && !i_req_rd_ready)
   `RDC_COVER(cp_req_ev_stalled, i_req_ev_valid && !i_req_ev_ready)
   `RDC_COVER(cp_snp_stalled, i_snp_valid && !i_snp_ready)
@@ -1421,110 +1318,110 @@ module rdc_cover
   `RDC_COVER(cp_snp_inv, i_snp_valid && i_snp_ready && i_snp_opcode == SNP_INV)
   `RDC_COVER(cp_snp_data, i_snp_valid && i_snp_ready && i_snp_opcode == SNP_DATA)
   `RDC_COVER(cp_snp_cur, i_snp_valid && i_snp_ready && i_snp_opcode == SNP_CUR)
-  `RDC_COVER(cp_snpinv_rspi, ev_snpinv_rspi)
-  `RDC_COVER(cp_snpinv_rspfwdm, ev_snpinv_rspfwdm)
-  `RDC_COVER(cp_snpdata_rspi, ev_snpdata_rspi)
-  `RDC_COVER(cp_snpdata_rsps, ev_snpdata_rsps)
-  `RDC_COVER(cp_snpdata_rspfwdm, ev_snpdata_rspfwdm)
-  `RDC_COVER(cp_snpcur_rspi, ev_snpcur_rspi)
-  `RDC_COVER(cp_snpcur_rsps, ev_snpcur_rsps)
-  `RDC_COVER(cp_snpcur_rspfwdm, ev_snpcur_rspfwdm)
-  `RDC_COVER(cp_snoops_in_flight_8, ev_snoops_in_flight_8)
+  `RDC_COVER(cp_snpinv_rspi, ev.snpinv_rspi)
+  `RDC_COVER(cp_snpinv_rspfwdm, ev.snpinv_rspfwdm)
+  `RDC_COVER(cp_snpdata_rspi, ev.snpdata_rspi)
+  `RDC_COVER(cp_snpdata_rsps, ev.snpdata_rsps)
+  `RDC_COVER(cp_snpdata_rspfwdm, ev.snpdata_rspfwdm)
+  `RDC_COVER(cp_snpcur_rspi, ev.snpcur_rspi)
+  `RDC_COVER(cp_snpcur_rsps, ev.snpcur_rsps)
+  `RDC_COVER(cp_snpcur_rspfwdm, ev.snpcur_rspfwdm)
+  `RDC_COVER(cp_snoops_in_flight_8, ev.snoops_in_flight_8)
 
   // Speculation and squash
   `RDC_COVER(cp_spec_commit, |(i_spec_valid & ~i_spec_squash))
   `RDC_COVER(cp_spec_squash, |(i_spec_valid & i_spec_squash))
-  `RDC_COVER(cp_spec_after_data_before_go, ev_spec_after_data_before_go)
-  `RDC_COVER(cp_spec_ids_full, ev_spec_ids_full)
-  `RDC_COVER(cp_spec_per_miss_limit, ev_spec_per_miss_limit)
-  `RDC_COVER(cp_squash_two_ports, ev_squash_two_ports)
-  `RDC_COVER(cp_merge_two_ports, ev_merge_two_ports)
-  `RDC_COVER(cp_merge_four, ev_merge_four)
-  `RDC_COVER(cp_merge_over_limit, ev_merge_over_limit)
-  `RDC_COVER(cp_merged_first_committed, ev_merged_first_committed)
-  `RDC_COVER(cp_read_after_first_commit, ev_read_after_first_commit)
-  `RDC_COVER(cp_merge_after_go_before_data, ev_merge_after_go_before_data)
-  `RDC_COVER(cp_retry_after_spec, ev_retry_after_spec)
-  `RDC_COVER(cp_poison_after_spec, ev_poison_after_spec)
+  `RDC_COVER(cp_spec_after_data_before_go, ev.spec_after_data_before_go)
+  `RDC_COVER(cp_spec_ids_full, ev.spec_ids_full)
+  `RDC_COVER(cp_spec_per_miss_limit, ev.spec_per_miss_limit)
+  `RDC_COVER(cp_squash_two_ports, ev.squash_two_ports)
+  `RDC_COVER(cp_merge_two_ports, ev.merge_two_ports)
+  `RDC_COVER(cp_merge_four, ev.merge_four)
+  `RDC_COVER(cp_merge_over_limit, ev.merge_over_limit)
+  `RDC_COVER(cp_merged_first_committed, ev.merged_first_committed)
+  `RDC_COVER(cp_read_after_first_commit, ev.read_after_first_commit)
+  `RDC_COVER(cp_merge_after_go_before_data, ev.merge_after_go_before_data)
+  `RDC_COVER(cp_retry_after_spec, ev.retry_after_spec)
+  `RDC_COVER(cp_poison_after_spec, ev.poison_after_spec)
 
   // Snoop races
-  `RDC_COVER(cp_snpinv_same_cycle_go, ev_snpinv_same_cycle_go)
-  `RDC_COVER(cp_snoop_same_cycle_go, ev_snoop_same_cycle_go)
-  `RDC_COVER(cp_snpinv_after_data, ev_snpinv_after_data)
-  `RDC_COVER(cp_snpinv_same_cycle_data, ev_snpinv_same_cycle_data)
-  `RDC_COVER(cp_snpinv_before_data, ev_snpinv_before_data)
-  `RDC_COVER(cp_snpinv_upgrade, ev_snpinv_upgrade)
-  `RDC_COVER(cp_snoop_pending_keep, ev_snoop_pending_keep)
-  `RDC_COVER(cp_snoop_after_go_before_data, ev_snoop_after_go_before_data)
-  `RDC_COVER(cp_snoop_presented_request, ev_snoop_presented_request)
-  `RDC_COVER(cp_request_after_snoop, ev_request_after_snoop)
-  `RDC_COVER(cp_read_after_held_evict, ev_read_after_held_evict)
-  `RDC_COVER(cp_poison_resend, ev_poison_resend)
-  `RDC_COVER(cp_poison_cleanevict, ev_poison_cleanevict)
-  `RDC_COVER(cp_retry_resend, ev_retry_resend)
-  `RDC_COVER(cp_retry_twice, ev_retry_twice)
-  `RDC_COVER(cp_snoop_presented_dirty_evict, ev_snoop_presented_dirty_evict)
-  `RDC_COVER(cp_snoop_presented_clean_evict, ev_snoop_presented_clean_evict)
-  `RDC_COVER(cp_snoop_behind_stalled_evict, ev_snoop_behind_stalled_evict)
-  `RDC_COVER(cp_two_snoops_same_line, ev_two_snoops_same_line)
+  `RDC_COVER(cp_snpinv_same_cycle_go, ev.snpinv_same_cycle_go)
+  `RDC_COVER(cp_snoop_same_cycle_go, ev.snoop_same_cycle_go)
+  `RDC_COVER(cp_snpinv_after_data, ev.snpinv_after_data)
+  `RDC_COVER(cp_snpinv_same_cycle_data, ev.snpinv_same_cycle_data)
+  `RDC_COVER(cp_snpinv_before_data, ev.snpinv_before_data)
+  `RDC_COVER(cp_snpinv_upgrade, ev.snpinv_upgrade)
+  `RDC_COVER(cp_snoop_pending_keep, ev.snoop_pending_keep)
+  `RDC_COVER(cp_snoop_after_go_before_data, ev.snoop_after_go_before_data)
+  `RDC_COVER(cp_snoop_presented_request, ev.snoop_presented_request)
+  `RDC_COVER(cp_request_after_snoop, ev.request_after_snoop)
+  `RDC_COVER(cp_read_after_held_evict, ev.read_after_held_evict)
+  `RDC_COVER(cp_poison_resend, ev.poison_resend)
+  `RDC_COVER(cp_poison_cleanevict, ev.poison_cleanevict)
+  `RDC_COVER(cp_retry_resend, ev.retry_resend)
+  `RDC_COVER(cp_retry_twice, ev.retry_twice)
+  `RDC_COVER(cp_snoop_presented_dirty_evict, ev.snoop_presented_dirty_evict)
+  `RDC_COVER(cp_snoop_presented_clean_evict, ev.snoop_presented_clean_evict)
+  `RDC_COVER(cp_snoop_behind_stalled_evict, ev.snoop_behind_stalled_evict)
+  `RDC_COVER(cp_two_snoops_same_line, ev.two_snoops_same_line)
 
   // Bias flips
-  `RDC_COVER(cp_flip_to_device, ev_flip_to_device)
-  `RDC_COVER(cp_flip_to_host, ev_flip_to_host)
-  `RDC_COVER(cp_flip_to_device_misses_outstanding, ev_flip_to_device_misses_outstanding)
-  `RDC_COVER(cp_flip_to_host_misses_outstanding, ev_flip_to_host_misses_outstanding)
-  `RDC_COVER(cp_flip_no_change, ev_flip_no_change)
-  `RDC_COVER(cp_flip_port_requests_outstanding, ev_flip_port_requests_outstanding)
-  `RDC_COVER(cp_flip_walk_rdownnodata, ev_flip_walk_rdownnodata)
-  `RDC_COVER(cp_flip_region_traffic, ev_flip_region_traffic)
-  `RDC_COVER(cp_flip_other_traffic, ev_flip_other_traffic)
-  `RDC_COVER(cp_flip_dm_write, ev_flip_dm_write)
-  `RDC_COVER(cp_flip_evict_stalled, ev_flip_evict_stalled)
-  `RDC_COVER(cp_op_dm_write_error, ev_op_dm_write_error)
+  `RDC_COVER(cp_flip_to_device, ev.flip_to_device)
+  `RDC_COVER(cp_flip_to_host, ev.flip_to_host)
+  `RDC_COVER(cp_flip_to_device_misses_outstanding, ev.flip_to_device_misses_outstanding)
+  `RDC_COVER(cp_flip_to_host_misses_outstanding, ev.flip_to_host_misses_outstanding)
+  `RDC_COVER(cp_flip_no_change, ev.flip_no_change)
+  `RDC_COVER(cp_flip_port_requests_outstanding, ev.flip_port_requests_outstanding)
+  `RDC_COVER(cp_flip_walk_rdownnodata, ev.flip_walk_rdownnodata)
+  `RDC_COVER(cp_flip_region_traffic, ev.flip_region_traffic)
+  `RDC_COVER(cp_flip_other_traffic, ev.flip_other_traffic)
+  `RDC_COVER(cp_flip_dm_write, ev.flip_dm_write)
+  `RDC_COVER(cp_flip_evict_stalled, ev.flip_evict_stalled)
+  `RDC_COVER(cp_op_dm_write_error, ev.op_dm_write_error)
 
   // Way masks and partitions
-  `RDC_COVER(cp_way_mask_commit, ev_way_mask_commit)
-  `RDC_COVER(cp_way_mask_commit_fill_outstanding, ev_way_mask_commit_fill_outstanding)
-  `RDC_COVER(cp_way_mask_shrink_fill_outstanding, ev_way_mask_shrink_fill_outstanding)
-  `RDC_COVER(cp_way_mask_one_way, ev_way_mask_one_way)
-  `RDC_COVER(cp_part_commit_traffic, ev_part_commit_traffic)
+  `RDC_COVER(cp_way_mask_commit, ev.way_mask_commit)
+  `RDC_COVER(cp_way_mask_commit_fill_outstanding, ev.way_mask_commit_fill_outstanding)
+  `RDC_COVER(cp_way_mask_shrink_fill_outstanding, ev.way_mask_shrink_fill_outstanding)
+  `RDC_COVER(cp_way_mask_one_way, ev.way_mask_one_way)
+  `RDC_COVER(cp_part_commit_traffic, ev.part_commit_traffic)
 
   // Range operations
-  `RDC_COVER(cp_range_flush, ev_range_flush)
-  `RDC_COVER(cp_range_invalidate, ev_range_invalidate)
-  `RDC_COVER(cp_range_nothing, ev_range_nothing)
-  `RDC_COVER(cp_range_misses_outstanding, ev_range_misses_outstanding)
-  `RDC_COVER(cp_range_one_line, ev_range_one_line)
-  `RDC_COVER(cp_range_whole_space, ev_range_whole_space)
-  `RDC_COVER(cp_range_dirty_evict, ev_range_dirty_evict)
-  `RDC_COVER(cp_range_dm_write, ev_range_dm_write)
+  `RDC_COVER(cp_range_flush, ev.range_flush)
+  `RDC_COVER(cp_range_invalidate, ev.range_invalidate)
+  `RDC_COVER(cp_range_nothing, ev.range_nothing)
+  `RDC_COVER(cp_range_misses_outstanding, ev.range_misses_outstanding)
+  `RDC_COVER(cp_range_one_line, ev.range_one_line)
+  `RDC_COVER(cp_range_whole_space, ev.range_whole_space)
+  `RDC_COVER(cp_range_dirty_evict, ev.range_dirty_evict)
+  `RDC_COVER(cp_range_dm_write, ev.range_dm_write)
 
   // Registers and commit
-  `RDC_COVER(cp_commit, ev_commit)
-  `RDC_COVER(cp_commit_refused_busy, ev_commit_refused_busy)
-  `RDC_COVER(cp_commit_refused_walk, ev_commit_refused_walk)
-  `RDC_COVER(cp_commit_refused_zero_mask, ev_commit_refused_zero_mask)
-  `RDC_COVER(cp_commit_refused_both_start, ev_commit_refused_both_start)
-  `RDC_COVER(cp_commit_refused_hdm, ev_commit_refused_hdm)
-  `RDC_COVER(cp_err_protocol, ev_err_protocol)
-  `RDC_COVER(cp_err_refused, ev_err_refused)
-  `RDC_COVER(cp_err_dm_read, ev_err_dm_read)
-  `RDC_COVER(cp_err_dm_write, ev_err_dm_write)
-  `RDC_COVER(cp_counter_clear, ev_counter_clear)
-  `RDC_COVER(cp_counter_read_nonzero, ev_counter_read_nonzero)
-  `RDC_COVER(cp_apb_partial_strobe, ev_apb_partial_strobe)
+  `RDC_COVER(cp_commit, ev.commit)
+  `RDC_COVER(cp_commit_refused_busy, ev.commit_refused_busy)
+  `RDC_COVER(cp_commit_refused_walk, ev.commit_refused_walk)
+  `RDC_COVER(cp_commit_refused_zero_mask, ev.commit_refused_zero_mask)
+  `RDC_COVER(cp_commit_refused_both_start, ev.commit_refused_both_start)
+  `RDC_COVER(cp_commit_refused_hdm, ev.commit_refused_hdm)
+  `RDC_COVER(cp_err_protocol, ev.err_protocol)
+  `RDC_COVER(cp_err_refused, ev.err_refused)
+  `RDC_COVER(cp_err_dm_read, ev.err_dm_read)
+  `RDC_COVER(cp_err_dm_write, ev.err_dm_write)
+  `RDC_COVER(cp_counter_clear, ev.counter_clear)
+  `RDC_COVER(cp_counter_read_nonzero, ev.counter_read_nonzero)
+  `RDC_COVER(cp_apb_partial_strobe, ev.apb_partial_strobe)
   `RDC_COVER(cp_apb_slverr, i_apb_psel && i_apb_penable && i_apb_pready && i_apb_pslverr)
   `RDC_COVER(cp_irq, !i_irq ##1 i_irq)
 
   // Lookup ports
-  `RDC_COVER(cp_slots_full, ev_slots_full)
-  `RDC_COVER(cp_burst_incr_long, ev_burst_incr_long)
-  `RDC_COVER(cp_burst_wrap, ev_burst_wrap)
-  `RDC_COVER(cp_burst_4k_cross, ev_burst_4k_cross)
-  `RDC_COVER(cp_burst_unsupported, ev_burst_unsupported)
-  `RDC_COVER(cp_rresp_slverr, ev_rresp_slverr)
-  `RDC_COVER(cp_bresp_slverr, ev_bresp_slverr)
-  `RDC_COVER(cp_r_interleave, ev_r_interleave)
+  `RDC_COVER(cp_slots_full, ev.slots_full)
+  `RDC_COVER(cp_burst_incr_long, ev.burst_incr_long)
+  `RDC_COVER(cp_burst_wrap, ev.burst_wrap)
+  `RDC_COVER(cp_burst_4k_cross, ev.burst_4k_cross)
+  `RDC_COVER(cp_burst_unsupported, ev.burst_unsupported)
+  `RDC_COVER(cp_rresp_slverr, ev.rresp_slverr)
+  `RDC_COVER(cp_bresp_slverr, ev.bresp_slverr)
+  `RDC_COVER(cp_r_interleave, ev.r_interleave)
   `RDC_COVER(cp_r_all_ports, &(i_axi_rvalid & i_axi_rready))
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
@@ -1549,8 +1446,8 @@ module rdc_cover
   `RDC_COVER(cp_dm_write, i_dm_awvalid && i_dm_awready)
   `RDC_COVER(cp_dm_read_error, i_dm_rvalid && i_dm_rready && i_dm_rresp[1])
   `RDC_COVER(cp_dm_write_error, i_dm_bvalid && i_dm_bready && i_dm_bresp[1])
-  `RDC_COVER(cp_dm_write_retry, ev_dm_write_retry)
-  `RDC_COVER(cp_dm_read_after_write, ev_dm_read_after_write)
+  `RDC_COVER(cp_dm_write_retry, ev.dm_write_retry)
+  `RDC_COVER(cp_dm_read_after_write, ev.dm_read_after_write)
   `RDC_COVER(cp_dm_ar_stalled, i_dm_arvalid && !i_dm_arready)
   `RDC_COVER(cp_dm_aw_stalled, i_dm_awvalid && !i_dm_awready)
   `RDC_COVER(cp_dm_w_stalled, i_dm_wvalid && !i_dm_wready)
@@ -1558,19 +1455,19 @@ module rdc_cover
   `RDC_COVER(cp_dm_b_stalled, i_dm_bvalid && !i_dm_bready)
 
   // Reset
-  `RDC_COVER_RESET(cp_reset_port_traffic, ev_reset_port_traffic)
-  `RDC_COVER_RESET(cp_reset_host_traffic, ev_reset_host_traffic)
-  `RDC_COVER_RESET(cp_reset_snoops, ev_reset_snoops)
-  `RDC_COVER_RESET(cp_reset_dm_traffic, ev_reset_dm_traffic)
-  `RDC_COVER_RESET(cp_reset_operation, ev_reset_operation)
-  `RDC_COVER_RESET(cp_reset_during_walk, ev_reset_during_walk)
+  `RDC_COVER_RESET(cp_reset_port_traffic, ev.reset_port_traffic)
+  `RDC_COVER_RESET(cp_reset_host_traffic, ev.reset_host_traffic)
+  `RDC_COVER_RESET(cp_reset_snoops, ev.reset_snoops)
+  `RDC_COVER_RESET(cp_reset_dm_traffic, ev.reset_dm_traffic)
+  `RDC_COVER_RESET(cp_reset_operation, ev.reset_operation)
+  `RDC_COVER_RESET(cp_reset_during_walk, ev.reset_during_walk)
   `RDC_COVER_RESET(cp_ar_first_cycle, !i_rst_n ##1 i_rst_n && |i_axi_arvalid)
   `RDC_COVER_RESET(cp_aw_first_cycle, !i_rst_n ##1 i_rst_n && |i_axi_awvalid)
   `RDC_COVER_RESET(cp_snoop_first_cycle, !i_rst_n ##1 i_rst_n && i_snp_valid)
   `RDC_COVER_RESET(cp_apb_first_cycle,
                    !i_rst_n ##1 i_rst_n && i_apb_psel ##1 i_apb_psel && i_apb_penable)
-  `RDC_COVER(cp_ar_first_cycle_accepted, ev_ar_first_cycle_accepted)
-  `RDC_COVER(cp_snoop_walk_rspi, ev_snoop_walk_rspi)
+  `RDC_COVER(cp_ar_first_cycle_accepted, ev.ar_first_cycle_accepted)
+  `RDC_COVER(cp_snoop_walk_rspi, ev.snoop_walk_rspi)
 
 endmodule
 
