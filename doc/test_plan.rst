@@ -542,11 +542,13 @@ Results
 The whole test list was run in the four-state simulator with the cover
 module in place (``JOBS=2 dv/run_tests.sh sim``). All 75 runs passed, and
 every measured figure was the same as without the module. Of the 174 cover
-points (per-port points counted once per port), 168 were hit. The Verilator
-runs were not repeated with the module, because the Verilator build of the
-whole testbench takes longer than the time that was available. The module
-alone was built and run with Verilator (``--coverage-user``) on random
-stimulus, and its hits were printed as in the four-state simulator.
+points (per-port points counted once per port), 168 were hit.
+
+The module has not run in a Verilator model of the whole testbench. A build
+with ``--coverage-user`` was stopped after 70 minutes, still in Verilator's
+front end. The module alone was built with Verilator (``--coverage-user``)
+and run on random port stimulus, and it printed its hits as in the
+four-state simulator.
 
 These cover points were not hit by any test:
 
