@@ -25,6 +25,7 @@ tests=(
   snpinv_same_cycle_go:1 snpinv_before_go:1 snoop_wbb_stalled:1 merged_first_committed:1
   spec_hit_poisoned:1 merge_offsets:1 snpinv_victim_handoff:1 retry_after_spec:1
   spec_ids_exhausted:1 snoop_table:1 snoop_around_go_data:1 spec_event_order:1
+  snpinv_fill_upgrade:1
   model_c2:1 model_c3:1 model_c4:1 model_c5:1 model_c6:1 model_c7:1
   race_random:1 race_random:2 race_random:3 race_random:4
   race_random:5 race_random:6 race_random:7 race_random:8

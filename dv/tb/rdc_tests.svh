@@ -2234,6 +2234,10 @@ task automatic run_test(string name);
     fork
       test_spec_event_order();
     join
+    "snpinv_fill_upgrade":
+    fork
+      test_snpinv_fill_upgrade();
+    join
     "reconf_random":
     fork
       test_reconf_random();

@@ -1970,3 +1970,103 @@ task automatic test_spec_event_order();
   end
   race_end_checks();
 endtask
+
+// SnpInv that waits for the fill of a GO-S miss while a partial write parked
+// on that miss wakes and upgrades the filled S line. Whichever reaches the tag
+// pipeline first, the device holds no copy after RspI, so a SnpCur between
+// the data and GO of the write's request must be answered RspI.
+
+task automatic race_snpinv_fill_upgrade(int index, int delay);
+  tb_addr_t line;
+  tb_line_t value;
+  tb_line_t original;
+  tb_line_t expected;
+  tb_strb_t strobe;
+  int read_handle;
+  int write_handle;
+  int answered;
+  longint request_cycle;
+  longint snoop_cycle;
+  tb_laddr_t key;
+  bit seen;
+  bit done;
+  string label;
+  label = $sformatf("SnpInv %0d cycles after GO-S, write parked on the miss", delay);
+  line = make_addr(4700 + index, 90 + index % 32, index % 4);
+  key = line_of(line);
+  value = value_pattern(4700 + index);
+  strobe = random_strobe();
+  original = host_mem_read(line_of(line));
+  expected = merge_bytes(original, value, strobe);
+  host.core_shared[line_of(line)] = 1'b1;
+
+  // Read miss with GO and data held, and a write parked behind it
+  set_host_latency(RACE_HOLD, RACE_HOLD, RACE_HOLD, 0, RACE_HOLD);
+  read_handle = read_req(0, 1, line);
+  wait_requests(line, 1, 300, seen);
+  if (!seen) tb_error({label, ": no request for the read miss"});
+  write_handle = write_req(1, 1, line, value, strobe);
+  repeat (40) @(posedge clk);
+
+  // Release GO-S and the data together, then the SnpInv
+  race_hold_go();
+  answered = count_snoop_responses(line);
+  host.go_cycle_of.delete(line_of(line));
+  host.snoop_accept_of.delete(line_of(line));
+  void'(host.release_go(line_of(line), 0));
+  void'(host.release_data(line_of(line), 0));
+  wait_go_sent(line, 100, seen);
+  if (!seen) tb_error({label, ": GO-S not sent"});
+  host.snoop_due(SNP_INV, line_of(line), tb_cycle + longint'(delay), 1'b0);
+  wait_snoop_answered(line, answered, 500, seen);
+  if (!seen) tb_error({label, ": SnpInv not answered"});
+  else if (last_snoop_response(line) != int'(RSP_I)) begin
+    tb_error($sformatf("%s: SnpInv answered %0d, expected RspI", label, last_snoop_response(line)));
+  end
+
+  // The write's request must follow the SnpInv, or the race was missed
+  wait_requests(line, 2, 500, seen);
+  if (!seen) begin
+    tb_error({label, ": no request for the write"});
+  end else begin
+    request_cycle = host.request_log[host.request_log.size()-1].cycle;
+    snoop_cycle   = request_cycle;
+    if (host.snoop_accept_of.exists(key)) snoop_cycle = host.snoop_accept_of[key];
+    if (request_cycle <= snoop_cycle) begin
+      tb_error({label, ": the write's request went before the SnpInv was accepted"});
+    end
+  end
+
+  // SnpCur between the data and GO of the write's request
+  wait_data_sent(line, 300, seen);
+  if (!seen) tb_error({label, ": no host data for the write's request"});
+  answered = count_snoop_responses(line);
+  if (!host.send_snoop(SNP_CUR, line_of(line))) tb_error({label, ": SnpCur not queued"});
+  wait_snoop_answered(line, answered, 300, seen);
+  if (!seen) tb_error({label, ": SnpCur not answered before GO"});
+  else if (last_snoop_response(line) != int'(RSP_I)) begin
+    tb_error($sformatf(
+             "%s: SnpCur before the write's GO answered %0d, expected RspI",
+             label,
+             last_snoop_response(
+                 line
+             )
+             ));
+  end
+
+  // Release GO and check the values
+  race_short_go();
+  void'(host.release_go(line_of(line), 0));
+  wait_txn_bounded(0, read_handle, 3000, label, done);
+  wait_txn_bounded(1, write_handle, 3000, label, done);
+  wait_quiet();
+  expect_count({label, ": requests"}, count_requests(line), 2);
+  if (txn_data(0, read_handle) !== original) tb_error({label, ": read returned the wrong data"});
+  expect_line(2, line, expected, {label, ": line after the write"});
+endtask
+
+task automatic test_snpinv_fill_upgrade();
+  start(100000);
+  for (int delay = 0; delay < 10; delay++) race_snpinv_fill_upgrade(delay, delay);
+  race_end_checks();
+endtask
