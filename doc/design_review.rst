@@ -264,3 +264,33 @@ worked through in the same way, case by case, before its RTL was written.
        to other regions is never held.
      - Top-level tests ``flip_to_host`` (traffic to the region) and
        ``measure_flip_impact_to_host``.
+
+Faults found by the tests
+-------------------------
+
+Faults that the tests found after the reviews, and whose fix changed the
+design, are listed here in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - A SnpInv arrives just after GO-S of a read miss and waits for its
+       fill, while a partial write to the line is parked on the miss. The
+       write hits the filled S line and allocates an upgrade one cycle
+       before the snoop's tag operation, which invalidates the line and
+       answers RspI. The upgrade keeps its flag, so a SnpCur between the
+       data and GO of its RdOwn is answered RspS while the device holds
+       nothing.
+     - high
+     - A SnpInv tag operation that invalidates an S line clears the upgrade
+       flag of the line's MSHR, found in the MSHR lookup or among the
+       bank's own allocations in C4 and C5.
+     - Top-level test ``snpinv_fill_upgrade`` (SnpInv 0 to 9 cycles after
+       GO-S).

@@ -878,6 +878,9 @@ GO and snoop for one line in one cycle         GO first; the snoop applies to th
 SnpInv between data and GO                     RspI, the miss is poisoned and resent (see
                                                `Poison and resend`_).
 SnpInv in the same cycle as data, before GO    Same as SnpInv between data and GO.
+SnpInv to an S line that a waiting write will  RspI. The write's request follows the
+upgrade                                        response and is for a line not held, so a
+                                               snoop before its GO is answered RspI.
 Snoop and a miss with GO but no install yet    The snoop waits for the install.
 Snoop and a line in the writeback buffer       Answered from the entry if the evict is not
                                                presented, RspI after acceptance if it is.

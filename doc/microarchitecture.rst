@@ -561,6 +561,16 @@ pipeline, issued from a per-bank register, which applies the snoop table to
 the tags or the writeback buffer and reads RspFwdM data in C4. Responses
 leave in arrival order.
 
+A write can hit the S line and allocate an upgrade after the snoop's MSHR
+check, for example a write that was parked on the miss whose fill the snoop
+waited for. A SnpInv tag operation that invalidates an S line therefore also
+looks for an upgrade of the line, in the MSHR lookup and in its own
+allocations in C4 and C5. If it finds one, it sends the slice a command in C4
+that clears the upgrade flag, as the check does for an upgrade it finds. The
+upgrade is not yet presented, because ``rdc_host_req`` holds it back until
+the snoop's response has been accepted. It then runs as a miss of a line not
+held, and a later snoop before its GO is answered RspI.
+
 While a snoop is pending, ``rdc_host_req`` takes no read-type request and no
 evict of the same line into its output registers. ``rdc_snoop`` exports the
 lines of its busy trackers and of the snoop being accepted for this compare,

@@ -103,6 +103,7 @@ module rdc_mshr_table
   logic  [ MSHRS-1:0]                  dm_ok;
   logic                                cmd_alloc;
   logic                                cmd_merge;
+  logic                                cmd_unupgrade;
 
   // Events of this cycle
   logic  [ MSHRS-1:0]                  e_retry;
@@ -125,6 +126,7 @@ module rdc_mshr_table
 
   assign cmd_alloc = i_cmd_valid && i_cmd.op == MCMD_ALLOC;
   assign cmd_merge = i_cmd_valid && i_cmd.op == MCMD_MERGE;
+  assign cmd_unupgrade = i_cmd_valid && i_cmd.op == MCMD_UNUPGRADE;
 
   // Derive per-MSHR status
   always_comb begin
@@ -402,7 +404,7 @@ module rdc_mshr_table
         c.attempt  = c.attempt + 1'b1;
         drop_spec  = 1'b1;
       end
-      if (i_snp_unupgrade[i]) begin
+      if (i_snp_unupgrade[i] || (cmd_unupgrade && i_cmd.idx == MSHR_W'(i))) begin
         c.upgrade = 1'b0;
       end
       if (i_snp_cancel_ev[i]) begin
@@ -506,6 +508,9 @@ module rdc_mshr_table
   a_merge_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     cmd_merge |-> ctl_r[i_cmd.idx].phase != PH_IDLE && !o_list_full[i_cmd.idx]);
+  a_unupgrade_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_unupgrade |-> ctl_r[i_cmd.idx].phase != PH_IDLE && info_r[i_cmd.idx].line == i_cmd.line);
   a_merge_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_merge |-> !i_cmd.write);
   a_one_go :

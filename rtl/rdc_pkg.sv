@@ -112,9 +112,9 @@ package rdc_pkg;
   } snp_op_e;
 
   typedef enum logic [1:0] {
-    RSP_I       = 2'd0,
-    RSP_S       = 2'd1,
-    RSP_FWD_M   = 2'd2
+    RSP_I     = 2'd0,
+    RSP_S     = 2'd1,
+    RSP_FWD_M = 2'd2
   } snp_rsp_e;
 
   // Region bias
@@ -220,59 +220,60 @@ package rdc_pkg;
 
   // Wake events of one bank, seen by every port
   typedef struct packed {
-    logic              mshr_any;
-    logic [MSHRS-1:0]  mshr;
-    logic              wbb_any;
-    logic [WBBS-1:0]   wbb;
-    logic              hold;
+    logic             mshr_any;
+    logic [MSHRS-1:0] mshr;
+    logic             wbb_any;
+    logic [WBBS-1:0]  wbb;
+    logic             hold;
   } wake_t;
 
   // Per-MSHR status seen by the tag pipeline lookup
   typedef struct packed {
-    logic                           hit;
-    logic [MSHR_W-1:0]              idx;
-    logic                           write;
-    logic                           upgrade;
-    logic                           has_data;
-    logic                           go;
-    logic                           poisoned;
-    logic                           full;
-    logic [NUM_PORTS-1:0]           spec_full;
-    logic                           device;
-    logic                           walk;
+    logic                 hit;
+    logic [MSHR_W-1:0]    idx;
+    logic                 write;
+    logic                 upgrade;
+    logic                 has_data;
+    logic                 go;
+    logic                 poisoned;
+    logic                 full;
+    logic [NUM_PORTS-1:0] spec_full;
+    logic                 device;
+    logic                 walk;
   } mshr_cam_t;
 
   // Tag pipeline command to the miss tracker slice
   typedef enum logic [1:0] {
-    MCMD_ALLOC = 2'd0,
-    MCMD_MERGE = 2'd1
+    MCMD_ALLOC     = 2'd0,
+    MCMD_MERGE     = 2'd1,
+    MCMD_UNUPGRADE = 2'd2
   } mshr_op_e;
 
   typedef struct packed {
-    mshr_op_e             op;
-    logic [MSHR_W-1:0]    idx;
+    mshr_op_e               op;
+    logic [MSHR_W-1:0]      idx;
     logic [BANK_LINE_W-1:0] line;
-    logic [WAY_W-1:0]     way;
-    logic                 device;
-    logic                 upgrade;
-    req_rd_e              rd_op;
-    logic [PORT_W-1:0]    port;
-    logic [SLOT_W-1:0]    slot;
-    logic                 write;
-    logic [STRB_W-1:0]    strb;
-    logic                 walk;
-    logic                 to_device;
+    logic [WAY_W-1:0]       way;
+    logic                   device;
+    logic                   upgrade;
+    req_rd_e                rd_op;
+    logic [PORT_W-1:0]      port;
+    logic [SLOT_W-1:0]      slot;
+    logic                   write;
+    logic [STRB_W-1:0]      strb;
+    logic                   walk;
+    logic                   to_device;
   } mshr_cmd_t;
 
   // Fill operation from a miss tracker slice into the tag pipeline
   typedef struct packed {
-    logic [MSHR_W-1:0]  idx;
-    logic [SET_W-1:0]   set;
-    logic [WAY_W-1:0]   way;
-    logic [TAG_W-1:0]   tag;
-    line_state_e        state;
-    logic               device;
-    logic               tag_only;
+    logic [MSHR_W-1:0] idx;
+    logic [SET_W-1:0]  set;
+    logic [WAY_W-1:0]  way;
+    logic [TAG_W-1:0]  tag;
+    line_state_e       state;
+    logic              device;
+    logic              tag_only;
   } fill_t;
 
   // Victim handed to the writeback buffer
@@ -327,9 +328,9 @@ package rdc_pkg;
 
   // Device request messages
   typedef struct packed {
-    req_rd_e                 op;
-    logic [LINE_ADDR_W-1:0]  line;
-    logic [HOST_TAG_W-1:0]   tag;
+    req_rd_e                op;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [HOST_TAG_W-1:0]  tag;
   } req_rd_t;
 
   typedef struct packed {
@@ -350,10 +351,10 @@ package rdc_pkg;
 
   // Live configuration from the register block
   typedef struct packed {
-    logic [HDM_BASE_W-1:0]                hdm_base;
-    logic [NUM_PORTS-1:0][PART_W-1:0]     port_part;
-    logic [NUM_PARTS-1:0][NUM_WAYS-1:0]   way_mask;
-    logic [2:0]                           walk_quota;
+    logic [HDM_BASE_W-1:0]              hdm_base;
+    logic [NUM_PORTS-1:0][PART_W-1:0]   port_part;
+    logic [NUM_PARTS-1:0][NUM_WAYS-1:0] way_mask;
+    logic [2:0]                         walk_quota;
   } cfg_t;
 
   // Ownership operations

@@ -197,6 +197,7 @@ module rdc_tag_bank
   logic                                       c3_hold_r;
   logic                                       c3_urgent_r;
   logic                                       c3_mshr_walk_r;
+  logic                                       c3_mshr_upgrade_r;
   logic       [   NUM_WAYS-1:0]               c3_mask_r;
   logic       [  NUM_PARTS-1:0][NUM_WAYS-1:0] mask_last_r;
   logic                                       mask_chg_r;
@@ -220,6 +221,7 @@ module rdc_tag_bank
   logic                                       own_b_mshr;
   logic                                       own_mshr;
   logic       [     MSHR_W-1:0]               own_mshr_idx;
+  logic                                       mshr_upgrade;
   logic                                       own_a_wbb;
   logic                                       own_b_wbb;
   logic                                       own_wbb;
@@ -302,6 +304,7 @@ module rdc_tag_bank
   logic       [      SET_W-1:0]               c5_set_r;
   logic                                       c5_cmd_valid_r;
   logic                                       c5_alloc_r;
+  logic                                       c5_upgrade_r;
   logic       [     MSHR_W-1:0]               c5_cmd_idx_r;
   logic       [      WAY_W-1:0]               c5_cmd_way_r;
   logic                                       c5_vict_valid_r;
@@ -595,6 +598,7 @@ module rdc_tag_bank
     c3_hold_r <= c2_hold;
     c3_urgent_r <= c2_urgent;
     c3_mshr_walk_r <= i_cam.walk;
+    c3_mshr_upgrade_r <= i_cam.upgrade;
     c3_seq_a_r <= c2_seq_a;
     c3_leq_a_r <= c2_leq_a;
     c3_seq_b_r <= c2_seq_b;
@@ -642,6 +646,10 @@ module rdc_tag_bank
   assign own_b_mshr = c5_cmd_valid_r && c3_leq_b_r;
   assign own_mshr = own_a_mshr || own_b_mshr;
   assign own_mshr_idx = own_a_mshr ? c4_cmd_r.idx : c5_cmd_idx_r;
+
+  // An S upgrade of this line, own allocations in C4 and C5 included
+  assign mshr_upgrade = (own_a_mshr && (c4_cmd_r.op == MCMD_ALLOC) && c4_cmd_r.upgrade) ||
+                        (own_b_mshr && c5_upgrade_r) || (c3_mshr_hit_r && c3_mshr_upgrade_r);
 
   // Own victims not yet in the buffer lookup: this line sat in the victim way
   assign own_a_wbb = c4_vict_valid_r && c3_seq_a_r && hit_b[c4_tag_way_r];
@@ -761,6 +769,7 @@ module rdc_tag_bank
       .i_bias         (c3_bias_r),
       .i_hold         (c3_hold_r),
       .i_mshr_walk    (c3_mshr_walk_r),
+      .i_mshr_upgrade (mshr_upgrade),
       .i_walk_set     (walk_set_mode),
       .i_walk_kind    (walk_op),
       .i_walk_found   (c3_walk_found_r),
@@ -899,6 +908,7 @@ module rdc_tag_bank
       c5_rmw_r        <= 1'b0;
       c5_cmd_valid_r  <= 1'b0;
       c5_alloc_r      <= 1'b0;
+      c5_upgrade_r    <= 1'b0;
       c5_vict_valid_r <= 1'b0;
       c5_vict_data_r  <= 1'b0;
       c5_res_valid_r  <= 1'b0;
@@ -912,6 +922,7 @@ module rdc_tag_bank
       c5_cmd_valid_r <= c4_cmd_valid_r;
       c5_alloc_r      <= c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC) &&
                          (!c4_cmd_r.walk || c4_cmd_r.upgrade);
+      c5_upgrade_r <= c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC) && c4_cmd_r.upgrade;
       c5_walk_alloc_r <= c4_cmd_valid_r && c4_cmd_r.walk;
       c5_walk_vict_r <= c4_vict_valid_r && c4_vict_r.walk;
       c5_vict_valid_r <= c4_vict_valid_r;

@@ -40,6 +40,7 @@ module rdc_tag_bank_decide
     input bias_e                 i_bias,
     input logic                  i_hold,
     input logic                  i_mshr_walk,
+    input logic                  i_mshr_upgrade,
     input logic                  i_mshr_free,
     input logic                  i_mshr_stale,
     input logic     [MSHR_W-1:0] i_mshr_free_idx,
@@ -211,6 +212,15 @@ module rdc_tag_bank_decide
     // Snoop: tag table, else the writeback buffer
     if (i_snp_op) begin
       o_snp_res_valid = 1'b1;
+
+      // Clear the upgrade of the line's miss, which can be allocated after the
+      // snoop's MSHR check. Once its S line is gone it must not answer RspS.
+      if (i_snp == SNP_INV && i_hit && hit_entry.state == LINE_S && i_mshr_upgrade) begin
+        o_cmd_valid = 1'b1;
+        o_cmd.op    = MCMD_UNUPGRADE;
+        o_cmd.idx   = mshr_idx;
+      end
+
       if (i_hit) begin
         unique case (hit_entry.state)
           LINE_M: begin
