@@ -245,6 +245,13 @@ module rdc_tag_bank_tb;
         $error("MERGE into idle MSHR %0d", cmd.idx);
         errors++;
       end
+      if (cmd_valid && cmd.op == MCMD_UNUPGRADE) begin
+        if (!mshr[cmd.idx].busy || !mshr[cmd.idx].upgrade || mshr[cmd.idx].line != cmd.line) begin
+          $error("UNUPGRADE of MSHR %0d, which is no upgrade of the line", cmd.idx);
+          errors++;
+        end
+        mshr[cmd.idx].upgrade = 1'b0;
+      end
       if (fill_done_valid) begin
         mshr[fill_done_idx].busy = 1'b0;
       end
@@ -423,8 +430,10 @@ module rdc_tag_bank_tb;
     int unsigned            cyc;
   } vlog_t;
 
-  mshr_cmd_t walk_cmds[$];
-  vlog_t     vlog     [$];
+  mshr_cmd_t   walk_cmds     [$];
+  mshr_cmd_t   unupgrade_cmds[$];
+  int unsigned unupgrade_cyc [$];
+  vlog_t       vlog          [$];
 
   always @(posedge clk) begin
     int key;
@@ -459,7 +468,11 @@ module rdc_tag_bank_tb;
       end
       wake_n += int'(wake_hold);
       check(walk_mshr_cnt <= walk_q && walk_wbb_cnt <= walk_q, "walker within its quota");
-      if (cmd_valid && !cmd.walk) begin
+      if (cmd_valid && cmd.op == MCMD_UNUPGRADE) begin
+        unupgrade_cmds.push_back(cmd);
+        unupgrade_cyc.push_back(cycle);
+      end
+      if (cmd_valid && !cmd.walk && cmd.op != MCMD_UNUPGRADE) begin
         key = int'({cmd.port, cmd.slot});
         cmd_n[key]++;
         cmd_cyc[key]       = cycle;
@@ -1003,6 +1016,54 @@ module rdc_tag_bank_tb;
     send(1, 55, l, 1'b1, 0, pattern(85), '1);
     settle();
     expect_write(1, 55, "write hit on E after SnpCur");
+  endtask
+
+  // SnpInv on an S line with an upgrade allocated behind the snoop's MSHR check
+  task automatic t_snoop_upgrade();
+    int way;
+    int unsigned write_cyc;
+    logic [LINE_ADDR_W-1:0] l;
+    mshr_cmd_t c;
+    $display("[%0d] SnpInv and S upgrades", cycle);
+
+    // Upgrade allocated in C4 while the SnpInv decides in C3
+    l = mk_line(1150, 18);
+    install(0, 56, l, 0, LINE_S, pattern(86), way);
+    unupgrade_cmds.delete();
+    unupgrade_cyc.delete();
+    send(1, 57, l, 1'b1, 0, pattern(87), 64'h3c);
+    write_cyc = grant_cyc[1*SLOTS+57];
+    send_snp(6, l, SNP_INV);
+    settle();
+    expect_cmd(1, 57, MCMD_ALLOC, c, "partial write on S ahead of SnpInv");
+    check(c.upgrade, "write ahead of SnpInv upgrades");
+    check(snp_n[6] == 1 && snp_log[6].rsp == RSP_I && !snp_log[6].retry, "SnpInv on S: RspI");
+    check(unupgrade_cmds.size() == 1, "SnpInv clears the upgrade in flight");
+    if (unupgrade_cmds.size() == 1) begin
+      check(unupgrade_cmds[0].idx == c.idx && unupgrade_cmds[0].line == bank_line(l),
+            "cleared upgrade is the write's MSHR");
+      check(unupgrade_cyc[0] == write_cyc + 4, "clear in C4 of the snoop");
+    end
+    check(!mshr[c.idx].upgrade, "upgrade flag cleared");
+
+    // Upgrade already in the MSHR lookup
+    l = mk_line(1151, 19);
+    install(0, 58, l, 0, LINE_S, pattern(88), way);
+    send(2, 59, l, 1'b1, 0, pattern(89), 64'hc3);
+    settle();
+    expect_cmd(2, 59, MCMD_ALLOC, c, "partial write on S");
+    check(c.upgrade, "write on S upgrades");
+    unupgrade_cmds.delete();
+    send_snp(7, l, SNP_CUR);
+    settle();
+    check(snp_log[7].rsp == RSP_S && unupgrade_cmds.size() == 0,
+          "SnpCur keeps the S line and upgrade");
+    send_snp(0, l, SNP_INV);
+    settle();
+    check(snp_log[0].rsp == RSP_I, "SnpInv on S under upgrade: RspI");
+    check(unupgrade_cmds.size() == 1 && unupgrade_cmds[0].idx == c.idx,
+          "SnpInv clears the upgrade in the lookup");
+    check(!mshr[c.idx].upgrade, "upgrade flag cleared");
   endtask
 
   task automatic t_snoop_wbb();
@@ -2236,6 +2297,7 @@ module rdc_tag_bank_tb;
     t_victims();
     t_wbb_full();
     t_snoops();
+    t_snoop_upgrade();
     t_snoop_wbb();
     t_walk_flush();
     t_walk_inval();
