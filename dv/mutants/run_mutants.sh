@@ -11,7 +11,9 @@ units=${MUTANT_UNITS:-dv/mutants/ci_units.txt}
 waivers=dv/mutants/waivers.tsv
 root=build/mutants
 jobs=${JOBS:-$(nproc)}
-limit=${MUTANT_TIMEOUT:-900}
+# Wall-clock limit of one run. Under the other checks of make ci a Verilator
+# unit build alone took over 900 s on a loaded machine.
+limit=${MUTANT_TIMEOUT:-1800}
 mkdir -p "$root"
 
 # Line of the occurrence of a text nearest a given line, empty if none
