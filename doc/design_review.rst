@@ -242,7 +242,10 @@ worked through in the same way, case by case, before its RTL was written.
        is hit after the region is HOST and is never written back.
      - high
      - The same drain of outstanding misses before the walk.
-     - Top-level test ``flip_to_host``.
+     - Top-level tests ``reconf_random`` (seeds 1, 2 and 6) and
+       ``reconfig_random``, which reach the case at random
+       (``cp_flip_to_host_misses_outstanding``). ``flip_to_host`` sends its traffic
+       to the region only after the commit, so it does not reach it.
    * - F3
      - Routing a victim by its region's current state needs a second bias
        lookup, of the victim's line, in the decision stage, which is the
