@@ -18,8 +18,8 @@ COVER_PREFIX = "cp_"
 # a line in the README's known issues. They are reported without failing the
 # run. The keys are line, branch and cover.
 known_unmet = {
-    "cover": "the test plan's cover points were not in the testbench when coverage was set up, "
-             "and the tests of the sim_only list of dv/run_tests.sh do not run in Verilator",
+    "cover": "six cover points of the test plan have no test that hits them yet, "
+             "as doc/test_plan.rst and the README's known issues list",
 }
 
 # Units of the design by file, as the microarchitecture lists them

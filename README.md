@@ -151,14 +151,10 @@ completion of 10,000 misses, as `interface.rst` describes. Over the whole
 run, with the ramp at the start and the drain at the end, the same runs give
 18.74 GB/s (clean) and 18.75 GB/s (dirty).
 
-The coverage figures were measured on the eight unit testbenches and on the
-27 top-level runs of the tests in `rdc_tests.svh` (seeds as in the test
-list), with a top-level build that held only these tests, because the
-Verilator build of the whole testbench did not finish in time. The race,
-flip, range-operation, register and reconfiguration tests were not run in
-Verilator. The figures count 2,877 lines and 1,074 branches, after one
-exclusion. The top-level runs alone reach 94.1 % of lines and 91.0 % of
-branches, and 68.0 % of lines of the ownership unit.
+The coverage figures were measured by `make coverage` after a clean-clone
+run of `make ci`, on the eight unit testbenches and all 75 top-level runs in
+Verilator, before the test `snpinv_fill_upgrade` and the cover module were
+added. They count 2,988 lines and 1,110 branches, after one exclusion.
 
 Synthesis of the full-size design at 575 MHz (`make synth`, slow corner,
 synthesis estimate of the placed timing) gave these figures. `make synth`
@@ -296,25 +292,28 @@ constants, and takes those that no reset sets to power up at that value.
   port's slots can fill with held requests until their sets are walked.
   The wake-up of one parked request per freed MSHR does not apply to holds,
   because a walked set releases all of its held requests at once.
-- `reconfig_random` seed 2 fails in the four-state simulator since the port
-  changes moved its timing. A host core read (SnpData in a data-to-GO gap,
-  cycle 96,773) takes a copy of a line of region 2 near the end of its
-  host-to-device flip, and the test's check after the flip counts that copy.
-  The reconfiguration tests already let the host keep a line that it reads
-  after the walk has passed it, and this check does not yet.
-- `make ci` is above its ten-minute aim. Its longest step is the Verilator
-  build of the top-level testbench, whose front end alone took more than
-  20 CPU minutes once the race and reconfiguration tests were added. Before they were added, a full CI run on
-  a clean clone took 34 minutes on a shared, heavily loaded 8-core machine.
-  With them, the other checks of `make ci` (lint, synthesis lint, unit
-  tests in both simulators, top-level tests in the four-state simulator,
-  planted faults and formal proofs) passed within 12 minutes on the same
-  machine, while the Verilator build was still running.
+- `make ci` is above its ten-minute aim. A run of `.ci/run` on a clean
+  clone took about 48 minutes on this 8-core machine while a second CI run
+  shared it. The longest steps are the top-level tests in the four-state
+  simulator and the Verilator build of the top-level testbench (1627 s in
+  that run), which is built without Verilator's own optimisations because
+  its dataflow and gate passes took tens of CPU minutes on this design.
 - The proofs of `make formal` are full proofs, but they leave out progress
   (that a resolved speculation ID or a retried snoop goes out at all) and
   the units not listed in [doc/formal.rst](doc/formal.rst).
-- Not every cover point of the test plan is hit in the Verilator runs, which
-  `dv/coverage/report.py` lists as a known issue (`known_unmet`).
+- Six cover points of the test plan have no test that hits them
+  (`doc/test_plan.rst`): a reset while a flip or range operation runs
+  (`cp_reset_operation`), a reset during the reset walk
+  (`cp_reset_during_walk`), a SnpInv in the cycle of the line's data
+  (`cp_snpinv_same_cycle_data`, which needs a host-agent change), a snoop of a
+  line whose request is presented on a stalled read lane
+  (`cp_snoop_presented_request`), a range command with no operation
+  (`cp_range_nothing`) and a stalled device-memory B channel
+  (`cp_dm_b_stalled`, which the block may never cause).
+  `dv/coverage/report.py` lists the cover figure in `known_unmet`.
+- The flip and reconfiguration tests take minutes each in the Verilator
+  model, which is built without Verilator's optimisations, and are the
+  longest part of `make test`.
 - Two planted faults are waived with their reasons in
   `dv/mutants/waivers.tsv`. M14 adds a queue entry that no test can reach.
   M19 reads past the last bank, which the four-state simulator reads as X
