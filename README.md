@@ -293,11 +293,13 @@ constants, and takes those that no reset sets to power up at that value.
   The wake-up of one parked request per freed MSHR does not apply to holds,
   because a walked set releases all of its held requests at once.
 - `make ci` is above its ten-minute aim. A run of `.ci/run` on a clean
-  clone took about 48 minutes on this 8-core machine while a second CI run
-  shared it. The longest steps are the top-level tests in the four-state
-  simulator and the Verilator build of the top-level testbench (1627 s in
-  that run), which is built without Verilator's own optimisations because
-  its dataflow and gate passes took tens of CPU minutes on this design.
+  clone took 33 minutes (168 CPU minutes) on this 8-core machine while a
+  second CI run shared it for most of that time. The longest steps are the
+  Verilator build of the top-level testbench (1066 s in that run) and its
+  76 tests (927 s), and the top-level tests in the four-state simulator
+  (711 s). The Verilator model is built without Verilator's own
+  optimisations because its dataflow and gate passes took tens of CPU
+  minutes on this design.
 - The proofs of `make formal` are full proofs, but they leave out progress
   (that a resolved speculation ID or a retried snoop goes out at all) and
   the units not listed in [doc/formal.rst](doc/formal.rst).
