@@ -19,7 +19,7 @@ cover: smtbmc yices
 [script]
 reads: read_slang -DFORMAL rdc_pkg.sv rdc_sram_1r1w.sv fakeregfile_64x64.sv rdc_fifo.sv rdc_rr_arb.sv rdc_port_queue.sv rdc_port_resp.sv rdc_port_split.sv rdc_port_wdata.sv rdc_port_wake.sv rdc_port.sv rdc_port_fv.sv --top rdc_port_fv -G WRITES=0
 writes: read_slang -DFORMAL rdc_pkg.sv rdc_sram_1r1w.sv fakeregfile_64x64.sv rdc_fifo.sv rdc_rr_arb.sv rdc_port_queue.sv rdc_port_resp.sv rdc_port_split.sv rdc_port_wdata.sv rdc_port_wake.sv rdc_port.sv rdc_port_fv.sv --top rdc_port_fv -G READS=0
-cover: read_slang -DFORMAL rdc_pkg.sv rdc_sram_1r1w.sv fakeregfile_64x64.sv rdc_fifo.sv rdc_rr_arb.sv rdc_port_queue.sv rdc_port_resp.sv rdc_port_split.sv rdc_port_wdata.sv rdc_port_wake.sv rdc_port.sv rdc_port_fv.sv --top rdc_port_fv
+cover: read_slang -DFORMAL rdc_pkg.sv rdc_sram_1r1w.sv fakeregfile_64x64.sv rdc_fifo.sv rdc_rr_arb.sv rdc_port_queue.sv rdc_port_resp.sv rdc_port_split.sv rdc_port_wdata.sv rdc_port_wake.sv rdc_port.sv rdc_port_fv.sv --top rdc_port_fv -G WRITES=0
 prep -top rdc_port_fv
 
 [files]

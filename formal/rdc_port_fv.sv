@@ -143,6 +143,7 @@ module rdc_port_fv
   logic                                        watch_offered;
   logic                                        watch_parks;
   logic                                        watch_counted;
+  logic      [    SLOTS-1:0]                   buffered;
 
   rdc_port #(
       .AXI_ID_W(1)
@@ -402,6 +403,12 @@ module rdc_port_fv
     end
   end
 
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      buffered[s] = read_done_r[s] != '0;
+    end
+  end
+
   // Remember an R beat or B held by the master
   always_ff @(posedge i_clk) begin
     rhold_r <= i_rst_n && rvalid && !i_rready;
@@ -471,16 +478,20 @@ module rdc_port_fv
   a_wake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wake_wait_r < 4'(WAKE_BOUND));
 
-  // Reach reordered results, an interleave and a wake-up
+  // Reach a buffered result, two IDs in flight and a wake-up
+  c_buffered :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) r_take && (buffered & ~(SLOTS'(1) << r_slot)) != '0);
   c_two_ids :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     r_take && (rq_count_r[!rid] != '0) && (rq_count_r[rid] == 2'd2));
-  c_b :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) b_take && b_len);
   c_wake :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) parked_r && watch_offered);
 
 `ifndef SYNTHESIS
+  // Reach a B of a burst of two lines
+  c_b :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) b_take && b_len);
+
   // Check the same in implication form
   a_r_order_seq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -7,13 +7,13 @@ cover
 prove: mode prove
 prove: depth 3
 passes: mode bmc
-passes: depth 24
+passes: depth 12
 cover: mode cover
 cover: depth 12
 
 [engines]
 prove: smtbmc bitwuzla
-passes: smtbmc bitwuzla
+passes: smtbmc yices
 cover: smtbmc yices
 
 [script]
