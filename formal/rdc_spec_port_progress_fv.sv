@@ -3,8 +3,7 @@
 module rdc_spec_port_progress_fv
   import rdc_pkg::*;
 #(
-    parameter int LIVE_IDS     = SPEC_IDS,
-    parameter bit CHECK_PASSES = 1'b0
+    parameter int LIVE_IDS = SPEC_IDS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -340,15 +339,6 @@ module rdc_spec_port_progress_fv
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !w_waited_r || (spec_valid && (spec_squash || (w_out_r == OUT_COMMIT))));
 
-  // Check that no ID of the same kind is emitted twice ahead of the watched
-  // ID, so that it waits for at most 63 events of its kind. The proof of
-  // this one is bounded, because the harness does not see the arbiter
-  // pointers that an induction would need.
-  if (CHECK_PASSES) begin : g_passes
-    a_pass_once :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !w_pass || !w_passed_r[spec_id]);
-  end
-
   // Reach a second ID passing the watched one
   c_two_passed :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) w_pass && ($countones(w_passed_r) == 1));
@@ -373,6 +363,10 @@ module rdc_spec_port_progress_fv
   a_no_idle_seq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     w_ready && !w_emit |=> spec_valid && (spec_squash || (w_out_r == OUT_COMMIT)));
+  // Check that no ID of the same kind is emitted twice ahead of the watched
+  // ID, so that it waits for at most 63 events of its kind. This is checked
+  // only here, because a second pass by one ID takes more cycles than a
+  // bounded run of the unit can reach.
   a_pass_once_seq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_pass |-> !w_passed_r[spec_id]);
   a_squash_first_seq :

@@ -14,10 +14,16 @@ mkdir -p "$build/src"
 
 # Proofs as file:task, the longest first
 proofs=(
+  rdc_port:reads
   rdc_snoop:prove
+  rdc_port:cover
+  rdc_port:writes
+  rdc_spec_port_progress:prove
   rdc_spec_port:prove
   rdc_wbb:prove
   rdc_own:prove
+  rdc_snoop_progress:cover
+  rdc_spec_port_progress:cover
   rdc_spec_port:cover
   rdc_wbb:cover
   rdc_snoop:cover
