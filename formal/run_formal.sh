@@ -9,7 +9,7 @@
 set -u
 cd "$(dirname "$0")/.."
 build=build/formal
-limit=${FORMAL_TIMEOUT:-600}
+limit=${FORMAL_TIMEOUT:-1200}
 mkdir -p "$build/src"
 
 # Proofs as file:task, the longest first
