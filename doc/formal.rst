@@ -22,9 +22,9 @@ Yices and Bitwuzla. Run::
 or ``formal/run_formal.sh`` with a proof name (``rdc_fifo``) or a proof and
 task (``rdc_fifo:d3``) to run a subset. Everything is written under
 ``build/formal/``. A proof passes only if SymbiYosys reports PASS within the
-time limit (``FORMAL_TIMEOUT``, 600 s by default). A failure, an error, an
+time limit (``FORMAL_TIMEOUT``, 1200 s by default). A failure, an error, an
 undecided result or a time-out fails the script. After the proofs the script
-runs the six harnesses in the simulator (``SIM_RUN`` must be set, as for the
+runs every harness in the simulator (``SIM_RUN`` must be set, as for the
 unit tests), and a failed assertion or assumption there also fails it.
 ``FORMAL_JOBS`` proofs run side by side, two by default.
 
@@ -70,8 +70,7 @@ Proofs
        outcomes of later cycles, squash ahead of commit), and the ID is free
        in the unit afterwards. No commit goes out while the watched ID
        waits to be squashed.
-     - Progress: that a resolved ID is emitted at all rests on the arbiter
-       proof and the unit's own assertions.
+     - Progress, which ``rdc_spec_port_progress`` covers.
    * - ``rdc_wbb`` (full size: 4 entries, every line, bank 1)
      - Full proof (k-induction, depth 4)
      - An evict is taken once, only from a live evict entry that no snoop
@@ -102,10 +101,8 @@ Proofs
        every older snoop of the same line has its response decided. The
        pending lines are exactly the snoops in flight.
      - Data is checked on one bit (bit 0 in the proof, bit 301 in
-       simulation), because every bit takes the same path. Progress: that
-       a retried or waiting snoop is sent again, and that a snoop waiting
-       for an evict is woken.
-
+       simulation), because every bit takes the same path. Progress, which
+       ``rdc_snoop_progress`` covers.
    * - ``rdc_own`` (full size: 256 regions)
      - Full proof (k-induction, depth 3)
      - One operation runs at a time: the unit is busy from the cycle after
@@ -122,15 +119,65 @@ Proofs
      - The failure flag. Operations started outside the register block's
        contract.
 
-``rdc_spec_port``, ``rdc_wbb``, ``rdc_snoop`` and ``rdc_own`` also have a
-``cover`` task
-that fails unless every listed event is reached, so that the assumptions
-are seen not to rule them out. The watched ID is committed and squashed by
-step 6. An evict is taken by step 3, a snoop cancels an entry by step 4,
-and a DirtyEvict snoop reads its data and an entry frees by step 5. A bank
-operation waits behind an older snoop of its line by step 8, and an
-RspFwdM leaves by step 9. A flip and a range operation end by step 11. A
-full snoop queue and a device-memory write dropped after its fifth failed
+   * - ``rdc_spec_port_progress`` (full size as ``rdc_spec_port``)
+     - Full proof (k-induction, depth 3)
+     - Everything ``rdc_spec_port`` shows, and from the cycle after the
+       watched ID is resolved (in use, R beat seen, outcome decided) until
+       its own event, an event goes out in every cycle, and a squash in every
+       cycle while the watched ID is to be squashed.
+     - That no other ID is emitted twice ahead of the watched one with the
+       same kind, which bounds the wait to 64 events, is checked in
+       simulation only. A commit can be held back without limit by a stream
+       of squashes, because a squash goes first.
+   * - ``rdc_snoop_progress`` (8 trackers; snoops to lines 0 and 4 of bank
+       0, at most 2 in flight, ID 0, result data 0)
+     - Cover only (depth 21)
+     - The run reaches the watched tracker (any of the 8) waiting 9 cycles
+       in a row for a bank operation with nothing offered to its bank, which
+       is the retry back-off. While the tracker needs an operation that is
+       not outstanding, with its check done and every older snoop of its
+       line applied, the simulation checks that the bank is offered an
+       operation in at least one of every 10 cycles.
+     - The bound itself in a proof. A bounded run to depth 21 that checks it
+       had reached step 19 after 14 minutes on a heavily loaded machine and
+       was stopped. Which snoop the bank gets. The unit does not promise an
+       order among the snoops that wait for one bank. An older snoop was
+       seen to be sent twice (after a retry) and a younger one to be sent
+       ahead while the watched one waited, so no bound on the wait of one
+       snoop is claimed.
+   * - ``rdc_port`` (``reads``, ``writes``: full size, 64 slots;
+       ``AXI_ID_W`` of 1, so two AXI IDs; INCR bursts of 1 or 2 lines
+       starting at lines 0 to 3, at most 2 bursts per ID outstanding)
+     - Bounded (BMC, depth 11)
+     - Every R beat is the next beat of the oldest unfinished read of its
+       ID, with that beat's line and ``RLAST``, and with the data and
+       ``RRESP`` of a result that arrived for its slot and has not been
+       sent before. Every B is for the oldest unfinished write of its ID,
+       once each of its lines has a write result, with OKAY. R and B hold
+       until taken. A slot is granted only while no request of it is in
+       flight. A request parked with ``WAIT_NOW`` is offered to its bank
+       again within 4 cycles, not counting cycles in which the bank is
+       offered a request and does not take it.
+     - Reads and writes in one run, which only the simulation mixes.
+       Cycles after 11. FIXED, WRAP and unsupported bursts, speculative
+       beats, and wake conditions other than ``WAIT_NOW``. Write results
+       are counted per line, so two writes of one line in flight are told
+       apart only by their order.
+
+Every proof of a unit other than the FIFO and the arbiter also has a
+``cover`` task that fails unless every listed event is reached, so that the
+assumptions are seen not to rule them out. The watched ID is committed and
+squashed by step 6, and a second ID is emitted ahead of a resolved one by
+step 8 with at most 3 IDs in use. An evict is taken by step 3, a snoop
+cancels an entry by step 4, and a DirtyEvict snoop reads its data and an
+entry frees by step 5. A bank operation waits behind an older snoop of its
+line by step 8, an RspFwdM leaves by step 9, and a snoop has waited 9
+cycles in a row without an offer to its bank by step 20. A flip and a range
+operation end by step 11. In the port (reads only), an R beat leaves while
+two reads of its ID and one of the other ID are outstanding by step 9, and
+an R beat leaves while the result of another read waits in the response
+buffer and a request parked with ``WAIT_NOW`` is offered again by step 10.
+A full snoop queue and a device-memory write dropped after its fifth failed
 try need more cycles than these runs, so they are reached only in
 simulation.
 
@@ -168,14 +215,51 @@ induction step is reported as undecided, which fails the run like a
 counterexample. To get a trace from reset instead, set the task's mode to
 ``bmc`` and raise its depth.
 
-The proofs and simulations need about 4 CPU minutes in all. With two proofs
-at a time the run is bound by the snoop engine proof, which takes about
-110 s of CPU time, and it took 3.5 minutes on a shared 8-core machine with a
-load of about 45. The speculation ID and writeback buffer proofs take about
-20 s each, the ownership unit proof and the FIFO proof of depth 3 about
-15 s each, the cover tasks up to 10 s, and every other task a few seconds.
-On a heavily loaded machine these times can double, so the time limit is
-600 s.
+Bounded proofs
+--------------
+
+The port proofs are bounded model checks. They hold for every run of up to
+11 cycles from reset and say nothing about later cycles. Eleven cycles are
+the fewest in which the cases listed for the port cover task are reached. The
+units keep their full sizes, because these come from ``rdc_pkg`` and not
+from module parameters, so the smallest size at which requests collide is
+reached by narrowing the inputs in the harness instead. A full proof of the
+port would need either the slot table and response order of the unit in
+the harness, which it does not read, or a port small enough for induction,
+which needs a slot count parameter in ``rdc_port`` (``SLOTS``). In the same
+way, the idle bound of the snoop engine and the pass check of the
+speculation port would need the back-off counters and arbiter pointers of
+the units, or a tracker count parameter in ``rdc_snoop`` (``SNOOPS``), to be
+proved by induction.
+
+Not covered
+-----------
+
+Exclusive ownership (a line is installed in E or M only by the attempt whose
+GO-E or GO-M has arrived, and never after a SnpInv poisoned it) and the
+loss and duplication check of the miss tracker (each request merged into an
+MSHR gets exactly one final delivery, and a freed MSHR holds no waiting
+request) have no formal proof yet. Both need a harness around
+``rdc_mshr_slice``, and the first also ``rdc_tag_bank``, that follows the
+host rules of the interface specification (Host coherence port) at the
+slice ports. At full size (32 MSHRs, 4 merged requests, 256 sets of 16
+ways) only a shallow bounded run is in reach, and a full proof would need
+``MSHRS`` and ``MERGE_DEPTH`` as parameters of ``rdc_mshr_slice`` and
+``NUM_SETS`` and ``NUM_WAYS`` as parameters of ``rdc_tag_bank``.
+
+Run time
+--------
+
+The proofs and simulations need about 13 CPU minutes in all. The port read
+proof takes about 250 s of CPU time, the port cover task about 140 s, the
+snoop engine proof about 135 s, the port write proof about 60 s, the snoop
+progress cover task about 40 s and the speculation progress proof about
+25 s. The other speculation ID, writeback buffer and ownership unit proofs
+and the FIFO proof of depth 3 take about 20 s each, the other cover tasks up
+to 15 s, and every other task a few seconds. With two proofs at a time the
+whole run took 17 minutes on a shared 8-core machine with a load
+of about 115, where each proof took two to three times its CPU time, and
+the port read proof 669 s. The time limit is therefore 1200 s.
 
 Contracts assumed
 -----------------
@@ -215,6 +299,24 @@ Each harness starts in reset and may reset again at any time.
        answered. A check answer never carries data (RspFwdM). Every other
        input, the initialization flag, the region bias, the check answers,
        fills and wake events included, is free.
+   * - ``rdc_spec_port_progress_fv``
+     - As ``rdc_spec_port_fv``. In ``cover``, an allocation only while
+       fewer than 3 IDs are in use.
+   * - ``rdc_snoop_progress_fv``
+     - As ``rdc_snoop_fv``, and in ``cover`` only snoops to lines 0 and 4
+       while fewer than 2 are in flight, ID 0 and result data 0.
+   * - ``rdc_port_fv``
+     - AR, AW and W held until taken, with stable payloads. Size 6, INCR,
+       one or two beats, first line 0 to 3, at most 2 bursts per ID and
+       channel outstanding, W beats only for an AW taken, in AW order,
+       with ``WLAST`` on the last beat. At most one bank granted in a cycle,
+       and only one that is offered a request. A pipeline result (read
+       data, write done or a park with any wait condition and key) comes
+       exactly 4 cycles after the grant, unless the request went to the
+       miss tracker, whose delivery then comes in any later cycle without
+       a pipeline result. Partition 0, initialization done, wake events
+       free. The result data carries the slot, the line and the response in
+       its low 11 bits and is zero above.
 
 Concurrent assertions
 ---------------------
@@ -288,6 +390,24 @@ in simulation. Where the unit carries no equivalent one, the harness does.
      - ``a_live_table_follows_commit``, ``a_flip_state``,
        ``a_flip_state_host``
      - ``a_table_seq``, ``a_table``, ``a_bank_bias``, ``a_snp_bias``
+   * - Spec event in every cycle while a resolved ID waits
+     - ``a_squash_first`` (order of kinds only)
+     - ``a_no_idle_seq``
+   * - Spec ID passing a resolved ID at most once
+     - None
+     - ``a_pass_once_seq`` (simulation only)
+   * - Snoop bank offered while the watched tracker waits
+     - None
+     - ``a_no_idle_seq`` (simulation only)
+   * - Port R beats and B in per-ID order, with their own results
+     - None
+     - ``a_r_order_seq``, ``a_r_result_seq``, ``a_b_order_seq``
+   * - Port R and B held until taken, slot granted only when idle
+     - None
+     - ``a_r_stable_seq``, ``a_b_stable_seq``, ``a_offer_idle_seq``
+   * - Port parked request offered again within 4 cycles
+     - None
+     - ``a_wake_seq``
    * - Invariants of the induction harnesses
      - None
      - ``a_inv_*`` (single expressions, also run in simulation)

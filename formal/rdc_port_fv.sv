@@ -469,7 +469,7 @@ module rdc_port_fv
   a_b_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !bhold_r || (bvalid && (bid == bid_r)));
 
-  // Check that a slot is offered only while it has no request in flight
+  // Check that a slot is granted only while it has no request in flight
   a_offer_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !grant_any || !granted_r[req[grant_bank].slot]);
