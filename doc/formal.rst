@@ -126,8 +126,8 @@ Proofs
        its own event, an event goes out in every cycle, and a squash in every
        cycle while the watched ID is to be squashed.
      - That no other ID is emitted twice ahead of the watched one with the
-       same kind, which bounds the wait to 64 events, is checked in
-       simulation only. A commit can be held back without limit by a stream
+       same kind, which bounds the wait to 63 events of other IDs, is
+       checked in simulation only. A commit can be held back without limit by a stream
        of squashes, because a squash goes first.
    * - ``rdc_snoop_progress`` (8 trackers; snoops to lines 0 and 4 of bank
        0, at most 2 in flight, ID 0, result data 0)
