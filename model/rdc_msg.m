@@ -5,6 +5,8 @@ const
   PORT_COUNT: 2;
   MSHR_COUNT: 3;
   WRITE_LIMIT: 2;
+  FLIP_LIMIT: 0;
+  REQUEST_LIMIT: 0;
 
   -- Weakened rules, selected by FAULT (0 checks the rules as specified)
   FAULT: 0;
@@ -23,6 +25,7 @@ const
   F_RESEND_WITH_FLIGHT: 13;
   F_MERGE_INTO_DRAIN: 14;
   F_REPOISON_MOVES_EPOCH: 15;
+  F_WALK_UNDER_SNOOP: 16;
 
 type
   LineId: scalarset(LINE_COUNT);
@@ -38,13 +41,17 @@ type
   SnoopOp: enum { SNP_INV, SNP_DATA, SNP_CUR };
   RspOp: enum { RSP_I, RSP_S, RSP_FWD_M };
 
+  -- dev marks a device-bias line
   TagEntry: record
     state: TagState;
+    dev: boolean;
     data: Version;
   end;
 
+  -- memory marks a device-memory write, which never goes to the host
   WbbEntry: record
     valid: boolean;
+    memory: boolean;
     dirty: boolean;
     data: Version;
     presented: boolean;
@@ -56,6 +63,9 @@ type
     line: LineId;
     op: ReadOp;
     write: boolean;
+    walk: boolean;
+    to_device: boolean;
+    snap: boolean;
     go: GoKind;
     data_in: boolean;
     data: Version;
@@ -109,6 +119,10 @@ type
     data: Version;
   end;
 
+  -- Both lines lie in one region
+  RegionState: enum { R_HOST, R_DEVICE, R_TO_HOST, R_TO_DEVICE };
+  FlipPhase: enum { F_IDLE, F_DRAIN, F_WALK, F_FINAL_DRAIN };
+
 var
   tags: array[LineId] of TagEntry;
   wbb: array[LineId] of WbbEntry;
@@ -119,6 +133,11 @@ var
   homes: array[LineId] of Home;
   host_data: array[MshrId] of DataMsg;
   budget: 0..WRITE_LIMIT;
+  region: RegionState;
+  phase: FlipPhase;
+  walked: array[LineId] of boolean;
+  flips: 0..FLIP_LIMIT;
+  requests: 0..REQUEST_LIMIT;
 
 -- Queries
 
@@ -174,9 +193,25 @@ begin
   return exists m: MshrId do mshrs[m].phase = M_PRESENTED endexists;
 end;
 
+function WalkMissOn(l: LineId): boolean;
+begin
+  return exists m: MshrId do MshrOn(m, l) & mshrs[m].walk endexists;
+end;
+
+-- Port requests that a flip holds, hits included
+function Held(l: LineId): boolean;
+begin
+  if region = R_TO_DEVICE then
+    return phase != F_WALK;
+  elsif region = R_TO_HOST then
+    return !(phase = F_WALK & walked[l]);
+  endif;
+  return false;
+end;
+
 function EvictLaneBusy(): boolean;
 begin
-  return exists l: LineId do wbb[l].valid & wbb[l].presented endexists;
+  return exists l: LineId do wbb[l].valid & !wbb[l].memory & wbb[l].presented endexists;
 end;
 
 function MergedValue(m: MshrId): Version;
@@ -193,6 +228,12 @@ var
   l: LineId;
 begin
   l := ports[p].line;
+  if Held(l) then
+    return false;
+  endif;
+  if region = R_DEVICE then
+    return tags[l].state != TAG_I | !wbb[l].valid;
+  endif;
   if ports[p].write then
     if LineHasMshr(l) then
       return false;
@@ -207,18 +248,20 @@ begin
   endif;
   if LineHasMshr(l) then
     return exists m: MshrId do
-      MshrOn(m, l) & (mshrs[m].phase != M_DRAIN | FAULT = F_MERGE_INTO_DRAIN)
+      MshrOn(m, l) & !mshrs[m].walk
+      & (mshrs[m].phase != M_DRAIN | FAULT = F_MERGE_INTO_DRAIN)
     endexists;
   endif;
   return !wbb[l].valid & FreeMshr();
 end;
 
+-- Outside HOST the host snoops a line only for a device request not yet ordered
 function HostMaySnoop(l: LineId): boolean;
 begin
   if homes[l].snoop != HS_NONE | homes[l].copy = H_M then
     return false;
   endif;
-  return true;
+  return region = R_HOST | (homes[l].req.active & homes[l].req.ordered = GO_NONE);
 end;
 
 function Quiet(): boolean;
@@ -228,7 +271,7 @@ begin
     & (forall l: LineId do
          !wbb[l].valid & !homes[l].req.active & homes[l].snoop = HS_NONE
        endforall)
-    & snoop_count = 0;
+    & snoop_count = 0 & phase = F_IDLE;
 end;
 
 -- Port side
@@ -308,6 +351,9 @@ begin
   mshrs[m].line := ports[p].line;
   mshrs[m].op := op;
   mshrs[m].write := ports[p].write;
+  mshrs[m].walk := false;
+  mshrs[m].to_device := region = R_TO_DEVICE;
+  mshrs[m].snap := false;
   mshrs[m].go := GO_NONE;
   mshrs[m].data_in := false;
   undefine mshrs[m].data;
@@ -370,6 +416,7 @@ begin
     tags[l].state := TAG_M;
     homes[l].latest := mshrs[m].final;
   endif;
+  tags[l].dev := mshrs[m].to_device;
   tags[l].data := mshrs[m].final;
   for p: PortId do
     if ports[p].state = P_WRITE_WAIT & ports[p].mshr = m then
@@ -401,10 +448,18 @@ begin
       if mshrs[m].go != GO_S & FAULT != F_NO_CLEAN_EVICT then
         assert !wbb[l].valid "writeback entry already taken";
         wbb[l].valid := true;
+        wbb[l].memory := false;
         wbb[l].dirty := false;
         wbb[l].presented := false;
       endif;
       ResetAttempt(m);
+    elsif mshrs[m].walk then
+      -- An S line still held was upgraded, a line not held installs nothing
+      if tags[l].state = TAG_S then
+        tags[l].state := TAG_E;
+        tags[l].dev := true;
+      endif;
+      ClearMshr(m);
     else
       if mshrs[m].op = RD_OWN_NO_DATA then
         mshrs[m].final := homes[l].latest;
@@ -482,6 +537,9 @@ begin
   case TAG_I:
     if !wbb[l].valid then
       snoops[i].rsp := RSP_I;
+    elsif wbb[l].memory then
+      snoops[i].rsp := RSP_I;
+      snoops[i].wait := W_EVICT;
     elsif !wbb[l].presented then
       WbbSnoop(i);
     elsif FAULT = F_CANCEL_PRESENTED_EVICT then
@@ -642,6 +700,9 @@ end;
 
 procedure HomeEvict(l: LineId);
 begin
+  if wbb[l].memory | region = R_DEVICE then
+    error "device-bias evict on the host request channel";
+  endif;
   if homes[l].dir != D_O then
     error "evict from a device that does not own the line";
   endif;
@@ -705,13 +766,34 @@ begin
   undefine snoops[snoop_count];
 end;
 
+-- Device-bias miss, filled from device memory at once
+procedure DeviceMemoryMiss(p: PortId);
+var
+  l: LineId;
+begin
+  l := ports[p].line;
+  tags[l].dev := true;
+  if ports[p].write then
+    homes[l].latest := homes[l].latest + 1;
+    tags[l].state := TAG_M;
+    tags[l].data := homes[l].latest;
+    ClearPort(p);
+  else
+    tags[l].state := TAG_E;
+    tags[l].data := homes[l].mem;
+    Complete(p, homes[l].mem);
+  endif;
+end;
+
 -- Tag pipeline lookup, atomic in this model
 procedure Lookup(p: PortId);
 var
   l: LineId;
 begin
   l := ports[p].line;
-  if ports[p].write then
+  if region = R_DEVICE & tags[l].state = TAG_I then
+    DeviceMemoryMiss(p);
+  elsif ports[p].write then
     if tags[l].state = TAG_E | tags[l].state = TAG_M then
       homes[l].latest := homes[l].latest + 1;
       tags[l].state := TAG_M;
@@ -736,18 +818,89 @@ begin
         endif;
       endif;
     endfor;
+  elsif region = R_TO_DEVICE then
+    Allocate(p, RD_OWN);
   else
     Allocate(p, RD_SHARED);
   endif;
 end;
 
+-- A line leaves by its own bias
+procedure Evict(l: LineId);
+begin
+  if tags[l].dev then
+    if tags[l].state = TAG_M then
+      wbb[l].valid := true;
+      wbb[l].memory := true;
+      wbb[l].dirty := true;
+      wbb[l].data := tags[l].data;
+      wbb[l].presented := false;
+    endif;
+  elsif tags[l].state != TAG_S then
+    wbb[l].valid := true;
+    wbb[l].memory := false;
+    wbb[l].dirty := tags[l].state = TAG_M;
+    if tags[l].state = TAG_M then
+      wbb[l].data := tags[l].data;
+    endif;
+    wbb[l].presented := false;
+  endif;
+  tags[l].state := TAG_I;
+  undefine tags[l].dev;
+  undefine tags[l].data;
+end;
+
+-- Walker miss of a host-to-device flip
+procedure WalkMiss(l: LineId);
+var
+  m: MshrId;
+  found: boolean;
+begin
+  found := false;
+  for k: MshrId do
+    if !found & mshrs[k].phase = M_FREE then
+      m := k;
+      found := true;
+    endif;
+  endfor;
+  assert found "no free MSHR";
+  mshrs[m].phase := M_READY;
+  mshrs[m].line := l;
+  mshrs[m].op := RD_OWN_NO_DATA;
+  mshrs[m].write := false;
+  mshrs[m].walk := true;
+  mshrs[m].to_device := true;
+  mshrs[m].snap := false;
+  mshrs[m].go := GO_NONE;
+  mshrs[m].data_in := false;
+  undefine mshrs[m].data;
+  mshrs[m].poisoned := false;
+  mshrs[m].attempt := 0;
+  undefine mshrs[m].final;
+end;
+
+procedure StartFlip(target: RegionState);
+begin
+  flips := flips - 1;
+  region := target;
+  phase := F_DRAIN;
+  for l: LineId do
+    walked[l] := false;
+  endfor;
+  for m: MshrId do
+    if mshrs[m].phase != M_FREE then
+      mshrs[m].snap := true;
+    endif;
+  endfor;
+end;
+
 -- Initial state
 
-startstate "reset"
+procedure Reset();
 begin
   for l: LineId do
+    undefine tags[l];
     tags[l].state := TAG_I;
-    undefine tags[l].data;
     undefine wbb[l];
     wbb[l].valid := false;
     homes[l].mem := 0;
@@ -758,6 +911,11 @@ begin
     homes[l].latest := 0;
   endfor;
   budget := WRITE_LIMIT;
+  region := R_HOST;
+  phase := F_IDLE;
+  undefine walked;
+  flips := FLIP_LIMIT;
+  requests := REQUEST_LIMIT;
   for m: MshrId do
     ClearMshr(m);
     undefine host_data[m];
@@ -768,15 +926,32 @@ begin
   endfor;
   undefine snoops;
   snoop_count := 0;
+end;
+
+startstate "reset"
+begin
+  Reset();
 endstartstate;
+
+-- A bounded run that has finished starts again from reset
+rule "run ends"
+  REQUEST_LIMIT > 0 & requests = 0 & flips = 0 & Quiet()
+==>
+begin
+  Reset();
+endrule;
 
 -- Lookup ports
 
 ruleset p: PortId; l: LineId; write: boolean; full: boolean do
   rule "port issues request"
     ports[p].state = P_IDLE & (write | !full) & (!write | budget > 0)
+    & (REQUEST_LIMIT = 0 | requests > 0)
   ==>
   begin
+    if REQUEST_LIMIT > 0 then
+      requests := requests - 1;
+    endif;
     ports[p].state := P_LOOKUP;
     ports[p].line := l;
     ports[p].write := write;
@@ -829,28 +1004,36 @@ ruleset l: LineId do
     tags[l].state != TAG_I & !LineHasMshr(l)
   ==>
   begin
-    if tags[l].state != TAG_S then
-      wbb[l].valid := true;
-      wbb[l].dirty := tags[l].state = TAG_M;
-      if tags[l].state = TAG_M then
-        wbb[l].data := tags[l].data;
-      endif;
-      wbb[l].presented := false;
-    endif;
-    tags[l].state := TAG_I;
-    undefine tags[l].data;
+    Evict(l);
   endrule;
 
   rule "evict lane presents"
-    wbb[l].valid & !wbb[l].presented & !EvictLaneBusy()
+    wbb[l].valid & !wbb[l].memory & !wbb[l].presented & !EvictLaneBusy()
     & (!SnoopPending(l) | FAULT = F_REQUEST_OVERTAKES_RSP)
   ==>
   begin
     wbb[l].presented := true;
   endrule;
 
+  rule "device memory write completes"
+    wbb[l].valid & wbb[l].memory
+  ==>
+  begin
+    assert wbb[l].data = homes[l].latest "device-memory write carries stale data";
+    homes[l].mem := wbb[l].data;
+    undefine wbb[l];
+    wbb[l].valid := false;
+    for i: SnoopSlot do
+      if i < snoop_count then
+        if snoops[i].line = l & snoops[i].wait = W_EVICT then
+          snoops[i].wait := W_NONE;
+        endif;
+      endif;
+    endfor;
+  endrule;
+
   rule "host accepts evict"
-    wbb[l].valid & wbb[l].presented
+    wbb[l].valid & !wbb[l].memory & wbb[l].presented
   ==>
   begin
     HomeEvict(l);
@@ -938,7 +1121,11 @@ ruleset m: MshrId do
     if homes[l].req.active then
       error "second read-type request for a line";
     endif;
-    if homes[l].dir = D_O then
+    if region = R_DEVICE | (region = R_TO_HOST & !walked[l]) then
+      error "device-bias request on the host request channel";
+    endif;
+    -- A device-bias line that the flip marked from E or M can be dropped silently
+    if homes[l].dir = D_O & !(region = R_TO_DEVICE & mshrs[m].op != RD_SHARED) then
       error "read-type request for a line the device owns";
     endif;
     homes[l].req.active := true;
@@ -1028,7 +1215,7 @@ ruleset l: LineId do
   endrule;
 
   rule "host writes from memory"
-    homes[l].copy = H_I & homes[l].snoop = HS_NONE & budget > 0
+    homes[l].copy = H_I & homes[l].snoop = HS_NONE & budget > 0 & region = R_HOST
     & homes[l].dir = D_I & !(homes[l].req.active & homes[l].req.data_sent)
   ==>
   begin
@@ -1037,11 +1224,95 @@ ruleset l: LineId do
 
 endruleset;
 
+-- Flips
+
+rule "host-to-device flip committed"
+  region = R_HOST & flips > 0
+==>
+begin
+  StartFlip(R_TO_DEVICE);
+endrule;
+
+-- The host treats the device as holding no line of the region from here on
+rule "device-to-host flip committed"
+  region = R_DEVICE & flips > 0
+==>
+begin
+  StartFlip(R_TO_HOST);
+  for l: LineId do
+    homes[l].dir := D_I;
+  endfor;
+endrule;
+
+rule "misses from before the commit drained"
+  phase = F_DRAIN & !exists m: MshrId do mshrs[m].phase != M_FREE & mshrs[m].snap endexists
+==>
+begin
+  phase := F_WALK;
+endrule;
+
+ruleset l: LineId do
+  rule "walk takes ownership of a line"
+    region = R_TO_DEVICE & phase = F_WALK & !walked[l] & !wbb[l].valid
+    & (!SnoopPending(l) | FAULT = F_WALK_UNDER_SNOOP)
+    & (LineHasMshr(l) | tags[l].state = TAG_E | tags[l].state = TAG_M | FreeMshr())
+  ==>
+  begin
+    walked[l] := true;
+    if LineHasMshr(l) then
+      -- Its miss already asks for ownership
+    elsif tags[l].state = TAG_E | tags[l].state = TAG_M then
+      tags[l].dev := true;
+    else
+      WalkMiss(l);
+    endif;
+  endrule;
+
+  rule "walk gives up a line"
+    region = R_TO_HOST & phase = F_WALK & !walked[l]
+  ==>
+  begin
+    assert !LineHasMshr(l) "miss in a set not yet walked";
+    walked[l] := true;
+    if tags[l].state != TAG_I then
+      Evict(l);
+    endif;
+  endrule;
+endruleset;
+
+rule "walk finished"
+  phase = F_WALK & forall l: LineId do walked[l] endforall
+==>
+begin
+  phase := F_FINAL_DRAIN;
+endrule;
+
+rule "flip ends"
+  phase = F_FINAL_DRAIN
+  & forall l: LineId do !wbb[l].valid & (region = R_TO_HOST | !LineHasMshr(l)) endforall
+==>
+begin
+  if region = R_TO_DEVICE then
+    region := R_DEVICE;
+  else
+    region := R_HOST;
+  endif;
+  phase := F_IDLE;
+  undefine walked;
+endrule;
+
 -- Properties
 
-invariant "device holds E or M only under the host's grant"
+invariant "device holds E or M of a host-bias line only under the host's grant"
   forall l: LineId do
-    (tags[l].state = TAG_E | tags[l].state = TAG_M) -> homes[l].dir = D_O
+    (tags[l].state = TAG_E | tags[l].state = TAG_M) & !tags[l].dev -> homes[l].dir = D_O
+  endforall;
+
+invariant "no device-bias line in a HOST region and no host copy in a DEVICE region"
+  forall l: LineId do
+    (tags[l].state != TAG_I & tags[l].dev -> region != R_HOST)
+    & (wbb[l].valid & wbb[l].memory -> region != R_HOST)
+    & (region = R_DEVICE -> homes[l].copy = H_I & !homes[l].req.active)
   endforall;
 
 invariant "single writer across device and host"
@@ -1060,6 +1331,7 @@ invariant "the latest data is never lost"
   forall l: LineId do
     homes[l].mem = homes[l].latest | homes[l].copy = H_M | tags[l].state = TAG_M
     | (wbb[l].valid & wbb[l].dirty & wbb[l].data = homes[l].latest)
+    | (wbb[l].valid & wbb[l].memory & wbb[l].data = homes[l].latest)
     | (exists i: SnoopSlot do
          i < snoop_count & snoops[i].line = l & snoops[i].wait = W_NONE
          & snoops[i].rsp = RSP_FWD_M & snoops[i].data = homes[l].latest

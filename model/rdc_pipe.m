@@ -7,6 +7,8 @@ const
   SNOOP_SLOTS: 1;
   WRITE_LIMIT: 1;
   RECORD_DELAY: 2;
+  PARTIAL_WRITES: false;
+  HOST_WRITEBACKS: false;
 
   -- Weakened rules, selected by FAULT (0 checks the rules as specified)
   FAULT: 0;
@@ -28,7 +30,7 @@ type
   Attempt: 0..1;
 
   TagState: enum { TAG_I, TAG_S, TAG_E, TAG_M };
-  ReadOp: enum { RD_SHARED, RD_OWN_NO_DATA };
+  ReadOp: enum { RD_SHARED, RD_OWN, RD_OWN_NO_DATA };
   GoKind: enum { GO_NONE, GO_S, GO_E, GO_M };
   SnoopOp: enum { SNP_INV, SNP_DATA };
   RspOp: enum { RSP_I, RSP_S, RSP_FWD_M };
@@ -58,6 +60,7 @@ type
     way: Way;
     op: ReadOp;
     write: boolean;
+    upgrade: boolean;
     go: GoKind;
     data_in: boolean;
     data: Version;
@@ -76,6 +79,7 @@ type
     state: PortState;
     line: LineId;
     write: boolean;
+    full: boolean;
     wait: WaitKind;
     mshr: MshrId;
     attempt: Attempt;
@@ -89,6 +93,7 @@ type
     op: SnoopOp;
     phase: SnoopPhase;
     out: boolean;
+    upgrade: boolean;
     rsp: RspOp;
     data: Version;
   end;
@@ -143,7 +148,7 @@ type
 
   HostEvent: enum {
     EV_NONE, EV_ACCEPT, EV_SNP_INV, EV_SNP_DATA, EV_GO, EV_DATA, EV_GO_DATA,
-    EV_GO_SNP_INV, EV_HOST_WRITE
+    EV_GO_SNP_INV, EV_HOST_WRITE, EV_HOST_WRITEBACK
   };
 
 var
@@ -186,6 +191,15 @@ end;
 function InFlight(m: MshrId): boolean;
 begin
   return exists p: PortId do ports[p].state = P_FLIGHT & ports[p].mshr = m endexists;
+end;
+
+-- Host data with the write bytes of a partial write merged over it
+function MergedValue(write: boolean; value: Version): Version;
+begin
+  if write then
+    return value + 1;
+  endif;
+  return value;
 end;
 
 function RequestOut(m: MshrId): boolean;
@@ -415,7 +429,7 @@ end;
 
 procedure DeviceData(m: MshrId; value: Version);
 begin
-  if !(mshrs[m].phase = M_SENT & !mshrs[m].data_in & mshrs[m].op = RD_SHARED) then
+  if !(mshrs[m].phase = M_SENT & !mshrs[m].data_in & mshrs[m].op != RD_OWN_NO_DATA) then
     error "host data for a tag that expects none";
   endif;
   mshrs[m].data_in := true;
@@ -424,7 +438,7 @@ begin
     if mshrs[m].go = GO_NONE then
       for p: PortId do
         if ports[p].state = P_MERGED & ports[p].mshr = m then
-          Deliver(p, m, mshrs[m].attempt, value);
+          Deliver(p, m, mshrs[m].attempt, MergedValue(mshrs[m].write, value));
         endif;
       endfor;
     endif;
@@ -444,14 +458,17 @@ begin
   snoops[i].op := op;
   snoops[i].phase := SN_QUEUED;
   snoops[i].out := false;
+  undefine snoops[i].upgrade;
   undefine snoops[i].rsp;
   undefine snoops[i].data;
   for m: MshrId do
     if MshrOn(m, l) then
       if RequestOut(m) then
         snoops[i].out := true;
+        snoops[i].upgrade := mshrs[m].upgrade;
         if op = SNP_INV then
           Poison(m);
+          mshrs[m].upgrade := false;
         endif;
       elsif AwaitingFill(m) then
         snoops[i].phase := SN_WAIT_FILL;
@@ -519,6 +536,12 @@ begin
     budget := budget - 1;
     homes[l].latest := homes[l].latest + 1;
   endif;
+end;
+
+procedure HostWritesBack(l: LineId);
+begin
+  homes[l].mem := homes[l].latest;
+  homes[l].copy := H_I;
 end;
 
 procedure HostAccepts();
@@ -636,6 +659,8 @@ begin
     endif;
   case EV_HOST_WRITE:
     HostWrites(l);
+  case EV_HOST_WRITEBACK:
+    HostWritesBack(l);
   endswitch;
 end;
 
@@ -645,7 +670,7 @@ var
 begin
   go_ok := homes[l].req.active & !homes[l].req.go_sent & homes[l].snoop = HS_NONE
     & ((homes[l].req.op = RD_SHARED & (kind = GO_S | kind = GO_E))
-       | (homes[l].req.op = RD_OWN_NO_DATA & kind = GO_M));
+       | (homes[l].req.op != RD_SHARED & kind = GO_M));
   switch ev
   case EV_NONE:
     return kind = GO_S;
@@ -654,7 +679,7 @@ begin
       & ((exists m: MshrId do mshrs[m].phase = M_PRESENTED endexists)
          | (wbb.valid & wbb.presented));
   case EV_SNP_INV:
-    return kind = GO_S & HostMaySnoop(l) & budget > 0
+    return kind = GO_S & HostMaySnoop(l) & (budget > 0 | HOST_WRITEBACKS)
       & (homes[l].dir != D_I | homes[l].req.active);
   case EV_SNP_DATA:
     return kind = GO_S & HostMaySnoop(l) & (homes[l].dir = D_O | homes[l].req.active);
@@ -662,14 +687,16 @@ begin
     return go_ok;
   case EV_DATA:
     return kind = GO_S & homes[l].req.active & !homes[l].req.data_sent
-      & homes[l].req.op = RD_SHARED & homes[l].copy = H_I;
+      & homes[l].req.op != RD_OWN_NO_DATA & homes[l].copy = H_I;
   case EV_GO_DATA:
-    return go_ok & !homes[l].req.data_sent & homes[l].req.op = RD_SHARED;
+    return go_ok & !homes[l].req.data_sent & homes[l].req.op != RD_OWN_NO_DATA;
   case EV_GO_SNP_INV:
     return go_ok & budget > 0 & snoop_count < SNOOP_SLOTS;
   case EV_HOST_WRITE:
     return kind = GO_S & homes[l].copy = H_I & homes[l].snoop = HS_NONE & budget > 0
       & homes[l].dir = D_I & !homes[l].req.active;
+  case EV_HOST_WRITEBACK:
+    return kind = GO_S & HOST_WRITEBACKS & homes[l].copy = H_M & homes[l].snoop = HS_NONE;
   endswitch;
   return false;
 end;
@@ -753,6 +780,7 @@ begin
   mshrs[m].way := w;
   mshrs[m].op := op;
   mshrs[m].write := ports[p].write;
+  mshrs[m].upgrade := false;
   mshrs[m].go := GO_NONE;
   mshrs[m].data_in := false;
   undefine mshrs[m].data;
@@ -765,6 +793,14 @@ begin
   else
     ports[p].state := P_MERGED;
   endif;
+end;
+
+function WriteOp(p: PortId): ReadOp;
+begin
+  if ports[p].full then
+    return RD_OWN_NO_DATA;
+  endif;
+  return RD_OWN;
 end;
 
 procedure PortDecide(var next4: WriteStage);
@@ -832,12 +868,15 @@ begin
             mshrs[k].phase := M_READY;
             mshrs[k].line := l;
             mshrs[k].way := w;
-            mshrs[k].op := RD_OWN_NO_DATA;
+            mshrs[k].op := WriteOp(p);
             mshrs[k].write := true;
+            mshrs[k].upgrade := true;
             mshrs[k].go := GO_NONE;
             mshrs[k].data_in := false;
+            undefine mshrs[k].data;
             mshrs[k].poisoned := false;
             mshrs[k].attempt := 0;
+            undefine mshrs[k].final;
             ports[p].state := P_WRITE_WAIT;
             ports[p].mshr := k;
           endif;
@@ -850,7 +889,7 @@ begin
     elsif !c3.mshr_free then
       Park(p, WAIT_ANY_MSHR);
     else
-      AllocateMiss(p, RD_OWN_NO_DATA, next4);
+      AllocateMiss(p, WriteOp(p), next4);
     endif;
   endif;
 end;
@@ -902,16 +941,17 @@ begin
   endfor;
 
   if snoops[i].out then
-    -- Request out at the MSHR check: only an S copy under an upgrade answers
-    if hit & tags[w].state = TAG_S then
-      if snoops[i].op = SNP_INV then
-        snoops[i].rsp := RSP_I;
+    -- Request out at the MSHR check: answer from the upgrade flag it saw
+    if snoops[i].op = SNP_INV then
+      snoops[i].rsp := RSP_I;
+      if hit & tags[w].state = TAG_S then
         tags[w].state := TAG_I;
         undefine tags[w].data;
         next4.writes := true;
-      else
-        snoops[i].rsp := RSP_S;
       endif;
+    elsif snoops[i].upgrade then
+      assert hit & tags[w].state = TAG_S "RspS for a line the device does not hold";
+      snoops[i].rsp := RSP_S;
     else
       snoops[i].rsp := RSP_I;
     endif;
@@ -922,6 +962,12 @@ begin
         snoops[i].rsp := RSP_I;
         tags[w].state := TAG_I;
         next4.writes := true;
+        -- The upgrade may have been allocated after the MSHR check
+        if c3.cam_mshr then
+          if MshrOn(c3.hit_mshr, l) then
+            mshrs[c3.hit_mshr].upgrade := false;
+          endif;
+        endif;
       else
         snoops[i].rsp := RSP_S;
       endif;
@@ -1013,7 +1059,7 @@ begin
         & !seen_mshrs[m].poisoned & seen_mshrs[m].go = GO_NONE;
       op.epoch := seen_mshrs[m].attempt;
       if op.deliverable then
-        op.value := seen_mshrs[m].data;
+        op.value := MergedValue(seen_mshrs[m].write, seen_mshrs[m].data);
       endif;
     endif;
   endfor;
@@ -1267,9 +1313,10 @@ ruleset ev: HostEvent; l: LineId; kind: GoKind do
 endruleset;
 
 -- Clock: a port takes a new request this cycle
-ruleset p: PortId; l: LineId; write: boolean do
+ruleset p: PortId; l: LineId; write: boolean; full: boolean do
   rule "cycle with a new request"
-    ports[p].state = P_IDLE & (!write | budget > 0)
+    ports[p].state = P_IDLE & (!write | budget > 0) & (write | !full)
+    & (full | !write | PARTIAL_WRITES)
   ==>
   begin
     ports[p].state := P_READY;
@@ -1277,6 +1324,7 @@ ruleset p: PortId; l: LineId; write: boolean do
     ports[p].write := write;
     if write then
       budget := budget - 1;
+      ports[p].full := full;
     endif;
     Cycle(EV_NONE, l, GO_S);
   endrule;

@@ -2,7 +2,8 @@
 # Protocol model checks
 #
 # Usage: model/run_models.sh [--long]
-# Checks both models as specified, then each weakened rule, which must fail.
+# Checks both models as specified, with the bias-flip and upgrade
+# configurations, then each weakened rule, which must fail.
 # --long adds the pipeline model with two snoops in flight.
 
 set -u
@@ -24,6 +25,21 @@ for tool in rumur cc timeout nproc; do
 done
 
 jobs_max=$(nproc)
+
+# Bias flips: one port, two requests and one write per run, see protocol_model.rst
+flip=(
+  's/^  PORT_COUNT: 2;/  PORT_COUNT: 1;/'
+  's/^  WRITE_LIMIT: 2;/  WRITE_LIMIT: 1;/'
+  's/^  REQUEST_LIMIT: 0;/  REQUEST_LIMIT: 2;/'
+  's/^  FLIP_LIMIT: 0;/  FLIP_LIMIT: 2;/'
+)
+
+# Partial writes and host write-backs: two lines of the set
+upgrade=(
+  's/^  LINE_COUNT: 3;/  LINE_COUNT: 2;/'
+  's/^  PARTIAL_WRITES: false;/  PARTIAL_WRITES: true;/'
+  's/^  HOST_WRITEBACKS: false;/  HOST_WRITEBACKS: true;/'
+)
 failures=0
 passed=0
 
@@ -34,7 +50,9 @@ each_check() {
 
   # Rules as specified
   $action rdc_msg rdc_msg clean 600
+  $action rdc_msg_flip rdc_msg clean 600 "${flip[@]}"
   $action rdc_pipe rdc_pipe clean 600
+  $action rdc_pipe_upgrade rdc_pipe clean 600 "${upgrade[@]}"
   if [ "$long" -eq 1 ]; then
     $action rdc_pipe_two_snoops rdc_pipe clean 1200 's/^  SNOOP_SLOTS: 1;/  SNOOP_SLOTS: 2;/'
   fi
@@ -43,6 +61,7 @@ each_check() {
   for f in 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15; do
     $action "rdc_msg_fault$f" rdc_msg error 300 "s/^  FAULT: 0;/  FAULT: $f;/"
   done
+  $action rdc_msg_fault16 rdc_msg error 300 "${flip[@]}" 's/^  FAULT: 0;/  FAULT: 16;/'
   for f in 1 2 3 4 5 6 7; do
     $action "rdc_pipe_fault$f" rdc_pipe error 300 "s/^  FAULT: 0;/  FAULT: $f;/"
   done
@@ -58,8 +77,16 @@ build() {
     threads=1
   fi
   cp "$root/model/$model.m" "$src"
+  rm -f "$build/$name"
+
+  # Apply the configuration, and refuse one whose constant was not found
   for expr in "$@"; do
+    cp "$src" "$src.before"
     sed -i "$expr" "$src"
+    if cmp -s "$src" "$src.before"; then
+      echo "run_models: $name: '$expr' matches nothing" > "$build/$name.build.log"
+      return
+    fi
   done
   while [ "$(jobs -rp | wc -l)" -ge "$jobs_max" ]; do
     wait -n
