@@ -389,3 +389,33 @@ design, are listed here in the same form.
        bank's own allocations in C4 and C5.
      - Top-level test ``snpinv_fill_upgrade`` (SnpInv 0 to 9 cycles after
        GO-S).
+
+Faults found by the protocol models
+-----------------------------------
+
+Faults that the protocol models found in the specification after the
+reviews are listed here in the same form.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - V1
+     - A full-line write installs X in M. The host sends SnpCur for X, which
+       is answered RspFwdM with X left in E, and the host holds the snoop
+       response not ready. A host-to-device flip of X's region starts and
+       its walk marks X device-bias E. X is dropped as a clean device-bias
+       victim, the flip ends and the region is DEVICE. A read of X then
+       misses to device memory, which does not yet hold the data carried by
+       the RspFwdM, and returns stale data.
+     - high
+     - The walk leaves a line for which a snoop is pending, from the
+       snoop's acceptance until its response has been accepted, and takes
+       it again afterwards (interface specification, Flips).
+     - Protocol model (message model, bias-flip configuration, weakened
+       rule M16). No directed top-level test yet.

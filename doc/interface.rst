@@ -234,8 +234,10 @@ holds a speculation ID from the port's pool of 64. A non-speculative beat has
 when its ID is committed on the sideband, and it must be discarded and
 reissued by the master when its ID is squashed. A hit on a line that is still
 awaiting GO is also speculative, except a read hit on an S line whose upgrade
-(RdOwn or RdOwnNoData) is outstanding, which returns the S value and is final, and so is a read merged into a partial-line
-write miss (RdOwn) before GO. A read merged into a full-line write miss
+(RdOwn or RdOwnNoData) is outstanding, which returns the S value and is final.
+A read merged into a partial-line write miss (RdOwn) is delivered before GO
+from the host data with the write bytes over it, and is speculative like any
+other merged read. A read merged into a full-line write miss
 (RdOwnNoData) has no host data to be delivered from, so it is delivered after
 GO and is not speculative. Device-memory fills are final on arrival, so their beats are not
 speculative.
@@ -507,6 +509,13 @@ The host must:
 * Accept RdOwn and RdOwnNoData, while a host-to-device flip of the line's
   region runs, for a line that it granted in E or M and has not received
   back. The device drops a clean device-bias line without a message.
+* Start no access of its own to a line of a region that is not HOST. While a
+  region is TO_DEVICE or TO_HOST, the host snoops a line of it only for a
+  device read-type request of that line that it has not yet ordered, and it
+  never snoops a line of a DEVICE region.
+* Treat the device as holding no line of a region from the commit of a
+  device-to-host flip of that region, as after a reset. Lines that the
+  device still holds are device-bias and leave through device memory.
 
 Rules for the device
 ~~~~~~~~~~~~~~~~~~~~
@@ -640,6 +649,10 @@ that no host cache keeps a copy:
   line the device does not hold gets RdOwnNoData and nothing is installed. A
   line with an outstanding miss needs nothing, because the miss sends RdOwn.
   A line in the writeback buffer is walked again once the entry has freed.
+  A line for which a snoop is pending, from its acceptance until its response
+  has been accepted, is left as it is and walked again afterwards. The
+  response can carry the line's only current data (RspFwdM), and the region
+  must not become DEVICE before the host has it.
 * Requests to the region are held during phases 1 and 3, hits included, and
   are served in the walk phase.
 * When the region has no miss and no writeback entry left, it becomes
@@ -899,6 +912,8 @@ Way-mask commit and a pending fill             The fill uses its reserved way.
 Partition commit and requests in flight        Requests accepted after the commit use the
                                                new IDs.
 Flip and outstanding misses to the region      Drained as described in `Flips`_.
+Snoop pending on a line that a host-to-device  The walk leaves the line and takes it again
+walk reaches                                   after the snoop's response has been accepted.
 Range operation and outstanding misses         The operation waits for them before walking.
 Range operation and later fills                Order is free: the line may or may not be
                                                written back or invalidated.

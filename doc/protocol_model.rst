@@ -37,6 +37,12 @@ run on one thread, so each gives its shortest counterexample and gives the
 same one on every run. The regular run takes about 9 minutes on an 8-core
 machine, of which about 2.5 minutes are compilation.
 
+Each model is checked in two configurations. The message model runs once
+without bias flips and once with them (``rdc_msg_flip``), and the pipeline
+model once as described below and once with partial writes and host
+write-backs (``rdc_pipe_upgrade``). The script sets the constants of each
+configuration and stops if one of them is not found in the model.
+
 ``model/run_models.sh --long`` also runs the pipeline model with two snoops in
 flight, which takes longer than five minutes (see `Results`_).
 
@@ -101,6 +107,46 @@ A delivery made from an MSHR records the MSHR's epoch when it is decided and
 is recorded by the speculation tracker in a later step with the epoch check,
 so the model covers every delay between decision and recording.
 
+Bias flips
+~~~~~~~~~~
+
+In the flip configuration both lines lie in one region, which starts in
+HOST and flips to device bias and back once each (``FLIP_LIMIT``). Each tag
+entry carries a device-bias bit, and a writeback entry can be bound for
+device memory instead of the evict lane. A flip follows the three phases of
+the interface specification:
+
+* The commit marks every valid MSHR. The first phase ends when every marked
+  MSHR has freed.
+* A host-to-device walk takes one line per step: an E or M line is marked
+  device-bias, a line with an MSHR is left to its miss, and any other line
+  gets a walker miss (RdOwnNoData without a requester). A walker miss that
+  ends unpoisoned with the line still in S installs it as device-bias E, and
+  otherwise installs nothing. A line in the writeback buffer waits. Port
+  misses of the walk phase send RdOwn or RdOwnNoData and install their line
+  device-bias.
+* A device-to-host walk invalidates each line by its own bias, with a
+  device-memory write for a dirty device-bias line. A walked line is served
+  as host-bias.
+* The last phase waits for the region's writeback entries and, for a
+  host-to-device flip, its MSHRs.
+
+Requests are held in the phases that the interface specification gives. A
+miss in a DEVICE region reads device memory and installs the line in one
+step. A device-memory write completes in a later step, and a miss of its line
+waits for it. Memory is one value per line, read and written by the host in
+host bias and by the device in device bias.
+
+The host in this configuration starts an access of its own only in HOST
+regions. In the other states it snoops a line only for a device request of
+that line that it has not yet ordered, and it snoops nothing in a DEVICE
+region. At the commit of a device-to-host flip it records the device as
+holding no line of the region.
+
+To stay within five minutes the flip configuration has one port, 2 lines, 3
+MSHRs, 1 write and 2 port requests per run. When a run has used its requests
+and flips and the block is idle, it starts again from reset.
+
 Pipeline model
 --------------
 
@@ -109,8 +155,10 @@ ports, 2 MSHRs, one writeback-buffer entry and one snoop in flight. A rule
 step is one clock cycle. In each cycle the host does one of the following:
 nothing, accept the presented read and evict, send a SnpInv or SnpData, send
 a GO, send data, send a GO and data, send a GO followed by a SnpInv of the
-same line, or write a line in its own cache. In a cycle in which the host does
-nothing, a port can take a new request (read or full-line write).
+same line, write a line in its own cache, or (upgrade configuration only)
+write its copy back. In a cycle in which the host does nothing, a port can
+take a new request (read, full-line write or, in the upgrade configuration,
+partial write).
 
 The pipeline follows the bank's timing:
 
@@ -132,6 +180,19 @@ sees the writes of the older ops in C3 and C4 through the bypass sees exactly
 the row left by every older op. The model therefore keeps the tag row as
 updated by each op in C3 and does not hold a separate copy of the SRAM.
 
+A write that hits an S line allocates an upgrade miss with the S way
+reserved: RdOwn for a partial write and RdOwnNoData for a full-line write.
+The MSHR carries an upgrade flag. A snoop that finds the request outstanding
+is answered from that flag as the MSHR check sees it, and a SnpInv clears it.
+A SnpInv tag op that invalidates an S line also clears the flag of the
+line's MSHR, as seen in C2 through the allocation bypass. A partial write
+adds one version to the host data that it merges with, and a read merged
+into its miss is delivered that merged value before GO. In the regular run
+writes are full-line only and the host takes ownership only to write. The
+upgrade configuration adds partial writes, lets the host take ownership
+with SnpInv without writing and write its copy back, and has 2 lines of the
+set instead of 3 to stay within five minutes.
+
 Around the pipeline the model has:
 
 * The MSHR slice, which applies GO and data in the cycle after their
@@ -144,8 +205,8 @@ Around the pipeline the model has:
   frees, the writeback entry frees). They are redispatched from the port when
   the event comes.
 * The read lane, the evict lane and the snoop tracker as in the message model,
-  and a home agent like the message model's, without GO-Retry, SnpCur and
-  write-backs of its own cache.
+  and a home agent like the message model's, without GO-Retry and SnpCur,
+  and with write-backs of its own cache only in the upgrade configuration.
 
 Properties
 ----------
@@ -190,6 +251,19 @@ No deadlock.                           Liveness: from every reachable state, a
                                        from which every step leaves the state
                                        unchanged.
 =====================================  ============================================
+
+The flip configuration adds these checks. The device holds E or M of a
+host-bias line only while the host records it as owner, and device-bias lines
+and device-memory writes exist only outside HOST regions. The host asserts
+that no read-type request and no evict reaches it for a line of a DEVICE
+region or of a TO_HOST region not yet walked. A device-memory write carries
+the latest version, and a DEVICE region has no host copy and no device
+request at the home. The latest version may also be in a device-memory write
+that has not completed.
+
+A snoop response must match the device's copy. A snoop answered RspS from
+the upgrade flag asserts, in the pipeline model, that the line is in S in
+the tags.
 
 The pipeline model adds invariants on its tables: a line is in at most one
 way and never both in the tags and in the writeback buffer, a line has at
@@ -245,7 +319,8 @@ specification. Rules 1 and 2 settle the open cases of the host protocol. The
 checker forced rules 4 to 6 and 10 to 13 when the models were first run with
 the rules as originally specified, and rule 3 when the host was allowed to
 snoop a line twice before one GO. Rules 7 to 9 fill gaps that the models had
-to decide.
+to decide. The bias flips forced rule 14 (counterexample V1), and rules 15 to
+17 fill gaps of the flip and partial-write additions.
 
 #. **GO-E or GO-M on a poisoned miss.** A poisoned attempt installs nothing.
    When it ends with GO-E or GO-M, the device places a CleanEvict for the line
@@ -305,6 +380,21 @@ to decide.
    holds (counterexample C7). Checking, at the port, the wake events of the
    cycles between the C2 lookup and the park's arrival is another way to meet
    the rule. The model checks only the first.
+#. The host-to-device walk leaves a line for which a snoop is pending, from
+   the snoop's acceptance until its response has been accepted, and takes it
+   again afterwards. Otherwise an RspFwdM can still carry the only current
+   data when the region becomes DEVICE (counterexample V1).
+#. **Host accesses during flips.** The host starts no access of its own to a
+   region that is not HOST. In TO_DEVICE and TO_HOST it snoops a line only
+   for a device read-type request that it has not yet ordered, and it never
+   snoops a DEVICE region. Without this rule a host access after the walk
+   has passed a line leaves a host copy in a DEVICE region.
+#. At the commit of a device-to-host flip the host records the device as
+   holding no line of the region. The device's remaining lines are
+   device-bias and leave through device memory.
+#. A read merged into a partial-line write miss (RdOwn) is delivered before
+   GO with the write bytes over the host data and is speculative. The
+   sentence of the interface specification that covered it read both ways.
 
 What the models leave out
 -------------------------
@@ -319,14 +409,27 @@ The message model leaves out:
 * SnpCur to a line that the host does not record as owned by the device, GO-E
   for RdOwn and RdOwnNoData (the device treats it as GO-M), and the GO-Retry
   backoff time.
-* Device-bias lines, device memory, bias flips, way masks, range flush and
-  reset.
+* Way masks, range flush and invalidate, and reset.
+
+In the flip configuration it also leaves out:
+
+* A second port, more than 2 port requests and more than 1 write per run, so
+  merges and spec IDs of two ports do not meet a flip.
+* More than one region, sets other than one per line, the urgent-set list,
+  the walk quota and the wake-up of held requests (a held request is simply
+  looked up again when the hold ends).
+* The time of device-memory reads and their errors, write errors and
+  retries. A device-bias miss installs its line in one step.
+* Host accesses to a region that is not HOST, other than the snoops of rule
+  15, and lookups that see the old state after the commit.
 
 The pipeline model leaves out:
 
 * More than one set, more than 2 ways, 2 MSHRs or one writeback entry, and
   more than one snoop in flight in the regular run (``--long`` runs two).
-* Partial writes (RdOwn), GO-Retry, SnpCur and host cache write-backs.
+* Partial writes (RdOwn), host cache write-backs and SnpInv without a host
+  write, except in the upgrade configuration, which has only 2 lines of the
+  set and so no victim of a valid line. GO-Retry and SnpCur.
 * More than one host event per cycle, except GO with data and GO with a
   following SnpInv. The host accepts the read and evict lanes together.
 * The data array, the fill buffer and its port timing, and pseudo-LRU over
@@ -408,13 +511,24 @@ top-level test.
      - The write is redispatched and hits.
      - The write parked on the MSHR after the MSHR had freed, and was never
        woken (deadlock).
+   * - V1
+     - A full-line write installs X in M. The host sends SnpCur for X and
+       holds the snoop response not ready. A host-to-device flip of X's
+       region is committed, X is dropped as a clean victim after the walk,
+       and a read of X follows the end of the flip.
+     - The walk takes X only after the RspFwdM has been accepted. The read
+       returns the written data.
+     - The walk marked X device-bias E under the pending RspFwdM. X was
+       dropped, the region became DEVICE and the read returned stale data
+       from device memory.
 
 Weakened rules
 ~~~~~~~~~~~~~~
 
 Each variant below replaces one rule of the specification by a weaker one.
-The script checks that every variant gives a counterexample. M1 to M15 are
-message model variants (``rdc_msg.m``), P1 to P7 pipeline variants
+The script checks that every variant gives a counterexample. M1 to M16 are
+message model variants (``rdc_msg.m``, M16 in the flip configuration), P1 to
+P7 pipeline variants
 (``rdc_pipe.m``). The number is the value of ``FAULT``. Each row is also a
 directed test.
 
@@ -514,6 +628,11 @@ directed test.
      - The ID is squashed.
      - The second poison moved the epoch back and the ID was recorded as
        current.
+   * - M16
+     - Rule 14 removed.
+     - As V1.
+     - As V1.
+     - As V1.
    * - P1
      - No epoch check when an ID is recorded.
      - Read miss. Host data arrives and a delivery is decided. A SnpInv

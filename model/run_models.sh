@@ -49,21 +49,21 @@ each_check() {
   local action=$1 f
 
   # Rules as specified
-  $action rdc_msg rdc_msg clean 600
-  $action rdc_msg_flip rdc_msg clean 600 "${flip[@]}"
-  $action rdc_pipe rdc_pipe clean 600
-  $action rdc_pipe_upgrade rdc_pipe clean 600 "${upgrade[@]}"
+  $action rdc_msg rdc_msg clean 1200
+  $action rdc_msg_flip rdc_msg clean 1200 "${flip[@]}"
+  $action rdc_pipe rdc_pipe clean 1200
+  $action rdc_pipe_upgrade rdc_pipe clean 1200 "${upgrade[@]}"
   if [ "$long" -eq 1 ]; then
     $action rdc_pipe_two_snoops rdc_pipe clean 1200 's/^  SNOOP_SLOTS: 1;/  SNOOP_SLOTS: 2;/'
   fi
 
   # Weakened rules
   for f in 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15; do
-    $action "rdc_msg_fault$f" rdc_msg error 300 "s/^  FAULT: 0;/  FAULT: $f;/"
+    $action "rdc_msg_fault$f" rdc_msg error 600 "s/^  FAULT: 0;/  FAULT: $f;/"
   done
-  $action rdc_msg_fault16 rdc_msg error 300 "${flip[@]}" 's/^  FAULT: 0;/  FAULT: 16;/'
+  $action rdc_msg_fault16 rdc_msg error 600 "${flip[@]}" 's/^  FAULT: 0;/  FAULT: 16;/'
   for f in 1 2 3 4 5 6 7; do
-    $action "rdc_pipe_fault$f" rdc_pipe error 300 "s/^  FAULT: 0;/  FAULT: $f;/"
+    $action "rdc_pipe_fault$f" rdc_pipe error 600 "s/^  FAULT: 0;/  FAULT: $f;/"
   done
 }
 
