@@ -34,8 +34,10 @@ if a model reports an error, if the checker does not finish within its time
 limit, or if a weakened variant (see `Weakened rules`_) is not caught. The
 verifiers are compiled in parallel before the checks run. Weakened variants
 run on one thread, so each gives its shortest counterexample and gives the
-same one on every run. The regular run takes about 9 minutes on an 8-core
-machine, of which about 2.5 minutes are compilation.
+same one on every run. The regular run last took 36 minutes on an 8-core
+machine that other jobs kept at a load average of about 120, of which 22
+minutes were compilation. The time limits of the script (20 minutes for a
+model as specified, 10 for a weakened variant) allow for such a load.
 
 Each model is checked in two configurations. The message model runs once
 without bias flips and once with them (``rdc_msg_flip``), and the pipeline
@@ -275,7 +277,10 @@ Results
 
 Runs on an 8-core machine with rumur 2025.02.02, verifiers compiled with
 ``--pack-state off``. The time is the checker's, without generation and
-compilation.
+compilation. The last four rows come from the last run, on a machine shared
+with other jobs at a load average of about 120, so their times are longer
+than on an idle machine. The other rows are from an earlier run on a less
+loaded machine, before the flip and upgrade additions.
 
 .. list-table::
    :header-rows: 1
@@ -286,30 +291,45 @@ compilation.
      - States
      - Time
      - Result
-   * - ``rdc_msg``
-     - as above
-     - 2,876,512
-     - 158 s
-     - no error
-   * - ``rdc_pipe``
-     - as above
-     - 757,122
-     - 123 s
-     - no error
    * - ``rdc_pipe_two_snoops`` (``--long``)
      - two snoops in flight
      - 2,372,240
      - 431 s
      - no error
-   * - 22 weakened variants
+   * - ``rdc_msg``
+     - as above, no flips
+     - 4,233,503
+     - 545 s
+     - no error
+   * - ``rdc_msg_flip``
+     - 1 port, 2 lines, 3 MSHRs, 1 write, 2 requests, 2 flips
+     - 782,973
+     - 75 s
+     - no error
+   * - ``rdc_pipe``
+     - as above, full-line writes
+     - 757,122
+     - 230 s
+     - no error
+   * - ``rdc_pipe_upgrade``
+     - 2 lines, partial writes, host write-backs
+     - 798,817
+     - 180 s
+     - no error
+   * - 23 weakened variants
      - see `Weakened rules`_
      - 105 to 579,369
-     - 0 to 60 s each
+     - 0 to 72 s each
      - each caught
 
 Most of the time goes into the liveness check, which rumur runs on one thread
-after the states have been explored. Exploring the two regular models takes
-about 30 s and 15 s.
+after the states have been explored.
+
+Without flips the message model had 2,876,512 states before the bias bit was
+added. It now has more because a snoop that invalidates a line leaves the
+line's bias bit defined, so otherwise equal states with an invalid line are
+counted twice. Undefining the bit at those two invalidations should bring
+the count back, which has not been run yet.
 
 Rules the models settled
 ------------------------
