@@ -257,8 +257,9 @@ No deadlock.                           Liveness: from every reachable state, a
 The flip configuration adds these checks. The device holds E or M of a
 host-bias line only while the host records it as owner, and device-bias lines
 and device-memory writes exist only outside HOST regions. The host asserts
-that no read-type request and no evict reaches it for a line of a DEVICE
-region or of a TO_HOST region not yet walked. A device-memory write carries
+that no read-type request reaches it for a line of a DEVICE region or of a
+TO_HOST region not yet walked, and no evict for a line of a DEVICE region or
+from an entry bound for device memory. A device-memory write carries
 the latest version, and a DEVICE region has no host copy and no device
 request at the home. The latest version may also be in a device-memory write
 that has not completed.
