@@ -97,12 +97,11 @@ module rdc_port
     logic                  wdata_ok;
     logic                  line_blocked;
     logic                  line_tail;
-    logic                  line_succ_valid;
-    logic [SLOT_W-1:0]     line_succ;
+    logic [SLOT_W-1:0]     line_pred;
     logic                  id_head;
     logic                  id_tail;
     logic                  id_succ_valid;
-    logic [SLOT_W-1:0]     id_succ;
+    logic [SLOT_W-1:0]     id_pred;
     wait_e                 wait_kind;
     logic [MSHR_W-1:0]     wait_key;
   } slot_t;
@@ -176,6 +175,9 @@ module rdc_port
   logic      [     SLOT_W-1:0]                 wbuf_raddr;
 
   // Results and wakes
+  logic                                        res_valid_r;
+  port_res_t                                   res_r;
+  logic      [     DATA_W-1:0]                 res_data_r;
   logic                                        res_final;
   logic                                        res_park;
   logic                                        res_read;
@@ -183,14 +185,11 @@ module rdc_port
   logic      [      SLOTS-1:0]                 unblock_vec;
   logic                                        park_wake;
   logic      [     BANK_W-1:0]                 res_bank;
-  logic                                        res_line_succ_valid;
-  logic      [     SLOT_W-1:0]                 res_line_succ;
 
   // Retirement
   logic      [      SLOTS-1:0]                 read_ready;
   logic      [      SLOTS-1:0]                 id_head;
-  logic      [      SLOTS-1:0]                 id_succ_valid;
-  logic      [      SLOTS-1:0][    SLOT_W-1:0] id_succ;
+  logic      [      SLOTS-1:0][    SLOT_W-1:0] id_pred_slot;
   logic      [      SLOTS-1:0][  AXI_ID_W-1:0] slot_id;
   logic      [      SLOTS-1:0][           1:0] slot_resp;
   logic      [      SLOTS-1:0]                 slot_err;
@@ -202,13 +201,12 @@ module rdc_port
   logic                                        write_retire;
   logic      [     SLOT_W-1:0]                 write_retire_slot;
   logic      [      SLOTS-1:0]                 retire_vec;
+  logic      [      SLOTS-1:0]                 read_pred_hit;
+  logic      [      SLOTS-1:0]                 write_pred_hit;
   logic      [      SLOTS-1:0]                 head_vec;
   logic      [      SLOTS-1:0]                 inherit_vec;
   logic                                        write_orphan_err;
-  logic                                        read_succ_valid;
-  logic      [     SLOT_W-1:0]                 read_succ;
   logic                                        write_succ_valid;
-  logic      [     SLOT_W-1:0]                 write_succ;
   logic                                        write_last_line;
   logic      [            1:0]                 write_resp;
 
@@ -234,8 +232,7 @@ module rdc_port
       slot_err[s] = slot_r[s].err;
       slot_last[s] = slot_r[s].last;
       id_head[s] = slot_r[s].id_head;
-      id_succ_valid[s] = slot_r[s].id_succ_valid;
-      id_succ[s] = slot_r[s].id_succ;
+      id_pred_slot[s] = slot_r[s].id_pred;
       read_ready[s] = slot_r[s].state == SLOT_DONE && !slot_r[s].write;
       for (int b = 0; b < NUM_BANKS; b++) begin
         bank_ready[b][s] = slot_r[s].state == SLOT_WAIT && !slot_r[s].err && !slot_r[s].line_blocked
@@ -318,7 +315,7 @@ module rdc_port
   assign alloc_bank = line_bank(beat_line);
   assign id_pred_live = id_pred_valid && occupied[id_pred] && !retire_vec[id_pred];
   assign line_pred_found = !beat_err && line_pred_valid && unfinished[line_pred];
-  assign line_pred_live = line_pred_found && !(res_final && (i_res.slot == line_pred));
+  assign line_pred_live = line_pred_found && !(res_final && (res_r.slot == line_pred));
 
   // Dispatch straight from the split register when the bank queue is empty
   assign bypass_ok = alloc && !beat_err && !beat_write && !line_pred_valid;
@@ -353,7 +350,9 @@ module rdc_port
     new_slot.resp = (beat_err || (beat_write && beat_err_acc)) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     new_slot.line_blocked = line_pred_live;
     new_slot.line_tail = !beat_err;
+    new_slot.line_pred = line_pred;
     new_slot.id_head = !id_pred_live;
+    new_slot.id_pred = id_pred;
     new_slot.id_tail = 1'b1;
     new_slot.wait_kind = WAIT_NOW;
     if (beat_err) begin
@@ -453,15 +452,39 @@ module rdc_port
       .o_wdata      (o_wdata)
   );
 
+  // Register the result before it reaches the slot table. The R path takes the
+  // registered copy in the same cycle, which keeps the hit latency.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      res_valid_r <= 1'b0;
+      res_r       <= '0;
+    end else begin
+      res_valid_r <= i_res_valid;
+      res_r       <= i_res;
+    end
+  end
+
+  // Load result data (not reset)
+  always_ff @(posedge i_clk) begin
+    if (i_res_valid) begin
+      res_data_r <= i_res_data;
+    end
+  end
+
   // Decode results
-  assign res_final = i_res_valid && (i_res.kind != RES_PARK);
-  assign res_park = i_res_valid && (i_res.kind == RES_PARK);
-  assign res_read = i_res_valid && (i_res.kind == RES_READ);
-  assign res_vec = slot_onehot(i_res_valid, i_res.slot);
-  assign res_bank = slot_r[i_res.slot].bank;
-  assign res_line_succ_valid = slot_r[i_res.slot].line_succ_valid;
-  assign res_line_succ = slot_r[i_res.slot].line_succ;
-  assign unblock_vec = slot_onehot(res_final && res_line_succ_valid, res_line_succ);
+  assign res_final = res_valid_r && (res_r.kind != RES_PARK);
+  assign res_park  = res_valid_r && (res_r.kind == RES_PARK);
+  assign res_read  = res_valid_r && (res_r.kind == RES_READ);
+  assign res_vec   = slot_onehot(res_valid_r, res_r.slot);
+  assign res_bank  = slot_r[res_r.slot].bank;
+
+  // Unblock the same-line successor; every blocked slot compares its predecessor with
+  // the finishing slot
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      unblock_vec[s] = res_final && slot_r[s].line_blocked && (slot_r[s].line_pred == res_r.slot);
+    end
+  end
 
   // Wake parked requests
   rdc_port_wake u_wake (
@@ -473,10 +496,10 @@ module rdc_port
       .i_wait_kind  (slot_wait_kind),
       .i_wait_key   (slot_wait_key),
       .i_park_valid (res_park),
-      .i_park_slot  (i_res.slot),
+      .i_park_slot  (res_r.slot),
       .i_park_bank  (res_bank),
-      .i_park_kind  (i_res.wait_kind),
-      .i_park_key   (i_res.wait_key),
+      .i_park_kind  (res_r.wait_kind),
+      .i_park_key   (res_r.wait_key),
       .o_park_wake  (park_wake),
       .o_bank_parked(bank_parked),
       .o_slot_wake  (slot_wake)
@@ -498,8 +521,8 @@ module rdc_port
       .i_rst_n            (i_rst_n),
       .i_read_ready       (read_ready),
       .i_id_head          (id_head),
-      .i_id_succ_valid    (id_succ_valid),
-      .i_id_succ          (id_succ),
+      .i_id_pred          (id_pred_slot),
+      .i_occupied         (occupied),
       .i_slot_id          (slot_id),
       .i_slot_resp        (slot_resp),
       .i_slot_err         (slot_err),
@@ -507,10 +530,10 @@ module rdc_port
       .i_write_mid        (write_mid),
       .i_write_last       (write_last),
       .i_res_valid        (res_read),
-      .i_res_slot         (i_res.slot),
-      .i_res_resp         (i_res.resp),
-      .i_res_ruser        (i_res.ruser),
-      .i_res_data         (i_res_data),
+      .i_res_slot         (res_r.slot),
+      .i_res_resp         (res_r.resp),
+      .i_res_ruser        (res_r.ruser),
+      .i_res_data         (res_data_r),
       .o_read_retire      (read_retire),
       .o_read_retire_slot (read_retire_slot),
       .o_write_retire     (write_retire),
@@ -531,10 +554,7 @@ module rdc_port
   );
 
   // Decode the retired slots
-  assign read_succ_valid = slot_r[read_retire_slot].id_succ_valid;
-  assign read_succ = slot_r[read_retire_slot].id_succ;
   assign write_succ_valid = slot_r[write_retire_slot].id_succ_valid;
-  assign write_succ = slot_r[write_retire_slot].id_succ;
   assign write_last_line = slot_r[write_retire_slot].last;
   assign write_resp = slot_r[write_retire_slot].resp;
 
@@ -543,12 +563,19 @@ module rdc_port
   assign write_orphan_err = write_retire && !write_last_line && !write_succ_valid
                             && (write_resp != AXI_RESP_OKAY);
 
+  // Pass the ID head on; every slot behind a head compares its predecessor with the
+  // retiring slots
   always_comb begin
     retire_vec = slot_onehot(read_retire, read_retire_slot) |
         slot_onehot(write_retire, write_retire_slot);
-    head_vec = slot_onehot(read_retire && read_succ_valid, read_succ) |
-        slot_onehot(write_retire && write_succ_valid, write_succ);
-    inherit_vec = slot_onehot(write_retire && !write_last_line && write_succ_valid, write_succ);
+    for (int s = 0; s < SLOTS; s++) begin
+      read_pred_hit[s] = read_retire && occupied[s] && !slot_r[s].id_head
+                         && (slot_r[s].id_pred == read_retire_slot);
+      write_pred_hit[s] = write_retire && occupied[s] && !slot_r[s].id_head
+                          && (slot_r[s].id_pred == write_retire_slot);
+    end
+    head_vec = read_pred_hit | write_pred_hit;
+    inherit_vec = write_last_line ? '0 : write_pred_hit;
   end
 
   // Update the slot table
@@ -581,8 +608,8 @@ module rdc_port
         if (res_vec[s]) begin
           if (res_park) begin
             slot_nxt[s].state = park_wake ? SLOT_WAIT : SLOT_PARKED;
-            slot_nxt[s].wait_kind = i_res.wait_kind;
-            slot_nxt[s].wait_key = i_res.wait_key;
+            slot_nxt[s].wait_kind = res_r.wait_kind;
+            slot_nxt[s].wait_key = res_r.wait_key;
           end else begin
             slot_nxt[s].state = SLOT_DONE;
           end
@@ -593,7 +620,7 @@ module rdc_port
 
         // Gather errors into the line that reports B
         slot_nxt[s].resp = slot_r[s].resp
-                         | ((res_vec[s] && res_final) ? i_res.resp : AXI_RESP_OKAY)
+                         | ((res_vec[s] && res_final) ? res_r.resp : AXI_RESP_OKAY)
                          | (inherit_vec[s] ? write_resp : AXI_RESP_OKAY);
 
         // Retire and pass the ID head on
@@ -608,12 +635,9 @@ module rdc_port
         if (alloc && id_pred_live && (id_pred == SLOT_W'(s))) begin
           slot_nxt[s].id_tail = 1'b0;
           slot_nxt[s].id_succ_valid = 1'b1;
-          slot_nxt[s].id_succ = free_idx_r;
         end
         if (alloc && line_pred_live && (line_pred == SLOT_W'(s))) begin
           slot_nxt[s].line_tail = 1'b0;
-          slot_nxt[s].line_succ_valid = 1'b1;
-          slot_nxt[s].line_succ = free_idx_r;
         end
       end
     end
@@ -642,10 +666,10 @@ module rdc_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> !occupied[free_idx_r]);
   a_res_in_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_res_valid |-> slot_r[i_res.slot].state == SLOT_BANK);
+    res_valid_r |-> slot_r[res_r.slot].state == SLOT_BANK);
   a_res_kind_dir :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    res_final |-> ((i_res.kind == RES_WRITE) == slot_r[i_res.slot].write));
+    res_final |-> ((res_r.kind == RES_WRITE) == slot_r[res_r.slot].write));
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_req_grant & ~o_req_valid) == '0);
   a_one_grant :

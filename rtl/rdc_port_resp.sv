@@ -11,8 +11,8 @@ module rdc_port_resp
     // Slot table view
     input logic [SLOTS-1:0]               i_read_ready,
     input logic [SLOTS-1:0]               i_id_head,
-    input logic [SLOTS-1:0]               i_id_succ_valid,
-    input logic [SLOTS-1:0][  SLOT_W-1:0] i_id_succ,
+    input logic [SLOTS-1:0][  SLOT_W-1:0] i_id_pred,
+    input logic [SLOTS-1:0]               i_occupied,
     input logic [SLOTS-1:0][AXI_ID_W-1:0] i_slot_id,
     input logic [SLOTS-1:0][         1:0] i_slot_resp,
     input logic [SLOTS-1:0]               i_slot_err,
@@ -20,7 +20,7 @@ module rdc_port_resp
     input logic [SLOTS-1:0]               i_write_mid,
     input logic [SLOTS-1:0]               i_write_last,
 
-    // Read result of this cycle
+    // Registered read result
     input logic               i_res_valid,
     input logic [ SLOT_W-1:0] i_res_slot,
     input logic [        1:0] i_res_resp,
@@ -80,8 +80,7 @@ module rdc_port_resp
   logic    [     SLOTS-1:0] succ_vec_r;
   logic                     inflight_head;
   logic                     read_hold;
-  logic    [    SLOT_W-1:0] pick_succ;
-  logic                     pick_succ_valid;
+  logic    [     SLOTS-1:0] pick_succ_vec;
   logic    [     SLOTS-1:0] read_cand;
   logic    [     SLOTS-1:0] read_pick;
   logic    [    SLOT_W-1:0] read_pick_idx;
@@ -99,11 +98,15 @@ module rdc_port_resp
   logic                     rskid_valid_r;
   r_beat_t                  rskid_r;
   r_beat_t                  rbeat_in;
+  r_beat_t                  res_beat;
   logic                     r_out_free;
   logic                     r_accept;
   logic                     land;
   logic                     bypass;
+  logic                     direct;
   logic                     r_push;
+  logic                     r_load;
+  r_beat_t                  rout;
 
   // B output register and its skid register
   logic                     bvalid_r;
@@ -161,13 +164,12 @@ module rdc_port_resp
       .i_wdata({RESP_PAD_W'(0), i_res_ruser, i_res_data})
   );
 
-  // Take the successor of the picked slot
+  // Find the successor of the picked slot; each slot behind a head compares its
+  // predecessor with the pick
   always_comb begin
-    pick_succ = '0;
-    pick_succ_valid = 1'b0;
     for (int s = 0; s < SLOTS; s++) begin
-      pick_succ |= read_pick[s] ? i_id_succ[s] : '0;
-      pick_succ_valid |= read_pick[s] && i_id_succ_valid[s];
+      pick_succ_vec[s] = read_pick_valid && i_occupied[s] && !i_id_head[s]
+                         && (i_id_pred[s] == read_pick_idx);
     end
   end
 
@@ -186,7 +188,7 @@ module rdc_port_resp
       addr_valid_r     <= read_pick_valid;
       addr_r           <= read_pick_idx;
       addr_vec_r       <= read_pick;
-      addr_succ_vec_r  <= pick_succ_valid ? (SLOTS'(1) << pick_succ) : '0;
+      addr_succ_vec_r  <= pick_succ_vec;
       addr_follows_r   <= |(read_pick & addr_succ_vec_r);
       inflight_valid_r <= addr_valid_r;
       inflight_r       <= addr_r;
@@ -196,16 +198,25 @@ module rdc_port_resp
   end
 
   // Land the buffered beat, or bypass a fresh result of an ID head. Both go to the output
-  // register while the skid register is empty, so RREADY only moves registers.
+  // register while the skid register is empty, so RREADY only moves registers. A bypass
+  // that finds R empty is shown on R in the same cycle from the result register, which
+  // keeps the hit latency with the result registered at the port.
   assign r_accept = !rskid_valid_r;
   assign land = (|(inflight_vec_r & i_read_ready & i_id_head)) && r_accept;
   assign bypass = i_res_valid && i_id_head[i_res_slot] && r_accept && !land;
+  assign direct = bypass && !rvalid_r;
   assign r_push = land || bypass;
+  assign r_load = r_push && !(direct && i_axi_rready);
 
   assign o_read_retire = r_push;
   assign o_read_retire_slot = land ? inflight_r : i_res_slot;
 
   always_comb begin
+    res_beat.id    = i_slot_id[i_res_slot];
+    res_beat.data  = i_res_data;
+    res_beat.resp  = i_res_resp;
+    res_beat.last  = i_slot_last[i_res_slot];
+    res_beat.ruser = i_res_ruser;
     if (land) begin
       rbeat_in.id    = i_slot_id[inflight_r];
       rbeat_in.data  = buf_rdata;
@@ -213,11 +224,7 @@ module rdc_port_resp
       rbeat_in.last  = i_slot_last[inflight_r];
       rbeat_in.ruser = i_slot_err[inflight_r] ? '0 : buf_ruser;
     end else begin
-      rbeat_in.id    = i_slot_id[i_res_slot];
-      rbeat_in.data  = i_res_data;
-      rbeat_in.resp  = i_res_resp;
-      rbeat_in.last  = i_slot_last[i_res_slot];
-      rbeat_in.ruser = i_res_ruser;
+      rbeat_in = res_beat;
     end
   end
 
@@ -230,7 +237,7 @@ module rdc_port_resp
       rskid_valid_r <= 1'b0;
     end else begin
       if (r_out_free) begin
-        rvalid_r <= rskid_valid_r || r_push;
+        rvalid_r <= rskid_valid_r || r_load;
       end
       if (rskid_valid_r) begin
         rskid_valid_r <= !r_out_free;
@@ -250,14 +257,16 @@ module rdc_port_resp
     end
   end
 
-  assign o_axi_rvalid     = rvalid_r;
-  assign o_axi_rid        = rbeat_r.id;
-  assign o_axi_rdata      = rbeat_r.data;
-  assign o_axi_rresp      = rbeat_r.resp;
-  assign o_axi_rlast      = rbeat_r.last;
-  assign o_axi_ruser      = rbeat_r.ruser;
-  assign o_rbeat_valid    = rvalid_r && i_axi_rready && rbeat_r.ruser[RUSER_W-1];
-  assign o_rbeat_id       = rbeat_r.ruser[SPEC_ID_W-1:0];
+  // Show the output register, or the direct beat while it is empty
+  assign rout             = rvalid_r ? rbeat_r : res_beat;
+  assign o_axi_rvalid     = rvalid_r || direct;
+  assign o_axi_rid        = rout.id;
+  assign o_axi_rdata      = rout.data;
+  assign o_axi_rresp      = rout.resp;
+  assign o_axi_rlast      = rout.last;
+  assign o_axi_ruser      = rout.ruser;
+  assign o_rbeat_valid    = o_axi_rvalid && i_axi_rready && rout.ruser[RUSER_W-1];
+  assign o_rbeat_id       = rout.ruser[SPEC_ID_W-1:0];
 
   // Retire one write line per cycle; the last line of a burst needs room for its B
   assign b_accept         = !bskid_valid_r;
@@ -318,7 +327,7 @@ module rdc_port_resp
   a_r_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) r_held |=> o_axi_rvalid);
   a_r_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_held |=> $stable(rbeat_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_held |=> $stable(rout));
   a_b_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_held |=> o_axi_bvalid);
   a_b_stable :

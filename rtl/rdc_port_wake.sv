@@ -15,7 +15,7 @@ module rdc_port_wake
     input wait_e [SLOTS-1:0]             i_wait_kind,
     input logic  [SLOTS-1:0][MSHR_W-1:0] i_wait_key,
 
-    // Park result of this cycle
+    // Registered park result
     input  logic               i_park_valid,
     input  logic  [SLOT_W-1:0] i_park_slot,
     input  logic  [BANK_W-1:0] i_park_bank,
@@ -30,7 +30,7 @@ module rdc_port_wake
     output logic [NUM_BANKS-1:0] o_bank_parked
 );
 
-  localparam int WAKE_HISTORY = 3;
+  localparam int WAKE_HISTORY = 4;
   localparam int QUIET_LIMIT = 15;
   localparam int QUIET_W = $clog2(QUIET_LIMIT + 1);
   localparam int COUNT_W = $clog2(SLOTS + 1);
@@ -154,11 +154,12 @@ module rdc_port_wake
     end
   end
 
-  // A park is decided in C3 from state seen in C2, so a wake in C2 to C5 of the request
-  // must still count: check three cycles of history. A freed MSHR that no queued request
-  // took wakes one request that parks for want of an MSHR, the oldest freed first.
+  // A park is decided in C3 from state seen in C2 and reaches the slot table in C6, so a
+  // wake in C2 to C5 of the request must still count: check four cycles of history. A
+  // wake in C6 finds the slot parked in C7. A freed MSHR that no queued request took
+  // wakes one request that parks for want of an MSHR, the oldest freed first.
   always_comb begin
-    park_window = i_wake[i_park_bank];
+    park_window = '0;
     for (int h = 0; h < WAKE_HISTORY; h++) begin
       park_window = park_window | wake_hist_r[h][i_park_bank];
     end
