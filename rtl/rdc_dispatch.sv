@@ -49,34 +49,36 @@ module rdc_dispatch
   localparam int DLV_WAIT_LIMIT = 8;
   localparam int DLV_WAIT_W = $clog2(DLV_WAIT_LIMIT + 1);
 
-  logic   [   BANK_W-1:0]                                diag_r;
-  logic   [NUM_PORTS-1:0][ NUM_BANKS-1:0]                match_req;
-  logic   [NUM_PORTS-1:0][ NUM_BANKS-1:0]                grant;
-  logic   [NUM_BANKS-1:0]                                bank_taken;
-  logic   [NUM_BANKS-1:0][ NUM_PORTS-1:0][NUM_BANKS-1:0] wave_grant;
-  logic   [NUM_BANKS-1:0][ NUM_PORTS-1:0]                wave_port_used;
-  logic   [NUM_BANKS-1:0][ NUM_BANKS-1:0]                wave_bank_used;
-  logic   [   BANK_W-1:0]                                cell_bank;
-  logic   [NUM_PORTS-1:0]                                hole;
-  logic   [NUM_BANKS-1:0][    PORT_W-1:0]                wdata_sel_r;
-  logic   [NUM_BANKS-1:0]                                wdata_due_r;
+  logic      [   BANK_W-1:0]                                diag_r;
+  logic      [NUM_PORTS-1:0][ NUM_BANKS-1:0]                match_req;
+  logic      [NUM_PORTS-1:0][ NUM_BANKS-1:0]                grant;
+  logic      [NUM_BANKS-1:0]                                bank_taken;
+  logic      [NUM_BANKS-1:0][ NUM_PORTS-1:0][NUM_BANKS-1:0] wave_grant;
+  logic      [NUM_BANKS-1:0][ NUM_PORTS-1:0]                wave_port_used;
+  logic      [NUM_BANKS-1:0][ NUM_BANKS-1:0]                wave_bank_used;
+  logic      [   BANK_W-1:0]                                cell_bank;
+  logic      [NUM_PORTS-1:0]                                hole;
+  logic      [NUM_BANKS-1:0][    PORT_W-1:0]                wdata_sel_r;
+  logic      [NUM_BANKS-1:0]                                wdata_due_r;
 
   // Result crossbar
-  logic   [NUM_PORTS-1:0][ NUM_BANKS-1:0]                pipe_hit;
-  logic   [NUM_PORTS-1:0]                                pipe_valid;
-  logic   [NUM_PORTS-1:0][    BANK_W-1:0]                pipe_bank;
-  logic   [NUM_PORTS-1:0][ NUM_BANKS-1:0]                dlv_req;
-  logic   [NUM_PORTS-1:0][ NUM_BANKS-1:0]                dlv_arb_req;
-  logic   [NUM_PORTS-1:0][ NUM_BANKS-1:0]                dlv_grant;
-  logic   [NUM_PORTS-1:0][    BANK_W-1:0]                dlv_bank;
-  logic   [NUM_PORTS-1:0]                                dlv_valid;
-  logic   [NUM_PORTS-1:0][DLV_WAIT_W-1:0]                dlv_wait_r;
-  logic   [NUM_PORTS-1:0]                                hole_last_r;
-  logic   [NUM_BANKS-1:0]                                dlv_held;
-  epoch_t [NUM_BANKS-1:0]                                dlv_epoch;
-  logic   [NUM_BANKS-1:0]                                dlv_go_now;
-  logic   [NUM_BANKS-1:0]                                dlv_final_r;
-  logic   [NUM_BANKS-1:0]                                dlv_spec;
+  logic      [NUM_PORTS-1:0][ NUM_BANKS-1:0]                pipe_hit;
+  logic      [NUM_PORTS-1:0]                                pipe_valid;
+  port_res_t [NUM_BANKS-1:0]                                pipe_form;
+  port_res_t [NUM_BANKS-1:0]                                dlv_form;
+  logic      [NUM_PORTS-1:0][ NUM_BANKS-1:0]                dlv_req;
+  logic      [NUM_PORTS-1:0][ NUM_BANKS-1:0]                dlv_arb_req;
+  logic      [NUM_PORTS-1:0][ NUM_BANKS-1:0]                dlv_grant;
+  logic      [NUM_PORTS-1:0][    BANK_W-1:0]                dlv_bank;
+  logic      [NUM_PORTS-1:0]                                dlv_any;
+  logic      [NUM_PORTS-1:0]                                dlv_valid;
+  logic      [NUM_PORTS-1:0][DLV_WAIT_W-1:0]                dlv_wait_r;
+  logic      [NUM_PORTS-1:0]                                hole_last_r;
+  logic      [NUM_BANKS-1:0]                                dlv_held;
+  epoch_t    [NUM_BANKS-1:0]                                dlv_epoch;
+  logic      [NUM_BANKS-1:0]                                dlv_go_now;
+  logic      [NUM_BANKS-1:0]                                dlv_final_r;
+  logic      [NUM_BANKS-1:0]                                dlv_spec;
 
   // Bank of a port's cell on a step of the wavefront, as an unsigned index
   function automatic logic [BANK_W-1:0] wave_bank(input int port, input int first, input int step);
@@ -188,15 +190,12 @@ module rdc_dispatch
   // Give pipeline results priority and pick one delivery per port otherwise
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      pipe_bank[p] = '0;
       for (int b = 0; b < NUM_BANKS; b++) begin
         pipe_hit[p][b] = i_bank_res_valid[b] && (i_bank_res[b].port == PORT_W'(p));
         dlv_req[p][b] = i_dlv_valid[b] && (i_dlv[b].port == PORT_W'(p)) && (!dlv_spec[b] || i_spec_avail[p]);
-        if (pipe_hit[p][b]) begin
-          pipe_bank[p] = BANK_W'(b);
-        end
       end
       pipe_valid[p]  = |pipe_hit[p];
+      dlv_any[p]     = |dlv_req[p];
       dlv_arb_req[p] = pipe_valid[p] ? '0 : dlv_req[p];
     end
   end
@@ -214,33 +213,51 @@ module rdc_dispatch
     );
   end
 
+  // Put every bank result and delivery in the form of a port result
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      pipe_form[b] = '0;
+      pipe_form[b].slot = i_bank_res[b].slot;
+      pipe_form[b].kind = i_bank_res[b].kind;
+      pipe_form[b].resp = i_bank_res[b].resp;
+      pipe_form[b].wait_kind = i_bank_res[b].wait_kind;
+      pipe_form[b].wait_key = i_bank_res[b].wait_key;
+      dlv_form[b] = '0;
+      dlv_form[b].slot = i_dlv[b].slot;
+      dlv_form[b].kind = i_dlv[b].kind;
+      dlv_form[b].resp = i_dlv[b].resp;
+      dlv_form[b].wait_kind = WAIT_NOW;
+    end
+  end
+
+  // Select with the one-hot pipeline hits and delivery grants, which are disjoint, so
+  // that every result and data bit passes one AND-OR level
   always_comb begin
     o_dlv_ready = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       dlv_valid[p] = |dlv_grant[p];
       o_dlv_ready |= dlv_grant[p];
 
-      o_port_res_valid[p] = pipe_valid[p] || dlv_valid[p];
+      o_port_res_valid[p] = pipe_valid[p] || dlv_any[p];
       o_port_res[p] = '0;
-      if (pipe_valid[p]) begin
-        o_port_res[p].slot = i_bank_res[pipe_bank[p]].slot;
-        o_port_res[p].kind = i_bank_res[pipe_bank[p]].kind;
-        o_port_res[p].resp = i_bank_res[pipe_bank[p]].resp;
-        o_port_res[p].wait_kind = i_bank_res[pipe_bank[p]].wait_kind;
-        o_port_res[p].wait_key = i_bank_res[pipe_bank[p]].wait_key;
-        o_port_res_data[p] = i_bank_res_data[pipe_bank[p]];
-      end else begin
-        o_port_res[p].slot = i_dlv[dlv_bank[p]].slot;
-        o_port_res[p].kind = i_dlv[dlv_bank[p]].kind;
-        o_port_res[p].resp = i_dlv[dlv_bank[p]].resp;
-        o_port_res[p].ruser = dlv_spec[dlv_bank[p]] ? {1'b1, i_spec_id[p]} : '0;
-        o_port_res[p].wait_kind = WAIT_NOW;
-        o_port_res_data[p] = i_dlv_data[dlv_bank[p]];
+      o_port_res_data[p] = '0;
+      o_spec_alloc_valid[p] = 1'b0;
+      o_spec_alloc_mshr[p] = '0;
+      o_spec_alloc_epoch[p] = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (pipe_hit[p][b]) begin
+          o_port_res[p] = o_port_res[p] | pipe_form[b];
+          o_port_res_data[p] = o_port_res_data[p] | i_bank_res_data[b];
+        end
+        if (dlv_grant[p][b]) begin
+          o_port_res[p] = o_port_res[p] | dlv_form[b];
+          o_port_res[p].ruser = o_port_res[p].ruser | (dlv_spec[b] ? {1'b1, i_spec_id[p]} : '0);
+          o_port_res_data[p] = o_port_res_data[p] | i_dlv_data[b];
+          o_spec_alloc_valid[p] = o_spec_alloc_valid[p] | dlv_spec[b];
+          o_spec_alloc_mshr[p] = o_spec_alloc_mshr[p] | {BANK_W'(b), i_dlv[b].mshr};
+          o_spec_alloc_epoch[p] = o_spec_alloc_epoch[p] | i_dlv[b].epoch;
+        end
       end
-
-      o_spec_alloc_valid[p] = dlv_valid[p] && dlv_spec[dlv_bank[p]];
-      o_spec_alloc_mshr[p]  = {dlv_bank[p], i_dlv[dlv_bank[p]].mshr};
-      o_spec_alloc_epoch[p] = i_dlv[dlv_bank[p]].epoch;
     end
   end
 
@@ -281,6 +298,12 @@ module rdc_dispatch
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
+    a_result_select_disjoint :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (pipe_hit[p] == '0) || (dlv_grant[p] == '0));
+    a_delivery_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) dlv_valid[p] |-> dlv_grant[p][dlv_bank[p]]);
+    a_delivery_granted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (dlv_any[p] && !pipe_valid[p]) == dlv_valid[p]);
     a_port_one_bank :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant[p]));
     a_grant_valid :

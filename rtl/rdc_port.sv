@@ -168,11 +168,13 @@ module rdc_port
   logic      [      SLOTS-1:0]                 grant_vec;
 
   // Write data
+  logic                                        init_done_r;
   logic                                        w_done;
   logic      [      SLOTS-1:0]                 w_vec;
   logic      [     SLOT_W-1:0]                 w_slot;
   logic                                        wbuf_re;
   logic      [     SLOT_W-1:0]                 wbuf_raddr;
+  logic                                        wbuf_taken;
 
   // Results and wakes
   logic                                        res_valid_r;
@@ -264,6 +266,15 @@ module rdc_port
     end
   end
 
+  // Register the end of the tag initialization before it reaches the AXI readies
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_r <= 1'b0;
+    end else begin
+      init_done_r <= i_init_done;
+    end
+  end
+
   // Split bursts into line requests
   rdc_port_split #(
       .AXI_ID_W  (AXI_ID_W),
@@ -271,7 +282,7 @@ module rdc_port
   ) u_split (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_init_done      (i_init_done),
+      .i_init_done      (init_done_r),
       .i_axi_arvalid    (i_axi_arvalid),
       .o_axi_arready    (o_axi_arready),
       .i_axi_arid       (i_axi_arid),
@@ -387,17 +398,21 @@ module rdc_port
     );
   end
 
+  // Read the write data buffer whenever a write head is offered, so that its enable
+  // comes from registers; the grant only selects the address and marks the data valid
   always_comb begin
     take_vec = '0;
     grant_vec = '0;
     wbuf_re = 1'b0;
     wbuf_raddr = '0;
+    wbuf_taken = 1'b0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       take_vec |= take[b];
       grant_vec |= slot_onehot(head_valid[b] && i_req_grant[b], head[b].slot);
-      if (head_valid[b] && i_req_grant[b] && head[b].write) begin
-        wbuf_re = 1'b1;
-        wbuf_raddr = head[b].slot;
+      wbuf_re |= head_valid[b] && head[b].write;
+      if (i_req_grant[b] && head[b].write) begin
+        wbuf_raddr |= head[b].slot;
+        wbuf_taken |= head_valid[b];
       end
       req_offer[b] = head_valid[b] || bypass_req[b];
       o_req[b] = head_valid[b] ? head[b] : new_req;
@@ -436,7 +451,7 @@ module rdc_port
   rdc_port_wdata u_wdata (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_init_done  (i_init_done),
+      .i_init_done  (init_done_r),
       .i_alloc      (alloc && beat_write),
       .i_alloc_slot (free_idx_r),
       .i_axi_wvalid (i_axi_wvalid),
@@ -448,6 +463,7 @@ module rdc_port
       .o_w_slot     (w_slot),
       .i_read       (wbuf_re),
       .i_read_slot  (wbuf_raddr),
+      .i_read_taken (wbuf_taken),
       .o_wdata_valid(o_wdata_valid),
       .o_wdata      (o_wdata)
   );

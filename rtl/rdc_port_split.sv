@@ -105,14 +105,30 @@ module rdc_port_split
   logic  [LINE_ADDR_W-1:0] line_next;
   logic  [LINE_ADDR_W-1:0] wrap_mask_full;
 
-  // Predecessor search
-  logic  [LINE_ADDR_W-1:0] cam_line;
-  logic  [ LINE_KEY_W-1:0] cam_key;
-  logic  [      SLOTS-1:0] line_hit;
-  logic  [      SLOTS-1:0] id_hit;
+  // Predecessor search, one for each source of the next line
+  logic  [LINE_ADDR_W-1:0] ar_line;
+  logic  [LINE_ADDR_W-1:0] aw_line;
+  logic  [LINE_ADDR_W-1:0] own_line;
+  logic  [ LINE_KEY_W-1:0] beat_key;
+  logic  [ LINE_KEY_W-1:0] ar_key;
+  logic  [ LINE_KEY_W-1:0] aw_key;
+  logic  [ LINE_KEY_W-1:0] own_key;
+  logic  [      SLOTS-1:0] line_cand;
+  logic  [      SLOTS-1:0] ar_line_hit;
+  logic  [      SLOTS-1:0] aw_line_hit;
+  logic  [      SLOTS-1:0] own_line_hit;
+  logic  [      SLOTS-1:0] ar_id_hit;
+  logic  [      SLOTS-1:0] aw_id_hit;
+  logic                    ar_line_alloc;
+  logic                    aw_line_alloc;
+  logic                    own_line_alloc;
+  logic                    ar_id_alloc;
+  logic                    aw_id_alloc;
+  logic                    line_found;
   logic                    line_hit_alloc;
-  logic                    id_hit_alloc;
   logic  [     SLOT_W-1:0] line_hit_idx;
+  logic                    id_found;
+  logic                    id_hit_alloc;
   logic  [     SLOT_W-1:0] id_hit_idx;
 
   // Fold the line into the key of the same-line search. Lines that share a key are
@@ -155,28 +171,65 @@ module rdc_port_split
   assign line_incr = beat_r.line + 1'b1;
   assign line_next = beat_r.wrap ? ((beat_r.line & ~wrap_mask_full) | (line_incr & wrap_mask_full)) : line_incr;
 
-  // Find the youngest unfinished request to the same line and the ID tail
-  always_comb begin
-    if (ar_fire || aw_fire) begin
-      cam_line = in_line;
-    end else if (alloc) begin
-      cam_line = line_next;
-    end else begin
-      cam_line = beat_r.line;
+  // Encode the single hit of a search
+  function automatic logic [SLOT_W-1:0] hit_index(input logic [SLOTS-1:0] hit);
+    logic [SLOT_W-1:0] idx;
+    idx = '0;
+    for (int h = 0; h < SLOTS; h++) begin
+      idx |= hit[h] ? SLOT_W'(h) : '0;
     end
-  end
-  assign cam_key = line_key(cam_line);
-  assign line_hit_alloc = alloc && !beat_r.err && (line_key(beat_r.line) == cam_key);
-  assign id_hit_alloc = alloc && (beat_r.write == in_write) && (beat_r.id == in_id);
+    return idx;
+  endfunction
+
+  // Find the youngest unfinished request to the same line and the ID tail. AR, AW and
+  // the next line of the burst are each searched in full, and the address handshake
+  // only picks the outcome, so that AXI inputs reach no more than the compare.
+  assign ar_line = i_axi_araddr[ADDR_W-1:LINE_OFFSET_W];
+  assign aw_line = i_axi_awaddr[ADDR_W-1:LINE_OFFSET_W];
+  assign own_line = alloc ? line_next : beat_r.line;
+  assign beat_key = line_key(beat_r.line);
+  assign ar_key = line_key(ar_line);
+  assign aw_key = line_key(aw_line);
+  assign own_key = line_key(own_line);
+  assign ar_line_alloc = alloc && !beat_r.err && (beat_key == ar_key);
+  assign aw_line_alloc = alloc && !beat_r.err && (beat_key == aw_key);
+  assign own_line_alloc = alloc && !beat_r.err && (beat_key == own_key);
+  assign ar_id_alloc = alloc && !beat_r.write && (beat_r.id == i_axi_arid);
+  assign aw_id_alloc = alloc && beat_r.write && (beat_r.id == i_axi_awid);
 
   always_comb begin
-    line_hit_idx = '0;
-    id_hit_idx   = '0;
     for (int s = 0; s < SLOTS; s++) begin
-      line_hit[s] = i_unfinished[s] && i_line_tail[s] && (i_line_key[s] == cam_key);
-      id_hit[s]   = i_occupied[s] && i_id_tail[s] && (i_write[s] == in_write) && (i_id[s] == in_id);
-      line_hit_idx |= line_hit[s] ? SLOT_W'(s) : '0;
-      id_hit_idx |= id_hit[s] ? SLOT_W'(s) : '0;
+      line_cand[s] = i_unfinished[s] && i_line_tail[s];
+      ar_line_hit[s] = line_cand[s] && (i_line_key[s] == ar_key);
+      aw_line_hit[s] = line_cand[s] && (i_line_key[s] == aw_key);
+      own_line_hit[s] = line_cand[s] && (i_line_key[s] == own_key);
+      ar_id_hit[s] = i_occupied[s] && i_id_tail[s] && !i_write[s] && (i_id[s] == i_axi_arid);
+      aw_id_hit[s] = i_occupied[s] && i_id_tail[s] && i_write[s] && (i_id[s] == i_axi_awid);
+    end
+  end
+
+  always_comb begin
+    if (aw_fire) begin
+      line_found = |aw_line_hit;
+      line_hit_alloc = aw_line_alloc;
+      line_hit_idx = hit_index(aw_line_hit);
+    end else if (ar_fire) begin
+      line_found = |ar_line_hit;
+      line_hit_alloc = ar_line_alloc;
+      line_hit_idx = hit_index(ar_line_hit);
+    end else begin
+      line_found = |own_line_hit;
+      line_hit_alloc = own_line_alloc;
+      line_hit_idx = hit_index(own_line_hit);
+    end
+    if (take_write) begin
+      id_found = |aw_id_hit;
+      id_hit_alloc = aw_id_alloc;
+      id_hit_idx = hit_index(aw_id_hit);
+    end else begin
+      id_found = |ar_id_hit;
+      id_hit_alloc = ar_id_alloc;
+      id_hit_idx = hit_index(ar_id_hit);
     end
   end
 
@@ -194,7 +247,7 @@ module rdc_port_split
       beat_nxt.wrap = in_burst == AXI_BURST_WRAP;
       beat_nxt.wrap_mask = in_len[WRAP_W-1:0];
       beat_nxt.err_acc = 1'b0;
-      beat_nxt.id_pred_valid = id_hit_alloc || (|id_hit);
+      beat_nxt.id_pred_valid = id_hit_alloc || id_found;
       beat_nxt.id_pred = id_hit_alloc ? i_free_idx : id_hit_idx;
     end else if (alloc) begin
       beat_valid_nxt = !beat_last;
@@ -203,7 +256,7 @@ module rdc_port_split
       beat_nxt.id_pred_valid = 1'b1;
       beat_nxt.id_pred = i_free_idx;
     end
-    beat_nxt.line_pred_valid = line_hit_alloc || (|line_hit);
+    beat_nxt.line_pred_valid = line_hit_alloc || line_found;
     beat_nxt.line_pred = line_hit_alloc ? i_free_idx : line_hit_idx;
     if (i_orphan_err) begin
       beat_nxt.err_acc = 1'b1;
@@ -246,9 +299,15 @@ module rdc_port_split
   a_one_address :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ar_fire && aw_fire));
   a_line_cam_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(line_hit));
-  a_id_cam_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(id_hit));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(own_line_hit));
+  a_ar_line_cam_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_arvalid |-> $onehot0(ar_line_hit));
+  a_aw_line_cam_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_awvalid |-> $onehot0(aw_line_hit));
+  a_ar_id_cam_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_arvalid |-> $onehot0(ar_id_hit));
+  a_aw_id_cam_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_awvalid |-> $onehot0(aw_id_hit));
   a_split_burst_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc && !beat_last |=> beat_valid_r);
 `endif

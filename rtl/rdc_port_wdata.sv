@@ -22,9 +22,10 @@ module rdc_port_wdata
     output logic [ SLOTS-1:0] o_w_vec,
     output logic [SLOT_W-1:0] o_w_slot,
 
-    // Read for a granted write, data in the next cycle
+    // Buffer read while a write is offered, and its grant; data in the next cycle
     input  logic                i_read,
     input  logic   [SLOT_W-1:0] i_read_slot,
+    input  logic                i_read_taken,
     output logic                o_wdata_valid,
     output wdata_t              o_wdata
 );
@@ -135,7 +136,7 @@ module rdc_port_wdata
     if (!i_rst_n) begin
       wdata_valid_r <= 1'b0;
     end else begin
-      wdata_valid_r <= i_read;
+      wdata_valid_r <= i_read_taken;
     end
   end
 
@@ -163,7 +164,9 @@ module rdc_port_wdata
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !fifo_empty |-> cur_valid);
   a_write_after_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_read && w_fire |-> i_read_slot != cur_slot);
+    i_read_taken && w_fire |-> i_read_slot != cur_slot);
+  a_taken_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_read_taken |-> i_read);
 `endif
 
 endmodule
