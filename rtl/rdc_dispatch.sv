@@ -217,12 +217,14 @@ module rdc_dispatch
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       pipe_form[b] = '0;
+      pipe_form[b].bank = BANK_W'(b);
       pipe_form[b].slot = i_bank_res[b].slot;
       pipe_form[b].kind = i_bank_res[b].kind;
       pipe_form[b].resp = i_bank_res[b].resp;
       pipe_form[b].wait_kind = i_bank_res[b].wait_kind;
       pipe_form[b].wait_key = i_bank_res[b].wait_key;
       dlv_form[b] = '0;
+      dlv_form[b].bank = BANK_W'(b);
       dlv_form[b].slot = i_dlv[b].slot;
       dlv_form[b].kind = i_dlv[b].kind;
       dlv_form[b].resp = i_dlv[b].resp;

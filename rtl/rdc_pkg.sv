@@ -208,8 +208,9 @@ package rdc_pkg;
     epoch_t            epoch;
   } dlv_t;
 
-  // Response written into a port slot
+  // Response written into a port slot, with the bank that sent it
   typedef struct packed {
+    logic [BANK_W-1:0]  bank;
     logic [SLOT_W-1:0]  slot;
     res_kind_e          kind;
     axi_resp_e          resp;

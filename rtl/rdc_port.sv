@@ -198,8 +198,9 @@ module rdc_port
   logic      [      SLOTS-1:0]                 slot_last;
   logic      [      SLOTS-1:0]                 write_mid;
   logic      [      SLOTS-1:0]                 write_last;
-  logic                                        read_retire;
-  logic      [     SLOT_W-1:0]                 read_retire_slot;
+  logic                                        read_land;
+  logic      [     SLOT_W-1:0]                 read_land_slot;
+  logic                                        read_bypass;
   logic                                        write_retire;
   logic      [     SLOT_W-1:0]                 write_retire_slot;
   logic      [      SLOTS-1:0]                 retire_vec;
@@ -492,7 +493,7 @@ module rdc_port
   assign res_park  = res_valid_r && (res_r.kind == RES_PARK);
   assign res_read  = res_valid_r && (res_r.kind == RES_READ);
   assign res_vec   = slot_onehot(res_valid_r, res_r.slot);
-  assign res_bank  = slot_r[res_r.slot].bank;
+  assign res_bank  = res_r.bank;
 
   // Unblock the same-line successor; every blocked slot compares its predecessor with
   // the finishing slot
@@ -550,8 +551,9 @@ module rdc_port
       .i_res_resp         (res_r.resp),
       .i_res_ruser        (res_r.ruser),
       .i_res_data         (res_data_r),
-      .o_read_retire      (read_retire),
-      .o_read_retire_slot (read_retire_slot),
+      .o_read_land        (read_land),
+      .o_read_land_slot   (read_land_slot),
+      .o_read_bypass      (read_bypass),
       .o_write_retire     (write_retire),
       .o_write_retire_slot(write_retire_slot),
       .o_axi_rvalid       (o_axi_rvalid),
@@ -582,11 +584,12 @@ module rdc_port
   // Pass the ID head on; every slot behind a head compares its predecessor with the
   // retiring slots
   always_comb begin
-    retire_vec = slot_onehot(read_retire, read_retire_slot) |
+    retire_vec = slot_onehot(read_land, read_land_slot) | (read_bypass ? res_vec : '0) |
         slot_onehot(write_retire, write_retire_slot);
     for (int s = 0; s < SLOTS; s++) begin
-      read_pred_hit[s] = read_retire && occupied[s] && !slot_r[s].id_head
-                         && (slot_r[s].id_pred == read_retire_slot);
+      read_pred_hit[s] = occupied[s] && !slot_r[s].id_head
+                         && ((read_land && (slot_r[s].id_pred == read_land_slot))
+                             || (read_bypass && (slot_r[s].id_pred == res_r.slot)));
       write_pred_hit[s] = write_retire && occupied[s] && !slot_r[s].id_head
                           && (slot_r[s].id_pred == write_retire_slot);
     end
@@ -683,6 +686,9 @@ module rdc_port
   a_res_in_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     res_valid_r |-> slot_r[res_r.slot].state == SLOT_BANK);
+  a_res_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    res_valid_r |-> res_r.bank == slot_r[res_r.slot].bank);
   a_res_kind_dir :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     res_final |-> ((res_r.kind == RES_WRITE) == slot_r[res_r.slot].write));

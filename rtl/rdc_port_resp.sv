@@ -28,8 +28,9 @@ module rdc_port_resp
     input logic [ DATA_W-1:0] i_res_data,
 
     // Retired slots
-    output logic              o_read_retire,
-    output logic [SLOT_W-1:0] o_read_retire_slot,
+    output logic              o_read_land,
+    output logic [SLOT_W-1:0] o_read_land_slot,
+    output logic              o_read_bypass,
     output logic              o_write_retire,
     output logic [SLOT_W-1:0] o_write_retire_slot,
 
@@ -208,8 +209,9 @@ module rdc_port_resp
   assign r_push = land || bypass;
   assign r_load = r_push && !(direct && i_axi_rready);
 
-  assign o_read_retire = r_push;
-  assign o_read_retire_slot = land ? inflight_r : i_res_slot;
+  assign o_read_land = land;
+  assign o_read_land_slot = inflight_r;
+  assign o_read_bypass = bypass;
 
   always_comb begin
     res_beat.id    = i_slot_id[i_res_slot];
@@ -344,7 +346,10 @@ module rdc_port_resp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(write_pick));
   a_no_double_retire :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_read_retire && o_write_retire |-> o_read_retire_slot != o_write_retire_slot);
+    o_read_land && o_write_retire |-> o_read_land_slot != o_write_retire_slot);
+  a_no_double_retire_bypass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_read_bypass && o_write_retire |-> i_res_slot != o_write_retire_slot);
   a_r_skid_only_when_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rskid_valid_r |-> rvalid_r);
   a_b_skid_only_when_held :
