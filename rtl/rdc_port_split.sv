@@ -71,6 +71,7 @@ module rdc_port_split
     logic                   err;
     logic [AXI_ID_W-1:0]    id;
     logic [LINE_ADDR_W-1:0] line;
+    logic [LINE_ADDR_W-1:0] next_line;
     logic [LEN_W-1:0]       left;
     logic                   wrap;
     logic [WRAP_W-1:0]      wrap_mask;
@@ -101,9 +102,6 @@ module rdc_port_split
   logic  [            2:0] in_size;
   logic  [            1:0] in_burst;
   logic                    in_legal;
-  logic  [LINE_ADDR_W-1:0] line_incr;
-  logic  [LINE_ADDR_W-1:0] line_next;
-  logic  [LINE_ADDR_W-1:0] wrap_mask_full;
 
   // Predecessor search, one for each source of the next line
   logic  [LINE_ADDR_W-1:0] ar_line;
@@ -166,10 +164,16 @@ module rdc_port_split
     end
   end
 
-  // Step to the next line of the burst
-  assign wrap_mask_full = LINE_ADDR_W'(beat_r.wrap_mask);
-  assign line_incr = beat_r.line + 1'b1;
-  assign line_next = beat_r.wrap ? ((beat_r.line & ~wrap_mask_full) | (line_incr & wrap_mask_full)) : line_incr;
+  // Step to the next line of the burst. The split register keeps the line after its own,
+  // so that the same-line search of the next line does not wait for the add.
+  function automatic logic [LINE_ADDR_W-1:0] line_step(
+      input logic [LINE_ADDR_W-1:0] line, input logic wrap, input logic [WRAP_W-1:0] wrap_mask);
+    logic [LINE_ADDR_W-1:0] incr;
+    logic [LINE_ADDR_W-1:0] mask;
+    incr = line + 1'b1;
+    mask = LINE_ADDR_W'(wrap_mask);
+    return wrap ? ((line & ~mask) | (incr & mask)) : incr;
+  endfunction
 
   // Encode the single hit of a search
   function automatic logic [SLOT_W-1:0] hit_index(input logic [SLOTS-1:0] hit);
@@ -186,7 +190,7 @@ module rdc_port_split
   // only picks the outcome, so that AXI inputs reach no more than the compare.
   assign ar_line = i_axi_araddr[ADDR_W-1:LINE_OFFSET_W];
   assign aw_line = i_axi_awaddr[ADDR_W-1:LINE_OFFSET_W];
-  assign own_line = alloc ? line_next : beat_r.line;
+  assign own_line = alloc ? beat_r.next_line : beat_r.line;
   assign beat_key = line_key(beat_r.line);
   assign ar_key = line_key(ar_line);
   assign aw_key = line_key(aw_line);
@@ -243,6 +247,7 @@ module rdc_port_split
       beat_nxt.err = !in_legal;
       beat_nxt.id = in_id;
       beat_nxt.line = in_line;
+      beat_nxt.next_line = line_step(in_line, in_burst == AXI_BURST_WRAP, in_len[WRAP_W-1:0]);
       beat_nxt.left = in_len;
       beat_nxt.wrap = in_burst == AXI_BURST_WRAP;
       beat_nxt.wrap_mask = in_len[WRAP_W-1:0];
@@ -251,7 +256,8 @@ module rdc_port_split
       beat_nxt.id_pred = id_hit_alloc ? i_free_idx : id_hit_idx;
     end else if (alloc) begin
       beat_valid_nxt = !beat_last;
-      beat_nxt.line = line_next;
+      beat_nxt.line = beat_r.next_line;
+      beat_nxt.next_line = line_step(beat_r.next_line, beat_r.wrap, beat_r.wrap_mask);
       beat_nxt.left = beat_r.left - 1'b1;
       beat_nxt.id_pred_valid = 1'b1;
       beat_nxt.id_pred = i_free_idx;
