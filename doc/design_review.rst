@@ -360,6 +360,134 @@ test of the first version.
      - ``make synth``. Unit test ``rdc_port_tb`` (R beat rate of a
        single-ID burst). Top-level test ``measure_hit_throughput``.
 
+Review of the timing changes
+----------------------------
+
+The port front end was changed to meet 575 MHz with every path between two
+units starting and ending at a register. The port now registers each result
+before the slot table, finds successors by comparing predecessor numbers,
+reads the write data buffer ahead of the grant and searches AR, AW and the
+next burst line in parallel. The cases below were worked through for these
+changes before the tests were run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P8
+     - A hit result for the oldest slot of its ID is registered at the port
+       in C5 and loaded into the R output register in C6, so RVALID comes in
+       C7 and the hit latency becomes 7 cycles.
+     - high
+     - While the R output register is empty, a bypassed result is shown on
+       R from the result register in C6. If ``RREADY`` is low it is loaded
+       into the output register in that cycle, so the beat stays on R
+       unchanged until it is taken.
+     - Top-level test ``measure_hit_latency`` (6 cycles). Unit test
+       ``rdc_port_tb`` (hit latency, random traffic with back-pressure).
+   * - P9
+     - Slot A is the head of ID 3 and slot B follows it. A's result is in
+       the result register and bypasses in cycle t, and B's result arrives
+       in the result register in t+1. B must not bypass before A has
+       retired, and must not wait for the response buffer when A has.
+     - medium
+     - B compares its predecessor number with the bypassed slot in t, in
+       parallel with the bypass decision, and is the head from t+1, so it
+       bypasses in t+1. A result of a slot that is not yet the head goes to
+       the response buffer as before. A beat that lands from the buffer
+       wins over a bypass in the same cycle, and the bypassed result is then
+       read from the buffer later.
+     - Unit test ``rdc_port_tb`` (random traffic with back-pressure, hit
+       throughput). Top-level test ``measure_hit_throughput``.
+   * - P10
+     - A read parks with ``WAIT_MSHR`` on MSHR 5, decided in C3 from the
+       lookup in C2. MSHR 5 changes in C2. The park now reaches the slot
+       table in C6, one cycle later than before, so a three-cycle history
+       (C3 to C5) misses the wake-up and the read waits for another change
+       of MSHR 5 that may never come.
+     - high
+     - The park is checked against four cycles of registered wake history
+       (C2 to C5). A wake-up in C6 is seen by the ordinary wake-up in C7,
+       when the slot is already parked. A freed MSHR that no queued request
+       took is kept for the same four cycles, and the park of C6 also sees
+       one freed in C6.
+     - Unit test ``rdc_port_tb`` (wake inside the park window, one wake-up
+       for each freed MSHR). Top-level tests ``mshr_full_same_line``,
+       ``race_random``.
+   * - P11
+     - Reads X and Y of one port go to the same line. X's result is in the
+       result register in cycle t, and Y is allocated in t and finds X
+       still unfinished in the slot table. Y is blocked behind X, but the
+       unblock of X's successor was taken from X's successor pointer, which
+       Y only sets at the end of t.
+     - high
+     - A slot is allocated unblocked when its predecessor's result is in
+       the result register in that cycle. A blocked slot is released when
+       the finishing slot equals its own predecessor number, so a slot
+       allocated one cycle before the result is registered is released in
+       the cycle after.
+     - Unit test ``rdc_port_tb`` (same-line serialization, different lines
+       with one same-line key). Top-level test ``merge_ports``.
+   * - P12
+     - Slot 7 retires and is allocated again at once to a new request of
+       another ID. Slot 12, which followed the old slot 7 in its ID, still
+       holds 7 as its predecessor. After reset every free slot holds
+       predecessor 0 and is not a head.
+     - high
+     - A predecessor is compared only while the slot is occupied and not
+       the head. Slot 12 became the head when the old slot 7 retired, so it
+       ignores the new one. A slot allocated in the cycle its predecessor
+       retires starts as the head.
+     - Unit test ``rdc_port_tb`` (random traffic with back-pressure, reset
+       in mid-traffic). Top-level tests ``reset_mid_traffic``, ``random``.
+   * - P13
+     - The middle line of a write burst with SLVERR retires and its
+       successor line inherits the error. The successor is found by its
+       predecessor number in the cycle the middle line retires. If the
+       successor has no slot yet, nothing matches.
+     - medium
+     - The error then goes to the split register as before, which still
+       tests the retiring slot's successor flag.
+     - Top-level tests ``unsupported_bursts``, ``dmem_errors``.
+   * - P14
+     - The write data buffer is read whenever a write head is offered, and
+       the grant only picks the address. With no write granted the buffer
+       reads slot 0 while a W beat writes slot 0 in the same cycle.
+     - low
+     - The data of such a read is never marked valid and is dropped. A
+       granted write always has its data in the buffer one cycle before,
+       so a granted read never meets a write to its row.
+     - Unit test ``rdc_port_tb`` (write burst through the last free slot).
+       Top-level test ``writes``.
+   * - P15
+     - AR and AW are both valid and the split register allocates the last
+       line of a burst in the same cycle. The same-line and ID searches now
+       run for AR, AW and the next burst line at once, and the handshake
+       picks one. A new AR to the line being allocated must link behind the
+       allocated slot.
+     - medium
+     - Each of the three searches also compares with the line and ID in
+       the split register, as the single search did. The next line of a
+       burst is kept in the split register, including the wrap.
+     - Unit test ``rdc_port_tb`` (unsupported bursts, same-line
+       serialization). Top-level tests ``writes``, ``unsupported_bursts``,
+       ``merge_offsets``.
+   * - P16
+     - Reset falls while a result is in the result register, or ends while
+       a result could be registered in the first cycle after.
+     - low
+     - The result register's valid bit is reset, as is the slot table, and
+       the end of the tag initialization is registered at the port, so AR,
+       AW and W become ready one cycle after the walk ends. No bank result
+       can arrive before the first request after reset.
+     - Unit test ``rdc_port_tb`` (reset in mid-traffic). Top-level tests
+       ``reset_mid_traffic`` (seeds 1 and 2).
+
 Faults found by the tests
 -------------------------
 

@@ -118,9 +118,9 @@ Cycle names follow a read hit. Every bank runs the same stages.
    * - C4
      - Data SRAM access, way select
    * - C5
-     - Result to the port through the crossbar
+     - Result through the crossbar into the port's result register
    * - C6
-     - RVALID
+     - RVALID from the result register, slot table update
 
 The tag SRAM has one port. An operation that changes a tag row writes it in
 its C4, and the input arbiter issues no operation in that cycle. Operations in
@@ -159,14 +159,21 @@ from registers. A port does not dispatch a request while an older request of
 the same port to the same line is unfinished, which keeps same-line requests
 of one port in arrival order. A write is dispatched only once its W data is
 in the write data buffer, which the slot table records in the cycle after
-the W beat. In the cycle after the grant the port reads the
-write data buffer and ``rdc_dispatch`` steers the data to the bank, which
-samples it in C2.
+the W beat. The port reads the write data buffer in every cycle in which a
+write head is offered, at the slot of the head that is granted, so that the
+late grant reaches only the read address. In the cycle after a write is
+granted the data is marked valid, and ``rdc_dispatch`` steers it to the
+bank, which samples it in C2.
 
 The burst split, the same-line and ID search and the AR and AW channels are in
-``rdc_port_split``, the write data buffer in ``rdc_port_wdata``, the wake-up
-of parked requests in ``rdc_port_wake`` and the R and B ordering in
-``rdc_port_resp``. ``rdc_port`` holds the slot table and the dispatch.
+``rdc_port_split``. It runs the search for AR, for AW and for the next line
+of the current burst in parallel, and the address handshake only picks the
+outcome. The split register keeps the line after its own, so that the next
+search does not wait for the increment. The write data buffer is in
+``rdc_port_wdata``, the wake-up of parked requests in ``rdc_port_wake`` and
+the R and B ordering in ``rdc_port_resp``. ``rdc_port`` holds the slot table
+and the dispatch. The port registers the end of the tag initialization, so
+AR, AW and W become ready one cycle after the last bank has finished.
 
 The slot table keeps in registers only the fields that are searched or
 decoded every cycle: state, ID, ordering links, wait condition, bank and a
@@ -177,6 +184,14 @@ compares line keys, which fold the 46-bit line by exclusive-or. Two lines
 that share a key are therefore ordered as if they were one line, which costs
 a little overlap but never lets same-line requests pass each other.
 
+Each slot keeps the number of its predecessor in its line chain and in its ID
+chain. When a request finishes, the slot blocked behind it finds itself by
+comparing its predecessor with the finishing slot, and when a slot retires,
+the next slot of its ID becomes the head in the same way. All slots compare
+in parallel, so no successor pointer is read and decoded in one cycle. A
+predecessor number counts only while its slot is occupied and blocked or not
+yet the head, because the predecessor's slot can be reused once it is done.
+
 A queue loads its head only while the head is empty, and it reads the slot's
 request from its register file in the same cycle, so that the head shows the
 register file's output. The grant, which the matching decides late in the
@@ -186,12 +201,21 @@ queued and no slot ready in the cycle before) is offered straight from the
 split register instead, which keeps the hit latency and lets a stream of new
 reads to one bank dispatch every cycle.
 
-Responses leave on R and B in per-ID order. A result that arrives for the
-oldest outstanding slot of its ID bypasses the response buffer, which gives
-the six-cycle hit latency. R and B each have an output register and a skid
-register behind it. A beat or response is moved into them whenever the skid
-register is empty, so ``RREADY`` and ``BREADY`` only load and unload these
-registers and never reach the retirement logic.
+Responses leave on R and B in per-ID order. R and B each have an output
+register and a skid register behind it. A beat or response is moved into
+them whenever the skid register is empty, so ``RREADY`` and ``BREADY`` only
+load and unload these registers and never reach the retirement logic.
+
+The port registers every result from ``rdc_dispatch`` before it reaches the
+slot table, the response buffer or the wake-up logic. A read result in this
+register for the oldest outstanding slot of its ID bypasses the response
+buffer. While the R output register is empty, the bypassed beat is shown on
+R straight from the result register, which keeps the six-cycle hit latency,
+and it is loaded into the output register in the same cycle unless
+``RREADY`` takes it. The R outputs therefore pass the slot's ID and last-beat
+select and a two-way multiplexer after the result register. The slots behind
+a landed and a bypassed beat are both found ahead of the bypass decision,
+and the bypass picks which one becomes the head.
 
 Other read beats wait in the response buffer. The port picks one per cycle and
 reads it in the next cycle from a registered address, so a buffered beat
@@ -236,15 +260,18 @@ in the ports' slots, so it can never fill.
      - A set of the bank done, or a phase change
 
 The bank decides a park in C3 from state it looked up in C2 and returns it in
-C5. To avoid a lost wake-up, the port also checks the wake events of the
-three cycles before the park arrives.
+C5, and the port registers it, so it reaches the slot table in C6. To avoid a
+lost wake-up, the port checks the park against the registered wake events of
+C2 to C5. An event in C6 wakes the request in C7 like any other parked
+request. The port takes the park's bank from the result, which carries it.
 
 One freed MSHR can serve only one request, so requests parked with
 ``WAIT_MSHR_ANY`` are not all woken at once. Each port keeps them in a FIFO
 per bank, in the order in which they parked. Every ``mshr_any`` pulse of the
 bank wakes the oldest one, which goes back to the tail if it parks again. A
-pulse that finds the FIFO empty is kept for the three-cycle window and wakes
-only the first such park that arrives in it. A woken request can merge into
+pulse that finds the FIFO empty is kept for the four-cycle window, and also
+counts for a park in its own cycle, and wakes only the first such park that
+arrives in it. A woken request can merge into
 another MSHR or hit, which leaves the freed MSHR unused with no further pulse
 to come, so a bank whose FIFO is not empty and that gives no pulse for 16
 cycles also wakes the oldest request.
@@ -269,7 +296,10 @@ Results and deliveries
 A bank returns exactly one result to the port in C5 of every port request
 that does not go to an MSHR: read data, write done or park. Because a port is
 granted at most once per cycle, at most one such result reaches a port per
-cycle, and it is never back-pressured. Requests that allocate or merge into
+cycle, and it is never back-pressured. ``rdc_dispatch`` selects each port's
+result with the one-hot pipeline hits and delivery grants, which never
+overlap, and adds the number of the bank that sent it. The port registers the
+result before using it. Requests that allocate or merge into
 an MSHR are answered later by a delivery from the miss tracker slice, with
 valid and ready. ``rdc_dispatch`` gives each port one delivery per cycle when
 no pipeline result arrives for it. A speculative delivery also takes a spec
