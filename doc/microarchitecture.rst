@@ -185,9 +185,9 @@ that share a key are therefore ordered as if they were one line, which costs
 a little overlap but never lets same-line requests pass each other.
 
 Each slot keeps the number of its predecessor in its line chain and in its ID
-chain. When a request finishes, the slot blocked behind it finds itself by
-comparing its predecessor with the finishing slot, and when a slot retires,
-the next slot of its ID becomes the head in the same way. All slots compare
+chain. When a request finishes, every blocked slot compares its predecessor
+with the finishing slot, and the one that matches is released. When a slot
+retires, the next slot of its ID becomes the head in the same way. All slots compare
 in parallel, so no successor pointer is read and decoded in one cycle. A
 predecessor number counts only while its slot is occupied and blocked or not
 yet the head, because the predecessor's slot can be reused once it is done.
@@ -269,10 +269,9 @@ One freed MSHR can serve only one request, so requests parked with
 ``WAIT_MSHR_ANY`` are not all woken at once. Each port keeps them in a FIFO
 per bank, in the order in which they parked. Every ``mshr_any`` pulse of the
 bank wakes the oldest one, which goes back to the tail if it parks again. A
-pulse that finds the FIFO empty is kept for the four-cycle window, and also
-counts for a park in its own cycle, and wakes only the first such park that
-arrives in it. A woken request can merge into
-another MSHR or hit, which leaves the freed MSHR unused with no further pulse
+pulse that finds the FIFO empty counts for a park in the same cycle and is
+kept for the four cycles of the window. It wakes only the first such park
+that arrives in it. A woken request can merge into another MSHR or hit, which leaves the freed MSHR unused with no further pulse
 to come, so a bank whose FIFO is not empty and that gives no pulse for 16
 cycles also wakes the oldest request.
 
@@ -298,9 +297,8 @@ that does not go to an MSHR: read data, write done or park. Because a port is
 granted at most once per cycle, at most one such result reaches a port per
 cycle, and it is never back-pressured. ``rdc_dispatch`` selects each port's
 result with the one-hot pipeline hits and delivery grants, which never
-overlap, and adds the number of the bank that sent it. The port registers the
-result before using it. Requests that allocate or merge into
-an MSHR are answered later by a delivery from the miss tracker slice, with
+overlap, and adds the number of the bank that sent it. Requests that
+allocate or merge into an MSHR are answered later by a delivery from the miss tracker slice, with
 valid and ready. ``rdc_dispatch`` gives each port one delivery per cycle when
 no pipeline result arrives for it. A speculative delivery also takes a spec
 ID from ``rdc_spec`` in the same cycle.
