@@ -69,12 +69,12 @@ module rdc_tag_bank
     output logic     [DATA_W-1:0] o_snp_res_data,
 
     // Data array
-    output logic              o_data_en,
-    output logic              o_data_we,
-    output logic [ SET_W-1:0] o_data_set,
-    output logic [ WAY_W-1:0] o_data_way,
-    output logic [DATA_W-1:0] o_data_wdata,
-    input  logic [DATA_W-1:0] i_data_rdata,
+    output logic                o_data_en,
+    output logic                o_data_we,
+    output logic [NUM_WAYS-1:0] o_data_way_en,
+    output logic [   SET_W-1:0] o_data_set,
+    output logic [  DATA_W-1:0] o_data_wdata,
+    input  logic [  DATA_W-1:0] i_data_rdata,
 
     // Counter events
     output bank_evt_t o_evt,
@@ -303,8 +303,8 @@ module rdc_tag_bank
       .o_walk_found(c3_walk_found_r),
       .o_data_en(o_data_en),
       .o_data_we(o_data_we),
+      .o_data_way_en(o_data_way_en),
       .o_data_set(o_data_set),
-      .o_data_way(o_data_way),
       .o_data_wdata(o_data_wdata)
   );
 
@@ -453,7 +453,7 @@ module rdc_tag_bank
   // The registered array access is exactly the decided one
   a_data_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dec_data_en |-> c3_valid_r && o_data_en && (o_data_way == dec_data_way) &&
+      dec_data_en |-> c3_valid_r && o_data_en && (o_data_way_en == (NUM_WAYS'(1) << dec_data_way)) &&
       (o_data_we == dec_data_we));
   a_data_write_decided :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

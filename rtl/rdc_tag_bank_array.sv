@@ -60,11 +60,11 @@ module rdc_tag_bank_array
     output logic             o_walk_found,
 
     // Data macros
-    output logic              o_data_en,
-    output logic              o_data_we,
-    output logic [ SET_W-1:0] o_data_set,
-    output logic [ WAY_W-1:0] o_data_way,
-    output logic [DATA_W-1:0] o_data_wdata
+    output logic                o_data_en,
+    output logic                o_data_we,
+    output logic [NUM_WAYS-1:0] o_data_way_en,
+    output logic [   SET_W-1:0] o_data_set,
+    output logic [  DATA_W-1:0] o_data_wdata
 );
 
   tag_entry_t [NUM_WAYS-1:0] row;
@@ -78,6 +78,7 @@ module rdc_tag_bank_array
   logic       [   WAY_W-1:0] way;
   logic                      direct_write;
   logic                      we;
+  logic       [NUM_WAYS-1:0] way_en;
 
   // Row and hits with the tag write of the op in C4
   always_comb begin
@@ -149,20 +150,32 @@ module rdc_tag_bank_array
                         !(i_c4_rmw && i_seq_b && (i_c4_data_way == hit_way));
   assign we = (i_fill && !i_tag_only) || direct_write;
 
+  // Decode the way here, so that the macro enables and the read select of the
+  // data bank leave registers
+  always_comb begin
+    way_en = '0;
+    if (i_rmw_write) begin
+      way_en[i_rmw_way] = 1'b1;
+    end else if (i_valid) begin
+      way_en[way] = 1'b1;
+    end
+  end
+
   // Macro inputs; the C6 merge write uses the slot left empty at issue
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_data_en <= 1'b0;
-      o_data_we <= 1'b0;
+      o_data_en     <= 1'b0;
+      o_data_we     <= 1'b0;
+      o_data_way_en <= '0;
     end else begin
-      o_data_en <= i_rmw_write || i_valid;
-      o_data_we <= i_rmw_write || (i_valid && we);
+      o_data_en     <= i_rmw_write || i_valid;
+      o_data_we     <= i_rmw_write || (i_valid && we);
+      o_data_way_en <= way_en;
     end
   end
 
   always_ff @(posedge i_clk) begin
     o_data_set     <= i_rmw_write ? i_rmw_set : i_set;
-    o_data_way     <= i_rmw_write ? i_rmw_way : way;
     o_data_wdata   <= i_rmw_write ? i_rmw_data : i_wdata.data;
     o_read_way     <= way;
     o_walk_way     <= walk_way;

@@ -280,7 +280,7 @@ module rdc_top
   logic      [  NUM_BANKS-1:0]                  data_en;
   logic      [  NUM_BANKS-1:0]                  data_we;
   logic      [  NUM_BANKS-1:0][      SET_W-1:0] data_set;
-  logic      [  NUM_BANKS-1:0][      WAY_W-1:0] data_way;
+  logic      [  NUM_BANKS-1:0][   NUM_WAYS-1:0] data_way_en;
   logic      [  NUM_BANKS-1:0][     DATA_W-1:0] data_wdata;
   logic      [  NUM_BANKS-1:0][     DATA_W-1:0] data_rdata;
 
@@ -440,7 +440,7 @@ module rdc_top
         .o_data_en        (data_en[b]),
         .o_data_we        (data_we[b]),
         .o_data_set       (data_set[b]),
-        .o_data_way       (data_way[b]),
+        .o_data_way_en    (data_way_en[b]),
         .o_data_wdata     (data_wdata[b]),
         .i_data_rdata     (data_rdata[b]),
         .o_evt            (bank_evt[b]),
@@ -452,13 +452,14 @@ module rdc_top
     );
 
     rdc_data_bank u_data_bank (
-        .i_clk  (i_clk),
-        .i_en   (data_en[b]),
-        .i_we   (data_we[b]),
-        .i_set  (data_set[b]),
-        .i_way  (data_way[b]),
-        .i_wdata(data_wdata[b]),
-        .o_rdata(data_rdata[b])
+        .i_clk   (i_clk),
+        .i_rst_n (i_rst_n),
+        .i_en    (data_en[b]),
+        .i_we    (data_we[b]),
+        .i_way_en(data_way_en[b]),
+        .i_set   (data_set[b]),
+        .i_wdata (data_wdata[b]),
+        .o_rdata (data_rdata[b])
     );
 
     rdc_mshr_slice #(

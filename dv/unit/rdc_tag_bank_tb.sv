@@ -59,7 +59,7 @@ module rdc_tag_bank_tb;
   logic                                        data_en;
   logic                                        data_we;
   logic        [      SET_W-1:0]               data_set;
-  logic        [      WAY_W-1:0]               data_way;
+  logic        [   NUM_WAYS-1:0]               data_way_en;
   logic        [     DATA_W-1:0]               data_wdata;
   logic        [     DATA_W-1:0]               data_rdata;
   bank_evt_t                                   evt;
@@ -121,8 +121,8 @@ module rdc_tag_bank_tb;
       .o_snp_res_data   (snp_res_data),
       .o_data_en        (data_en),
       .o_data_we        (data_we),
+      .o_data_way_en    (data_way_en),
       .o_data_set       (data_set),
-      .o_data_way       (data_way),
       .o_data_wdata     (data_wdata),
       .i_data_rdata     (data_rdata),
       .o_evt            (evt),
@@ -134,13 +134,14 @@ module rdc_tag_bank_tb;
   );
 
   rdc_data_bank u_data (
-      .i_clk  (clk),
-      .i_en   (data_en),
-      .i_we   (data_we),
-      .i_set  (data_set),
-      .i_way  (data_way),
-      .i_wdata(data_wdata),
-      .o_rdata(data_rdata)
+      .i_clk   (clk),
+      .i_rst_n (rst_n),
+      .i_en    (data_en),
+      .i_we    (data_we),
+      .i_way_en(data_way_en),
+      .i_set   (data_set),
+      .i_wdata (data_wdata),
+      .o_rdata (data_rdata)
   );
 
   initial begin
