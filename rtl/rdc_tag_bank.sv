@@ -117,6 +117,7 @@ module rdc_tag_bank
   logic       [   NUM_WAYS-1:0] c2_eligible;
   logic       [   NUM_WAYS-1:0] c2_row_valid;
   logic       [      WAY_W-1:0] c2_vic_way;
+  logic       [   NUM_WAYS-1:0] c2_vic_way_en;
   logic       [      WAY_W-1:0] c3_read_way_r;
   logic                         c3_direct_write_r;
   logic       [      WAY_W-1:0] c3_walk_way_r;
@@ -150,12 +151,14 @@ module rdc_tag_bank
   logic                         c4_tag_we_r;
   logic       [      SET_W-1:0] c4_set_r;
   tag_row_t                     c4_row_r;
-  logic       [      WAY_W-1:0] c4_tag_way_r;
+  logic       [   NUM_WAYS-1:0] c4_tag_way_en_r;
   tag_entry_t                   c4_tag_entry_r;
   logic                         c4_rmw_r;
   logic       [      WAY_W-1:0] c4_data_way_r;
   logic                         c4_cmd_valid_r;
   mshr_cmd_t                    c4_cmd_r;
+  logic                         c4_rsv_alloc_r;
+  logic       [   NUM_WAYS-1:0] c4_rsv_way_en_r;
   logic                         c4_vict_valid_r;
   vict_t                        c4_vict_r;
   logic                         c4_walk_r;
@@ -219,7 +222,7 @@ module rdc_tag_bank
       .i_c4_tag_we     (c4_tag_we_r),
       .i_c4_set        (c4_set_r),
       .i_c4_row        (c4_row_r),
-      .i_c4_tag_way    (c4_tag_way_r),
+      .i_c4_tag_way_en (c4_tag_way_en_r),
       .i_c4_tag_entry  (c4_tag_entry_r)
   );
 
@@ -282,12 +285,11 @@ module rdc_tag_bank
       .i_seq_b(c2_seq_b),
       .i_leq_b(c2_leq_b),
       .i_c4_tag_we(c4_tag_we_r),
-      .i_c4_tag_way(c4_tag_way_r),
+      .i_c4_tag_way_en(c4_tag_way_en_r),
       .i_c4_tag_entry(c4_tag_entry_r),
       .i_c4_walk_acts(c4_line_match_r && walk_acts(c4_tag_entry_r.state, walk_op)),
-      .i_c4_alloc    (c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC) &&
-                      (!c4_cmd_r.walk || c4_cmd_r.upgrade)),
-      .i_c4_alloc_way(c4_cmd_r.way),
+      .i_c4_alloc(c4_rsv_alloc_r),
+      .i_c4_alloc_way_en(c4_rsv_way_en_r),
       .i_c4_rmw(c4_rmw_r),
       .i_c4_data_way(c4_data_way_r),
       .i_rmw_write(c5_rmw_r),
@@ -297,6 +299,7 @@ module rdc_tag_bank
       .o_eligible(c2_eligible),
       .o_row_valid(c2_row_valid),
       .i_vic_way(c2_vic_way),
+      .i_vic_way_en(c2_vic_way_en),
       .o_read_way(c3_read_way_r),
       .o_direct_write(c3_direct_write_r),
       .o_walk_way(c3_walk_way_r),
@@ -334,6 +337,7 @@ module rdc_tag_bank
       .i_c2_eligible    (c2_eligible),
       .i_c2_row_valid   (c2_row_valid),
       .o_c2_vic_way     (c2_vic_way),
+      .o_c2_vic_way_en  (c2_vic_way_en),
       .i_cam            (i_cam),
       .i_rsv_ways       (i_rsv_ways),
       .i_wbb_cam        (i_wbb_cam),
@@ -382,12 +386,14 @@ module rdc_tag_bank
       .o_c4_tag_we      (c4_tag_we_r),
       .o_c4_set         (c4_set_r),
       .o_c4_row         (c4_row_r),
-      .o_c4_tag_way     (c4_tag_way_r),
+      .o_c4_tag_way_en  (c4_tag_way_en_r),
       .o_c4_tag_entry   (c4_tag_entry_r),
       .o_c4_rmw         (c4_rmw_r),
       .o_c4_data_way    (c4_data_way_r),
       .o_c4_cmd_valid   (c4_cmd_valid_r),
       .o_c4_cmd         (c4_cmd_r),
+      .o_c4_rsv_alloc   (c4_rsv_alloc_r),
+      .o_c4_rsv_way_en  (c4_rsv_way_en_r),
       .o_c4_vict_valid  (c4_vict_valid_r),
       .o_c4_vict        (c4_vict_r),
       .o_c5_rmw         (c5_rmw_r),

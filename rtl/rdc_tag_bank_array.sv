@@ -31,16 +31,16 @@ module rdc_tag_bank_array
     input logic [WAY_W-1:0] i_ahead_way,
 
     // Op in C4, same set and same line, and its writes
-    input logic                   i_seq_b,
-    input logic                   i_leq_b,
-    input logic                   i_c4_tag_we,
-    input logic       [WAY_W-1:0] i_c4_tag_way,
-    input tag_entry_t             i_c4_tag_entry,
-    input logic                   i_c4_walk_acts,
-    input logic                   i_c4_alloc,
-    input logic       [WAY_W-1:0] i_c4_alloc_way,
-    input logic                   i_c4_rmw,
-    input logic       [WAY_W-1:0] i_c4_data_way,
+    input logic                      i_seq_b,
+    input logic                      i_leq_b,
+    input logic                      i_c4_tag_we,
+    input logic       [NUM_WAYS-1:0] i_c4_tag_way_en,
+    input tag_entry_t                i_c4_tag_entry,
+    input logic                      i_c4_walk_acts,
+    input logic                      i_c4_alloc,
+    input logic       [NUM_WAYS-1:0] i_c4_alloc_way_en,
+    input logic                      i_c4_rmw,
+    input logic       [   WAY_W-1:0] i_c4_data_way,
 
     // Merge write of the op in C5, made in its C6
     input logic              i_rmw_write,
@@ -52,6 +52,7 @@ module rdc_tag_bank_array
     output logic [NUM_WAYS-1:0] o_eligible,
     output logic [NUM_WAYS-1:0] o_row_valid,
     input  logic [   WAY_W-1:0] i_vic_way,
+    input  logic [NUM_WAYS-1:0] i_vic_way_en,
 
     // For the decide stage
     output logic [WAY_W-1:0] o_read_way,
@@ -84,9 +85,11 @@ module rdc_tag_bank_array
   always_comb begin
     row = i_row;
     hit = i_hit;
-    if (i_c4_tag_we && i_seq_b) begin
-      row[i_c4_tag_way] = i_c4_tag_entry;
-      hit[i_c4_tag_way] = i_leq_b && (i_c4_tag_entry.state != LINE_I);
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (i_c4_tag_we && i_seq_b && i_c4_tag_way_en[w]) begin
+        row[w] = i_c4_tag_entry;
+        hit[w] = i_leq_b && (i_c4_tag_entry.state != LINE_I);
+      end
     end
   end
 
@@ -110,7 +113,7 @@ module rdc_tag_bank_array
   always_comb begin
     rsv = i_rsv_ways;
     if (i_c4_alloc && i_seq_b) begin
-      rsv[i_c4_alloc_way] = 1'b1;
+      rsv = rsv | i_c4_alloc_way_en;
     end
     for (int w = 0; w < NUM_WAYS; w++) begin
       o_row_valid[w] = row[w].state != LINE_I;
@@ -121,8 +124,10 @@ module rdc_tag_bank_array
 
   always_comb begin
     walk_cand = i_walk_cand;
-    if (i_c4_tag_we && i_seq_b) begin
-      walk_cand[i_c4_tag_way] = i_c4_walk_acts;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (i_c4_tag_we && i_seq_b && i_c4_tag_way_en[w]) begin
+        walk_cand[w] = i_c4_walk_acts;
+      end
     end
     walk_cand = walk_cand & ~rsv;
     walk_way  = '0;
@@ -150,14 +155,28 @@ module rdc_tag_bank_array
                         !(i_c4_rmw && i_seq_b && (i_c4_data_way == hit_way));
   assign we = (i_fill && !i_tag_only) || direct_write;
 
-  // Decode the way here, so that the macro enables and the read select of the
-  // data bank leave registers
+  // The same way one-hot, so that the macro enables and the read select of
+  // the data bank leave registers. Every source but the victim is decoded
+  // from a register, and a line hits in at most one way.
   always_comb begin
     way_en = '0;
     if (i_rmw_write) begin
       way_en[i_rmw_way] = 1'b1;
     end else if (i_valid) begin
-      way_en[way] = 1'b1;
+      if (i_fill) begin
+        way_en[i_fill_way] = 1'b1;
+      end else if (i_walk) begin
+        way_en = walk_cand & (~walk_cand + 1'b1);
+        if (walk_cand == '0) begin
+          way_en[0] = 1'b1;
+        end
+      end else if (fill_ahead) begin
+        way_en[i_ahead_way] = 1'b1;
+      end else if (|hit) begin
+        way_en = hit;
+      end else begin
+        way_en = i_vic_way_en;
+      end
     end
   end
 
@@ -187,6 +206,9 @@ module rdc_tag_bank_array
   // The merge write never meets an op in C2
   a_rmw_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rmw_write |-> !i_valid);
+  a_way_en :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !i_rmw_write |=> o_data_way_en == (NUM_WAYS'(1) << o_read_way));
   a_one_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_port, i_fill, i_walk}));
 `endif

@@ -60,7 +60,7 @@ module rdc_tag_bank_lookup
     input logic                         i_c4_tag_we,
     input logic       [      SET_W-1:0] i_c4_set,
     input tag_row_t                     i_c4_row,
-    input logic       [      WAY_W-1:0] i_c4_tag_way,
+    input logic       [   NUM_WAYS-1:0] i_c4_tag_way_en,
     input tag_entry_t                   i_c4_tag_entry
 );
 
@@ -168,11 +168,15 @@ module rdc_tag_bank_lookup
 
   // Tag SRAM port: walk, C4 row write, or C1 read
   always_comb begin
-    tag_ce = issue;
-    tag_we = 1'b0;
+    tag_ce   = issue;
+    tag_we   = 1'b0;
     tag_addr = c1_op.line[SET_W-1:0];
     tag_wrow = i_c4_row;
-    tag_wrow[i_c4_tag_way] = i_c4_tag_entry;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (i_c4_tag_way_en[w]) begin
+        tag_wrow[w] = i_c4_tag_entry;
+      end
+    end
     if (init_r) begin
       tag_ce   = 1'b1;
       tag_we   = 1'b1;

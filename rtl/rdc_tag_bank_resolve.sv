@@ -27,6 +27,7 @@ module rdc_tag_bank_resolve
     input  logic      [NUM_WAYS-1:0] i_c2_eligible,
     input  logic      [NUM_WAYS-1:0] i_c2_row_valid,
     output logic      [   WAY_W-1:0] o_c2_vic_way,
+    output logic      [NUM_WAYS-1:0] o_c2_vic_way_en,
     // The write, upgrade, poisoned and device status do not change a decision
     /* verilator lint_off UNUSEDSIGNAL */
     input  mshr_cam_t                i_cam,
@@ -88,18 +89,20 @@ module rdc_tag_bank_resolve
     output snp_op_e             o_wbb_snp_op,
 
     // Tag row write, commands and victim of the op in C4
-    output logic                   o_c4_slot,
-    output logic                   o_c4_tag_we,
-    output logic       [SET_W-1:0] o_c4_set,
-    output tag_row_t               o_c4_row,
-    output logic       [WAY_W-1:0] o_c4_tag_way,
-    output tag_entry_t             o_c4_tag_entry,
-    output logic                   o_c4_rmw,
-    output logic       [WAY_W-1:0] o_c4_data_way,
-    output logic                   o_c4_cmd_valid,
-    output mshr_cmd_t              o_c4_cmd,
-    output logic                   o_c4_vict_valid,
-    output vict_t                  o_c4_vict,
+    output logic                      o_c4_slot,
+    output logic                      o_c4_tag_we,
+    output logic       [   SET_W-1:0] o_c4_set,
+    output tag_row_t                  o_c4_row,
+    output logic       [NUM_WAYS-1:0] o_c4_tag_way_en,
+    output tag_entry_t                o_c4_tag_entry,
+    output logic                      o_c4_rmw,
+    output logic       [   WAY_W-1:0] o_c4_data_way,
+    output logic                      o_c4_cmd_valid,
+    output mshr_cmd_t                 o_c4_cmd,
+    output logic                      o_c4_rsv_alloc,
+    output logic       [NUM_WAYS-1:0] o_c4_rsv_way_en,
+    output logic                      o_c4_vict_valid,
+    output vict_t                     o_c4_vict,
 
     // Merge write of the op in C5, and the victim whose data leaves in C5
     output logic             o_c5_rmw,
@@ -204,6 +207,24 @@ module rdc_tag_bank_resolve
   logic       [    WAY_W-1:0]               c4_data_way_r;
   logic                                     c4_cmd_valid_r;
   mshr_cmd_t                                c4_cmd_r;
+  logic                                     dec_alloc;
+  logic                                     dec_rsv_alloc;
+  logic                                     c4_alloc_r;
+  logic                                     c4_rsv_alloc_r;
+  logic                                     c4_upgrade_alloc_r;
+  logic                                     c4_walk_cmd_r;
+  logic                                     c4_walk_vict_r;
+  logic       [    WAY_W-1:0]               c4_rsv_way_r;
+  logic       [ NUM_WAYS-1:0]               c4_rsv_way_en_r;
+  logic       [ NUM_WAYS-1:0]               c4_array_rsv_way_en_r;
+  logic       [ NUM_WAYS-1:0]               c4_tag_way_en_r;
+  logic       [ NUM_WAYS-1:0]               c4_array_tag_way_en_r;
+  logic       [ NUM_WAYS-1:0]               c5_tag_way_en_r;
+  logic       [ NUM_WAYS-1:0]               c5_rsv_way_en_r;
+  logic       [   MSHR_W-1:0]               c4_own_idx_r;
+  logic       [   MSHR_W-1:0]               c4_stale_idx_r;
+  logic       [    WBB_W-1:0]               c4_own_vict_idx_r;
+  logic       [    WBB_W-1:0]               c4_stale_vict_idx_r;
   logic                                     c4_vict_valid_r;
   vict_t                                    c4_vict_r;
   logic                                     c5_tag_we_r;
@@ -216,7 +237,6 @@ module rdc_tag_bank_resolve
   logic                                     c5_alloc_r;
   logic                                     c5_upgrade_r;
   logic       [   MSHR_W-1:0]               c5_cmd_idx_r;
-  logic       [    WAY_W-1:0]               c5_cmd_way_r;
   logic                                     c5_vict_valid_r;
   logic       [    WBB_W-1:0]               c5_vict_idx_r;
   logic                                     c6_rmw_r;
@@ -272,14 +292,18 @@ module rdc_tag_bank_resolve
   always_comb begin
     row   = c3_row_r;
     hit_b = c3_hit_r;
-    if (b_tag) begin
-      row[c5_tag_way_r]   = c5_tag_entry_r;
-      hit_b[c5_tag_way_r] = c3_leq_b_r && (c5_tag_entry_r.state != LINE_I);
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (b_tag && c5_tag_way_en_r[w]) begin
+        row[w]   = c5_tag_entry_r;
+        hit_b[w] = c3_leq_b_r && (c5_tag_entry_r.state != LINE_I);
+      end
     end
     hit = hit_b;
-    if (a_tag) begin
-      row[c4_tag_way_r] = c4_tag_entry_r;
-      hit[c4_tag_way_r] = c3_leq_a_r && (c4_tag_entry_r.state != LINE_I);
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (a_tag && c4_tag_way_en_r[w]) begin
+        row[w] = c4_tag_entry_r;
+        hit[w] = c3_leq_a_r && (c4_tag_entry_r.state != LINE_I);
+      end
     end
   end
 
@@ -287,9 +311,9 @@ module rdc_tag_bank_resolve
 
   always_comb begin
     hit_way = c3_hit_way_r;
-    if (a_tag && hit[c4_tag_way_r]) begin
+    if (a_tag && |(hit & c4_tag_way_en_r)) begin
       hit_way = c4_tag_way_r;
-    end else if (b_tag && hit[c5_tag_way_r]) begin
+    end else if (b_tag && |(hit & c5_tag_way_en_r)) begin
       hit_way = c5_tag_way_r;
     end
   end
@@ -298,35 +322,33 @@ module rdc_tag_bank_resolve
   assign own_a_mshr = c4_cmd_valid_r && c3_leq_a_r;
   assign own_b_mshr = c5_cmd_valid_r && c3_leq_b_r;
   assign own_mshr = own_a_mshr || own_b_mshr;
-  assign own_mshr_idx = own_a_mshr ? c4_cmd_r.idx : c5_cmd_idx_r;
+  assign own_mshr_idx = own_a_mshr ? c4_own_idx_r : c5_cmd_idx_r;
 
   // An S upgrade of this line, own allocations in C4 and C5 included
-  assign mshr_upgrade = (own_a_mshr && (c4_cmd_r.op == MCMD_ALLOC) && c4_cmd_r.upgrade) ||
-                        (own_b_mshr && c5_upgrade_r) || (c3_mshr_hit_r && c3_mshr_upgrade_r);
+  assign mshr_upgrade = (own_a_mshr && c4_upgrade_alloc_r) || (own_b_mshr && c5_upgrade_r) ||
+                        (c3_mshr_hit_r && c3_mshr_upgrade_r);
 
   // Own victims not yet in the buffer lookup: this line sat in the victim way
-  assign own_a_wbb = c4_vict_valid_r && c3_seq_a_r && hit_b[c4_tag_way_r];
-  assign own_b_wbb = c5_vict_valid_r && c3_seq_b_r && c3_hit_r[c5_tag_way_r];
+  assign own_a_wbb = c4_vict_valid_r && c3_seq_a_r && |(hit_b & c4_tag_way_en_r);
+  assign own_b_wbb = c5_vict_valid_r && c3_seq_b_r && |(c3_hit_r & c5_tag_way_en_r);
   assign own_wbb = own_a_wbb || own_b_wbb;
-  assign own_wbb_idx = own_a_wbb ? c4_vict_r.idx : c5_vict_idx_r;
+  assign own_wbb_idx = own_a_wbb ? c4_own_vict_idx_r : c5_vict_idx_r;
 
   // Free entries; the C4 op's allocation may not have left the free index yet
-  assign mshr_stale = c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC) &&
-                      (c4_cmd_r.idx == i_mshr_free_idx);
+  assign mshr_stale = c4_alloc_r && (c4_stale_idx_r == i_mshr_free_idx);
   assign mshr_free = i_mshr_free_avail && !mshr_stale;
-  assign wbb_stale = c4_vict_valid_r && (c4_vict_r.idx == i_wbb_free_idx);
+  assign wbb_stale = c4_vict_valid_r && (c4_stale_vict_idx_r == i_wbb_free_idx);
   assign wbb_free = i_wbb_free_avail && !wbb_stale;
 
   // Reserved ways, own in-flight allocations included. A walker miss that is
   // not an upgrade reserves no way.
   always_comb begin
     rsv = c3_rsv_r;
-    if (c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC) && (!c4_cmd_r.walk || c4_cmd_r.upgrade) &&
-        c3_seq_a_r) begin
-      rsv[c4_cmd_r.way] = 1'b1;
+    if (c4_rsv_alloc_r && c3_seq_a_r) begin
+      rsv = rsv | c4_rsv_way_en_r;
     end
     if (c5_alloc_r && c3_seq_b_r) begin
-      rsv[c5_cmd_way_r] = 1'b1;
+      rsv = rsv | c5_rsv_way_en_r;
     end
   end
 
@@ -353,22 +375,24 @@ module rdc_tag_bank_resolve
 
   // Set walk: the way was picked in C2 with the op in C5 applied. The op in
   // C4 may have changed the set since, so the set is walked again.
-  assign walk_blocked = c3_seq_a_r &&
-                        (c4_tag_we_r || (c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC)));
+  assign walk_blocked = c3_seq_a_r && (c4_tag_we_r || c4_alloc_r);
 
   // Walker quota, counting the walker's own commands not yet seen by the units
-  assign walk_mshr_ok = i_walk_mshr_avail && !(c4_cmd_valid_r && c4_cmd_r.walk) && !c5_walk_alloc_r;
-  assign walk_wbb_ok = i_walk_wbb_avail && !(c4_vict_valid_r && c4_vict_r.walk) && !c5_walk_vict_r;
+  assign walk_mshr_ok = i_walk_mshr_avail && !c4_walk_cmd_r && !c5_walk_alloc_r;
+  assign walk_wbb_ok  = i_walk_wbb_avail && !c4_walk_vict_r && !c5_walk_vict_r;
 
   rdc_tag_bank_victim u_victim (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_set          (c3_op_r.line[SET_W-1:0]),
       .i_next_set     (i_c2_op.line[SET_W-1:0]),
+      .i_same_set     (c3_seq_a_r),
+      .i_next_same_set(i_c2_seq_b),
       .i_eligible     (eligible),
       .i_valid        (row_valid),
       .o_found        (vic_found),
       .o_way          (vic_way),
+      .o_next_way_en  (o_c2_vic_way_en),
       .i_next_eligible(i_c2_eligible),
       .i_next_valid   (i_c2_row_valid),
       .o_next_way     (o_c2_vic_way),
@@ -505,6 +529,40 @@ module rdc_tag_bank_resolve
     end
   end
 
+  // Decode the command for its users in C3 before it is registered, and keep
+  // a copy of its way and index per user, so that no command bit drives the
+  // whole decide cone
+  assign dec_alloc = dec_cmd_valid && (dec_cmd.op == MCMD_ALLOC);
+  assign dec_rsv_alloc = dec_alloc && (!dec_cmd.walk || dec_cmd.upgrade);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c4_alloc_r         <= 1'b0;
+      c4_rsv_alloc_r     <= 1'b0;
+      c4_upgrade_alloc_r <= 1'b0;
+      c4_walk_cmd_r      <= 1'b0;
+      c4_walk_vict_r     <= 1'b0;
+    end else begin
+      c4_alloc_r         <= dec_alloc;
+      c4_rsv_alloc_r     <= dec_rsv_alloc;
+      c4_upgrade_alloc_r <= dec_alloc && dec_cmd.upgrade;
+      c4_walk_cmd_r      <= dec_cmd_valid && dec_cmd.walk;
+      c4_walk_vict_r     <= dec_vict_valid && dec_vict.walk;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c4_rsv_way_r          <= dec_cmd.way;
+    c4_rsv_way_en_r       <= NUM_WAYS'(1) << dec_cmd.way;
+    c4_array_rsv_way_en_r <= NUM_WAYS'(1) << dec_cmd.way;
+    c4_tag_way_en_r       <= NUM_WAYS'(1) << dec_tag_way;
+    c4_array_tag_way_en_r <= NUM_WAYS'(1) << dec_tag_way;
+    c4_own_idx_r          <= dec_cmd.idx;
+    c4_stale_idx_r        <= dec_cmd.idx;
+    c4_own_vict_idx_r     <= dec_vict.idx;
+    c4_stale_vict_idx_r   <= dec_vict.idx;
+  end
+
   always_ff @(posedge i_clk) begin
     c4_set_r          <= c3_op_r.line[SET_W-1:0];
     c4_row_r          <= row;
@@ -532,36 +590,38 @@ module rdc_tag_bank_resolve
       c5_tag_we_r <= c4_tag_we_r;
       c5_rmw_r <= c4_rmw_r;
       c5_cmd_valid_r <= c4_cmd_valid_r;
-      c5_alloc_r      <= c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC) &&
-                         (!c4_cmd_r.walk || c4_cmd_r.upgrade);
-      c5_upgrade_r <= c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC) && c4_cmd_r.upgrade;
-      c5_walk_alloc_r <= c4_cmd_valid_r && c4_cmd_r.walk;
-      c5_walk_vict_r <= c4_vict_valid_r && c4_vict_r.walk;
+      c5_alloc_r <= c4_rsv_alloc_r;
+      c5_upgrade_r <= c4_upgrade_alloc_r;
+      c5_walk_alloc_r <= c4_walk_cmd_r;
+      c5_walk_vict_r <= c4_walk_vict_r;
       c5_vict_valid_r <= c4_vict_valid_r;
       c6_rmw_r <= c5_rmw_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    c5_tag_way_r   <= c4_tag_way_r;
-    c5_tag_entry_r <= c4_tag_entry_r;
-    c5_data_way_r  <= c4_data_way_r;
-    c5_set_r       <= c4_set_r;
-    c5_cmd_idx_r   <= c4_cmd_r.idx;
-    c5_cmd_way_r   <= c4_cmd_r.way;
-    c5_vict_idx_r  <= c4_vict_r.idx;
+    c5_tag_way_r    <= c4_tag_way_r;
+    c5_tag_entry_r  <= c4_tag_entry_r;
+    c5_data_way_r   <= c4_data_way_r;
+    c5_set_r        <= c4_set_r;
+    c5_cmd_idx_r    <= c4_own_idx_r;
+    c5_rsv_way_en_r <= c4_rsv_way_en_r;
+    c5_tag_way_en_r <= c4_tag_way_en_r;
+    c5_vict_idx_r   <= c4_vict_r.idx;
   end
 
   assign o_c4_slot         = c4_slot_r;
   assign o_c4_tag_we       = c4_tag_we_r;
   assign o_c4_set          = c4_set_r;
   assign o_c4_row          = c4_row_r;
-  assign o_c4_tag_way      = c4_tag_way_r;
+  assign o_c4_tag_way_en   = c4_array_tag_way_en_r;
   assign o_c4_tag_entry    = c4_tag_entry_r;
   assign o_c4_rmw          = c4_rmw_r;
   assign o_c4_data_way     = c4_data_way_r;
   assign o_c4_cmd_valid    = c4_cmd_valid_r;
   assign o_c4_cmd          = c4_cmd_r;
+  assign o_c4_rsv_alloc    = c4_rsv_alloc_r;
+  assign o_c4_rsv_way_en   = c4_array_rsv_way_en_r;
   assign o_c4_vict_valid   = c4_vict_valid_r;
   assign o_c4_vict         = c4_vict_r;
   assign o_c4_walk         = c4_walk_r;
@@ -630,6 +690,18 @@ module rdc_tag_bank_resolve
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dec_cmd_valid && dec_cmd.walk |-> i_walk_mshr_avail && !(c4_cmd_valid_r && c4_cmd_r.walk) &&
       !c5_walk_alloc_r);
+
+  // The decoded copies follow the command and victim in C4
+  a_c4_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (c4_alloc_r == (c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC))) &&
+      (c4_rsv_alloc_r == (c4_alloc_r && (!c4_cmd_r.walk || c4_cmd_r.upgrade))) &&
+      (c4_upgrade_alloc_r == (c4_alloc_r && c4_cmd_r.upgrade)) &&
+      (c4_walk_cmd_r == (c4_cmd_valid_r && c4_cmd_r.walk)) &&
+      (c4_walk_vict_r == (c4_vict_valid_r && c4_vict_r.walk)) &&
+      (c4_rsv_way_r == c4_cmd_r.way) && (c4_rsv_way_en_r == (NUM_WAYS'(1) << c4_cmd_r.way)) &&
+      (c4_tag_way_en_r == (NUM_WAYS'(1) << c4_tag_way_r)) && (c4_own_idx_r == c4_cmd_r.idx) &&
+      (c4_own_vict_idx_r == c4_vict_r.idx));
   a_walk_wbb_quota :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dec_vict_valid && dec_vict.walk |-> i_walk_wbb_avail && !(c4_vict_valid_r && c4_vict_r.walk) &&

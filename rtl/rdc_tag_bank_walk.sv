@@ -47,35 +47,37 @@ module rdc_tag_bank_walk
   localparam int WAIT_W = 4;
   localparam int REGION_LINE_LSB = LINE_IDX_W + BANK_W;
 
-  logic                                    active_r;
-  walk_op_e                                op_r;
-  logic                                    busy_r;
-  logic                                    cur_valid_r;
-  logic        [     SET_W-1:0]            cur_set_r;
-  logic        [       SET_W:0]            seq_r;
-  logic        [LINE_IDX_W-1:0]            idx_r;
-  logic        [  NUM_SETS-1:0]            done_r;
-  logic        [    URGENT-1:0]            urgent_valid_r;
-  logic        [    URGENT-1:0][SET_W-1:0] urgent_set_r;
-  logic        [    WAIT_W-1:0]            wait_r;
-  logic                                    walk_done_r;
-  logic                                    wake_r;
-  walk_phase_e                             phase_r;
+  logic                                      active_r;
+  walk_op_e                                  op_r;
+  logic                                      busy_r;
+  logic                                      cur_valid_r;
+  logic        [       SET_W-1:0]            cur_set_r;
+  logic        [         SET_W:0]            seq_r;
+  logic        [  LINE_IDX_W-1:0]            idx_r;
+  logic        [    NUM_SETS-1:0]            done_r;
+  logic        [      URGENT-1:0]            urgent_valid_r;
+  logic        [      URGENT-1:0][SET_W-1:0] urgent_set_r;
+  logic        [      WAIT_W-1:0]            wait_r;
+  logic                                      walk_done_r;
+  logic                                      wake_r;
+  walk_phase_e                               phase_r;
+  logic        [SET_W+BANK_W-1:0]            range_base_r;
+  logic        [SET_W+BANK_W-1:0]            range_mask_r;
 
-  logic                                    set_walk;
-  logic                                    seq_end;
-  logic                                    pick_urgent;
-  logic                                    pick_seq;
-  logic                                    seq_in_range;
-  logic                                    urgent_known;
-  logic                                    urgent_push;
-  logic                                    held_r;
-  logic        [     SET_W-1:0]            held_set_r;
-  logic        [    URGENT-1:0]            urgent_free;
-  logic                                    set_done_evt;
-  logic                                    finish;
-  logic        [     SET_W-1:0]            set_nxt;
-  logic        [  NUM_WAYS-1:0]            cand;
+  logic                                      set_walk;
+  logic                                      seq_end;
+  logic                                      pick_urgent;
+  logic                                      pick_seq;
+  logic                                      seq_in_range;
+  logic                                      urgent_known;
+  logic                                      urgent_push;
+  logic                                      held_r;
+  logic        [       SET_W-1:0]            held_set_r;
+  logic        [      URGENT-1:0]            urgent_free;
+  logic                                      set_done_evt;
+  logic                                      finish;
+  logic        [       SET_W-1:0]            set_nxt;
+  logic        [    NUM_WAYS-1:0]            cand;
 
   assign set_walk = op_r != WALK_TO_DEVICE;
   assign seq_end = seq_r[SET_W];
@@ -88,9 +90,17 @@ module rdc_tag_bank_walk
   assign pick_seq = active_r && set_walk && !cur_valid_r && !urgent_valid_r[0] && !seq_end;
   assign set_nxt = pick_urgent ? urgent_set_r[0] : seq_r[SET_W-1:0];
 
-  // A set whose index or bank is outside the range holds no line of it
-  assign seq_in_range = ((({seq_r[SET_W-1:0], BANK} ^ i_walk.base[SET_W+BANK_W-1:0]) &
-                          i_walk.mask[SET_W+BANK_W-1:0]) == '0);
+  // A set whose index or bank is outside the range holds no line of it. The
+  // base and mask hold still through the walk, so the copy taken at the start
+  // keeps the input off the done bits.
+  assign seq_in_range = ((({seq_r[SET_W-1:0], BANK} ^ range_base_r) & range_mask_r) == '0);
+
+  always_ff @(posedge i_clk) begin
+    if (i_walk.start) begin
+      range_base_r <= i_walk.base[SET_W+BANK_W-1:0];
+      range_mask_r <= i_walk.mask[SET_W+BANK_W-1:0];
+    end
+  end
 
   assign set_done_evt = i_outcome_valid && i_outcome_advance && set_walk;
   assign finish = active_r && (set_walk ? (!cur_valid_r && !busy_r && !urgent_valid_r[0] && seq_end) :
@@ -207,8 +217,9 @@ module rdc_tag_bank_walk
         walk_done_r <= 1'b1;
       end
 
-      // Done bits of an earlier operation never count in a new one
-      if (i_walk.phase == PHASE_SNAP) begin
+      // Done bits of an earlier operation never count in a new one. The
+      // registered phase is used, a cycle late but still inside the snapshot.
+      if (phase_r == PHASE_SNAP) begin
         done_r <= '0;
       end
     end
@@ -297,6 +308,10 @@ module rdc_tag_bank_walk
   a_forced_waited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_want && !i_issue [* (1 << WAIT_W) - 1] |=> o_force);
+  a_range_still :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      active_r |-> (range_base_r == i_walk.base[SET_W+BANK_W-1:0]) &&
+      (range_mask_r == i_walk.mask[SET_W+BANK_W-1:0]));
   a_urgent_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       urgent_valid_r
