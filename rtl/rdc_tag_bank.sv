@@ -98,6 +98,9 @@ module rdc_tag_bank
   wdata_t                       c2_wdata;
   logic                         c2_hold;
   logic                         c2_urgent;
+  logic                         c2_port;
+  logic                         c2_fill;
+  logic                         c2_walk;
   logic                         c2_seq_a;
   logic                         c2_leq_a;
   logic                         c2_seq_b;
@@ -118,7 +121,7 @@ module rdc_tag_bank
   logic       [   NUM_WAYS-1:0] c2_row_valid;
   logic       [      WAY_W-1:0] c2_vic_way;
   logic       [   NUM_WAYS-1:0] c2_vic_way_en;
-  logic       [      WAY_W-1:0] c3_read_way_r;
+  logic       [   NUM_WAYS-1:0] c3_read_way_en_r;
   logic                         c3_direct_write_r;
   logic       [      WAY_W-1:0] c3_walk_way_r;
   logic                         c3_walk_found_r;
@@ -213,6 +216,9 @@ module rdc_tag_bank
       .o_c2_wdata      (c2_wdata),
       .o_c2_hold       (c2_hold),
       .o_c2_urgent     (c2_urgent),
+      .o_c2_port       (c2_port),
+      .o_c2_fill       (c2_fill),
+      .o_c2_walk       (c2_walk),
       .o_c2_seq_a      (c2_seq_a),
       .o_c2_leq_a      (c2_leq_a),
       .o_c2_seq_b      (c2_seq_b),
@@ -263,9 +269,9 @@ module rdc_tag_bank
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(c2_valid_r),
-      .i_port(c2_op_r.kind == OP_PORT),
-      .i_fill(c2_op_r.kind == OP_FILL),
-      .i_walk(c2_op_r.kind == OP_WALK),
+      .i_port(c2_port),
+      .i_fill(c2_fill),
+      .i_walk(c2_walk),
       .i_write(c2_op_r.write),
       .i_tag_only(c2_op_r.tag_only),
       .i_fill_way(c2_op_r.way),
@@ -300,7 +306,7 @@ module rdc_tag_bank
       .o_row_valid(c2_row_valid),
       .i_vic_way(c2_vic_way),
       .i_vic_way_en(c2_vic_way_en),
-      .o_read_way(c3_read_way_r),
+      .o_read_way_en(c3_read_way_en_r),
       .o_direct_write(c3_direct_write_r),
       .o_walk_way(c3_walk_way_r),
       .o_walk_found(c3_walk_found_r),
@@ -342,7 +348,7 @@ module rdc_tag_bank
       .i_rsv_ways       (i_rsv_ways),
       .i_wbb_cam        (i_wbb_cam),
       .i_bias           (i_bias),
-      .i_read_way       (c3_read_way_r),
+      .i_read_way_en    (c3_read_way_en_r),
       .i_direct_write   (c3_direct_write_r),
       .i_walk_way       (c3_walk_way_r),
       .i_walk_found     (c3_walk_found_r),

@@ -55,10 +55,10 @@ module rdc_tag_bank_array
     input  logic [NUM_WAYS-1:0] i_vic_way_en,
 
     // For the decide stage
-    output logic [WAY_W-1:0] o_read_way,
-    output logic             o_direct_write,
-    output logic [WAY_W-1:0] o_walk_way,
-    output logic             o_walk_found,
+    output logic [NUM_WAYS-1:0] o_read_way_en,
+    output logic                o_direct_write,
+    output logic [   WAY_W-1:0] o_walk_way,
+    output logic                o_walk_found,
 
     // Data macros
     output logic                o_data_en,
@@ -79,6 +79,7 @@ module rdc_tag_bank_array
   logic       [   WAY_W-1:0] way;
   logic                      direct_write;
   logic                      we;
+  logic       [NUM_WAYS-1:0] op_way_en;
   logic       [NUM_WAYS-1:0] way_en;
 
   // Row and hits with the tag write of the op in C4
@@ -159,24 +160,29 @@ module rdc_tag_bank_array
   // the data bank leave registers. Every source but the victim is decoded
   // from a register, and a line hits in at most one way.
   always_comb begin
+    op_way_en = '0;
+    if (i_fill) begin
+      op_way_en[i_fill_way] = 1'b1;
+    end else if (i_walk) begin
+      op_way_en = walk_cand & (~walk_cand + 1'b1);
+      if (walk_cand == '0) begin
+        op_way_en[0] = 1'b1;
+      end
+    end else if (fill_ahead) begin
+      op_way_en[i_ahead_way] = 1'b1;
+    end else if (|hit) begin
+      op_way_en = hit;
+    end else begin
+      op_way_en = i_vic_way_en;
+    end
+  end
+
+  always_comb begin
     way_en = '0;
     if (i_rmw_write) begin
       way_en[i_rmw_way] = 1'b1;
     end else if (i_valid) begin
-      if (i_fill) begin
-        way_en[i_fill_way] = 1'b1;
-      end else if (i_walk) begin
-        way_en = walk_cand & (~walk_cand + 1'b1);
-        if (walk_cand == '0) begin
-          way_en[0] = 1'b1;
-        end
-      end else if (fill_ahead) begin
-        way_en[i_ahead_way] = 1'b1;
-      end else if (|hit) begin
-        way_en = hit;
-      end else begin
-        way_en = i_vic_way_en;
-      end
+      way_en = op_way_en;
     end
   end
 
@@ -196,7 +202,7 @@ module rdc_tag_bank_array
   always_ff @(posedge i_clk) begin
     o_data_set     <= i_rmw_write ? i_rmw_set : i_set;
     o_data_wdata   <= i_rmw_write ? i_rmw_data : i_wdata.data;
-    o_read_way     <= way;
+    o_read_way_en  <= op_way_en;
     o_walk_way     <= walk_way;
     o_walk_found   <= |walk_cand;
     o_direct_write <= direct_write;
@@ -206,9 +212,16 @@ module rdc_tag_bank_array
   // The merge write never meets an op in C2
   a_rmw_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rmw_write |-> !i_valid);
+  // The one-hot way is the way chosen
+  logic [WAY_W-1:0] read_way_r;
+
+  always_ff @(posedge i_clk) begin
+    read_way_r <= way;
+  end
+
   a_way_en :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && !i_rmw_write |=> o_data_way_en == (NUM_WAYS'(1) << o_read_way));
+      i_valid |=> o_read_way_en == (NUM_WAYS'(1) << read_way_r));
   a_one_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({i_port, i_fill, i_walk}));
 `endif

@@ -29,26 +29,27 @@ module rdc_tag_bank_decide
     input logic                      i_mask_moved,
 
     // Miss tracker and writeback buffer state
-    input logic                  i_mshr_hit,
-    input logic     [MSHR_W-1:0] i_mshr_idx,
-    input logic                  i_merge_blocked,
-    input logic                  i_own_mshr,
-    input logic     [MSHR_W-1:0] i_own_mshr_idx,
-    input wbb_cam_t              i_wbb,
-    input logic                  i_own_wbb,
-    input logic     [ WBB_W-1:0] i_own_wbb_idx,
-    input bias_e                 i_bias,
-    input logic                  i_hold,
-    input logic                  i_mshr_walk,
-    input logic                  i_mshr_upgrade,
-    input logic                  i_mshr_free,
-    input logic                  i_mshr_stale,
-    input logic     [MSHR_W-1:0] i_mshr_free_idx,
-    input logic                  i_wbb_free,
-    input logic                  i_wbb_stale,
-    input logic     [ WBB_W-1:0] i_wbb_free_idx,
-    input logic                  i_vic_found,
-    input logic     [ WAY_W-1:0] i_vic_way,
+    input logic                    i_mshr_hit,
+    input logic       [MSHR_W-1:0] i_mshr_idx,
+    input logic                    i_merge_blocked,
+    input logic                    i_own_mshr,
+    input logic       [MSHR_W-1:0] i_own_mshr_idx,
+    input wbb_cam_t                i_wbb,
+    input logic                    i_own_wbb,
+    input logic       [ WBB_W-1:0] i_own_wbb_idx,
+    input bias_e                   i_bias,
+    input logic                    i_hold,
+    input logic                    i_mshr_walk,
+    input logic                    i_mshr_upgrade,
+    input logic                    i_mshr_free,
+    input logic                    i_mshr_stale,
+    input logic       [MSHR_W-1:0] i_mshr_free_idx,
+    input logic                    i_wbb_free,
+    input logic                    i_wbb_stale,
+    input logic       [ WBB_W-1:0] i_wbb_free_idx,
+    input logic                    i_vic_found,
+    input logic       [ WAY_W-1:0] i_vic_way,
+    input tag_entry_t              i_vic_entry,
 
     // Ownership walk
     input logic                 i_walk_set,
@@ -115,7 +116,7 @@ module rdc_tag_bank_decide
   vict_kind_e              walk_kind;
 
   assign hit_entry = i_row[i_hit_way];
-  assign vic_entry = i_row[i_vic_way];
+  assign vic_entry = i_vic_entry;
   assign full_line = &i_strb;
 
   // Victim handling by its own bias and state

@@ -49,6 +49,9 @@ module rdc_tag_bank_lookup
     output wdata_t                  o_c2_wdata,
     output logic                    o_c2_hold,
     output logic                    o_c2_urgent,
+    output logic                    o_c2_port,
+    output logic                    o_c2_fill,
+    output logic                    o_c2_walk,
     output logic                    o_c2_seq_a,
     output logic                    o_c2_leq_a,
     output logic                    o_c2_seq_b,
@@ -94,6 +97,9 @@ module rdc_tag_bank_lookup
   logic                    c2_seq_a_r;
   logic                    c2_leq_a_r;
   logic                    c2_seq_b_r;
+  logic                    c2_port_r;
+  logic                    c2_fill_r;
+  logic                    c2_walk_r;
   logic                    c2_leq_b_r;
   logic     [NUM_WAYS-1:0] c2_mask_r;
   logic                    c2_hold;
@@ -212,6 +218,10 @@ module rdc_tag_bank_lookup
   always_ff @(posedge i_clk) begin
     if (issue) begin
       c2_op_r <= c1_op;
+      // Kind flags for the C2 users, decoded here to spare the kind its loads
+      c2_port_r <= c1_op.kind == OP_PORT;
+      c2_fill_r <= c1_op.kind == OP_FILL;
+      c2_walk_r <= c1_op.kind == OP_WALK;
       c2_mask_r <= i_way_mask[i_req.part];
       // Compare with the ops that will be in C3 and C4 when this one is in C2
       c2_seq_a_r <= c1_op.line[SET_W-1:0] == c2_op_r.line[SET_W-1:0];
@@ -260,7 +270,7 @@ module rdc_tag_bank_lookup
   // Fill data rides the write-data path
   always_comb begin
     c2_wdata = i_wdata;
-    if (c2_op_r.kind == OP_FILL) begin
+    if (c2_fill_r) begin
       c2_wdata.data = c2_fill_data_r;
       c2_wdata.strb = '1;
     end else if (!c2_op_r.write) begin
@@ -277,6 +287,9 @@ module rdc_tag_bank_lookup
   assign o_c2_wdata   = c2_wdata;
   assign o_c2_hold    = c2_hold;
   assign o_c2_urgent  = c2_urgent;
+  assign o_c2_port    = c2_port_r;
+  assign o_c2_fill    = c2_fill_r;
+  assign o_c2_walk    = c2_walk_r;
   assign o_c2_seq_a   = c2_seq_a_r;
   assign o_c2_leq_a   = c2_leq_a_r;
   assign o_c2_seq_b   = c2_seq_b_r;

@@ -37,10 +37,10 @@ module rdc_tag_bank_resolve
     input  bias_e                    i_bias,
 
     // Data-array way read for the op
-    input logic [WAY_W-1:0] i_read_way,
-    input logic             i_direct_write,
-    input logic [WAY_W-1:0] i_walk_way,
-    input logic             i_walk_found,
+    input logic [NUM_WAYS-1:0] i_read_way_en,
+    input logic                i_direct_write,
+    input logic [   WAY_W-1:0] i_walk_way,
+    input logic                i_walk_found,
 
     // Free entries of the miss tracker and writeback buffer
     input logic              i_mshr_free_avail,
@@ -174,6 +174,13 @@ module rdc_tag_bank_resolve
   logic       [ NUM_WAYS-1:0]               eligible;
   logic                                     vic_found;
   logic       [    WAY_W-1:0]               vic_way;
+  logic       [ NUM_WAYS-1:0]               vic_way_en;
+  tag_entry_t                               vic_entry;
+  logic       [ NUM_WAYS-1:0]               c3_eligible_r;
+  logic       [ NUM_WAYS-1:0]               c3_row_valid_r;
+  logic       [ NUM_WAYS-1:0]               vic_eligible;
+  logic       [    WAY_W-1:0]               read_way;
+  logic       [ NUM_WAYS-1:0]               vic_valid;
   logic                                     a_rmw;
   logic                                     b_rmw;
   logic                                     rmw_pending;
@@ -272,6 +279,8 @@ module rdc_tag_bank_resolve
     c3_seq_b_r <= i_c2_seq_b;
     c3_leq_b_r <= i_c2_leq_b;
     c3_wdata_r <= i_c2_wdata;
+    c3_eligible_r <= i_c2_eligible;
+    c3_row_valid_r <= i_c2_row_valid;
   end
 
   assign o_c3_valid  = c3_valid_r;
@@ -381,6 +390,21 @@ module rdc_tag_bank_resolve
   assign walk_mshr_ok = i_walk_mshr_avail && !c4_walk_cmd_r && !c5_walk_alloc_r;
   assign walk_wbb_ok  = i_walk_wbb_avail && !c4_walk_vict_r && !c5_walk_vict_r;
 
+  // Victim inputs from C2, where the op now in C5 was applied as the op in C4.
+  // Only the op in C4 is applied here.
+  always_comb begin
+    vic_eligible = c3_eligible_r;
+    if (c4_rsv_alloc_r && c3_seq_a_r) begin
+      vic_eligible = vic_eligible & ~c4_rsv_way_en_r;
+    end
+    vic_valid = c3_row_valid_r;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (a_tag && c4_tag_way_en_r[w]) begin
+        vic_valid[w] = c4_tag_entry_r.state != LINE_I;
+      end
+    end
+  end
+
   rdc_tag_bank_victim u_victim (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -388,10 +412,11 @@ module rdc_tag_bank_resolve
       .i_next_set     (i_c2_op.line[SET_W-1:0]),
       .i_same_set     (c3_seq_a_r),
       .i_next_same_set(i_c2_seq_b),
-      .i_eligible     (eligible),
-      .i_valid        (row_valid),
+      .i_eligible     (vic_eligible),
+      .i_valid        (vic_valid),
       .o_found        (vic_found),
       .o_way          (vic_way),
+      .o_way_en       (vic_way_en),
       .o_next_way_en  (o_c2_vic_way_en),
       .i_next_eligible(i_c2_eligible),
       .i_next_valid   (i_c2_row_valid),
@@ -399,6 +424,14 @@ module rdc_tag_bank_resolve
       .i_touch        (dec_touch),
       .i_touch_way    (dec_touch_way)
   );
+
+  // Select the victim entry by the one-hot way
+  always_comb begin
+    vic_entry = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      vic_entry = vic_entry | (row[w] & {$bits(tag_entry_t) {vic_way_en[w]}});
+    end
+  end
 
   // Pending RMW writes of the ops in C4 and C5
   assign a_rmw = c4_rmw_r && c3_seq_a_r;
@@ -414,7 +447,16 @@ module rdc_tag_bank_resolve
       };
 
   // The way read in C3 must be the one the decision uses
-  assign vic_read_ok = vic_way == i_read_way;
+  assign vic_read_ok = |(vic_way_en & i_read_way_en);
+
+  always_comb begin
+    read_way = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (i_read_way_en[w]) begin
+        read_way = read_way | WAY_W'(w);
+      end
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // C3: decide
@@ -469,6 +511,7 @@ module rdc_tag_bank_resolve
       .i_wbb_free_idx (i_wbb_free_idx),
       .i_vic_found    (vic_found),
       .i_vic_way      (vic_way),
+      .i_vic_entry    (vic_entry),
       .o_res_valid    (dec_res_valid),
       .o_res          (dec_res),
       .o_tag_we       (dec_tag_we),
@@ -504,8 +547,8 @@ module rdc_tag_bank_resolve
 
   // Reads of a line whose RMW write is still pending take the merged line
   assign o_data_rd    = dec_data_en && !dec_data_we;
-  assign o_byp_c5     = a_rmw && (c4_data_way_r == i_read_way);
-  assign o_byp_c6     = b_rmw && (c5_data_way_r == i_read_way);
+  assign o_byp_c5     = a_rmw && (c4_data_way_r == read_way);
+  assign o_byp_c6     = b_rmw && (c5_data_way_r == read_way);
 
   // ---------------------------------------------------------------------------
   // C4 and C5: tag writes, commands and victims in flight
@@ -642,6 +685,13 @@ module rdc_tag_bank_resolve
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dec_cmd_valid && (dec_cmd.op == MCMD_ALLOC) |-> i_mshr_free_avail);
+  // The victim inputs taken from C2 are those of the row and reservations here
+  a_vic_inputs :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_valid_r |-> (vic_eligible == eligible) && (vic_valid == row_valid));
+  a_vic_way_en :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_valid_r |-> vic_way_en == (NUM_WAYS'(1) << vic_way));
   a_alloc_rsv :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dec_cmd_valid && (dec_cmd.op == MCMD_ALLOC) && !dec_cmd.upgrade && !dec_cmd.walk |->
@@ -680,7 +730,7 @@ module rdc_tag_bank_resolve
       c3_walk_op && i_walk_set && dec_walk_advance |-> chk_left == '0);
   a_walk_way_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      c3_walk_op && i_walk_set |-> i_read_way == i_walk_way);
+      c3_walk_op && i_walk_set |-> read_way == i_walk_way);
   a_walk_pick :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c3_walk_op && i_walk_set && i_walk_found && !walk_blocked |-> chk_left[i_walk_way]);

@@ -17,6 +17,7 @@ module rdc_tag_bank_victim
     input  logic [NUM_WAYS-1:0] i_valid,
     output logic                o_found,
     output logic [   WAY_W-1:0] o_way,
+    output logic [NUM_WAYS-1:0] o_way_en,
 
     // Early choice for the set behind, without the update of the op ahead
     input  logic [NUM_WAYS-1:0] i_next_eligible,
@@ -35,16 +36,17 @@ module rdc_tag_bank_victim
   logic [NUM_SETS-1:0][TREE_W-1:0] tree_r;
   logic                            touch_r;
   logic [   SET_W-1:0]             touch_set_r;
-  logic [  TREE_W-1:0]             touch_tree_r;
+  logic [  TREE_W-1:0]             touch_base_r;
+  logic [   WAY_W-1:0]             touch_way_r;
+  logic [  TREE_W-1:0]             touch_tree;
   logic                            touch_hit;
   logic [  TREE_W-1:0]             next_tree;
   logic [  TREE_W-1:0]             read_tree_r;
   logic [  TREE_W-1:0]             tree;
-  logic [  TREE_W-1:0]             tree_nxt;
 
   // Read the recency of the next set a cycle early. The held update is
   // written at the end of this cycle, so it is taken from the hold.
-  assign next_tree = (touch_r && i_next_same_set) ? touch_tree_r : tree_r[i_next_set];
+  assign next_tree = (touch_r && i_next_same_set) ? touch_tree : tree_r[i_next_set];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -56,7 +58,7 @@ module rdc_tag_bank_victim
 
   // Recency of the set, with the update held from the op ahead
   assign touch_hit = touch_r && i_same_set;
-  assign tree = touch_hit ? touch_tree_r : read_tree_r;
+  assign tree = touch_hit ? touch_tree : read_tree_r;
 
   // Lowest eligible invalid way, else follow the tree, skipping subtrees with
   // no eligible way (leaves at NUM_WAYS-1 and up)
@@ -121,16 +123,23 @@ module rdc_tag_bank_victim
 
   assign o_found = |i_eligible;
   assign o_way = pick(tree, i_eligible, i_valid);
+  assign o_way_en = pick_en(tree, i_eligible, i_valid);
   assign o_next_way = pick(next_tree, i_next_eligible, i_next_valid);
   assign o_next_way_en = pick_en(next_tree, i_next_eligible, i_next_valid);
 
   // Point every node on the path away from the touched way
-  always_comb begin
-    tree_nxt = tree;
+  function automatic logic [TREE_W-1:0] touched(input logic [TREE_W-1:0] recency,
+                                                input logic [WAY_W-1:0] way);
+    logic [TREE_W-1:0] result;
+    result = recency;
     for (int level = 0; level < WAY_W; level++) begin
-      tree_nxt[(1<<level)-1+(int'(i_touch_way)>>(WAY_W-level))] = !i_touch_way[WAY_W-1-level];
+      result[(1<<level)-1+(int'(way)>>(WAY_W-level))] = !way[WAY_W-1-level];
     end
-  end
+    return result;
+  endfunction
+
+  // Apply the held update in the cycle after the touch, off the decide path
+  assign touch_tree = touched(touch_base_r, touch_way_r);
 
   // Write the update one cycle late. This keeps the decode of 256 rows off
   // the decide path, and the op behind reads the held update through
@@ -146,7 +155,8 @@ module rdc_tag_bank_victim
   always_ff @(posedge i_clk) begin
     if (i_touch) begin
       touch_set_r  <= i_set;
-      touch_tree_r <= tree_nxt;
+      touch_base_r <= tree;
+      touch_way_r  <= i_touch_way;
     end
   end
 
@@ -154,7 +164,7 @@ module rdc_tag_bank_victim
     if (!i_rst_n) begin
       tree_r <= '0;
     end else if (touch_r) begin
-      tree_r[touch_set_r] <= touch_tree_r;
+      tree_r[touch_set_r] <= touch_tree;
     end
   end
 
