@@ -215,13 +215,22 @@ module rdc_tag_bank_lookup
     end
   end
 
+  // Decode the kind at issue, to spare the kind field its loads in C2
   always_ff @(posedge i_clk) begin
-    if (issue) begin
-      c2_op_r <= c1_op;
-      // Kind flags for the C2 users, decoded here to spare the kind its loads
+    if (!i_rst_n) begin
+      c2_port_r <= 1'b0;
+      c2_fill_r <= 1'b0;
+      c2_walk_r <= 1'b0;
+    end else if (issue) begin
       c2_port_r <= c1_op.kind == OP_PORT;
       c2_fill_r <= c1_op.kind == OP_FILL;
       c2_walk_r <= c1_op.kind == OP_WALK;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (issue) begin
+      c2_op_r <= c1_op;
       c2_mask_r <= i_way_mask[i_req.part];
       // Compare with the ops that will be in C3 and C4 when this one is in C2
       c2_seq_a_r <= c1_op.line[SET_W-1:0] == c2_op_r.line[SET_W-1:0];
