@@ -360,6 +360,122 @@ test of the first version.
      - ``make synth``. Unit test ``rdc_port_tb`` (R beat rate of a
        single-ID burst). Top-level test ``measure_hit_throughput``.
 
+Review of the timing changes
+----------------------------
+
+The tag bank and the data bank were changed to meet the 575 MHz clock with
+every signal between two units leaving a register. No stage at which the tag
+pipeline reads or writes tag state, recency, MSHR reservations or the data
+macros moved. The changes register decoded or duplicated copies of existing
+state, take the victim's inputs from C2 instead of recomputing them in C3,
+and gate the data macros' outputs by a registered one-hot select. The cases
+below were worked through for them. The assertions named in the last column
+compare each new copy or shortcut with the value it replaces on every
+cycle of the tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - G1
+     - A read hit of way 3 is in the macros in the cycle before the C6
+       merge write of an RMW to way 7 of the same set. The data bank holds
+       the one-hot select of way 3 while the merge write passes, because
+       the read data is still needed in C4.
+     - none
+     - None needed. The select is loaded only on a read, and a macro that
+       is written or not accessed keeps its last output, so the read data
+       of way 3 is unchanged in C4.
+     - Unit test ``rdc_tag_bank_tb``, which contains the data bank
+       (assertions ``a_one_way``, ``a_en_way``, ``a_data_early``).
+       Top-level tests ``writes``, ``random``.
+   * - G2
+     - A reset arrives while a read, a victim read and an RMW write are in
+       the macros and in C4 and C5.
+     - none
+     - None needed. The one-hot macro enables and the data bank's read
+       select are reset to zero, so no macro is enabled in the first cycle
+       after reset, and the result stage's data flags are reset as before,
+       so no result uses the gated output.
+     - Top-level tests ``reset_mid_traffic`` (seeds 1 and 2).
+   * - G3
+     - A SnpData hits an M line in C3 while the op in C4 evicts a dirty
+       victim of the same set, whose data leaves in C5. Both read the data
+       macros, and the writeback buffer and the snoop engine take the data
+       from the C5 register.
+     - none
+     - None needed. The data of both still comes out of the C5 register
+       in the cycle it did before, and the victim found in C4 (own
+       writeback entry) uses the one-hot tag way of C4 with the same result
+       as the binary way.
+     - Top-level tests ``snoop_evict_race``, ``snpinv_victim_handoff``,
+       ``snoop_table``.
+   * - G4
+     - A miss in C3 meets its own allocation of MSHR 5 in C4 while the
+       slice still offers MSHR 5 as free, a walk op in C3 meets a walker
+       miss in C4, and a SnpInv in C3 meets an S upgrade allocated in C4.
+     - none
+     - None needed. The decoded flags (allocation, reserving allocation,
+       upgrade allocation, walker command, walker victim) and the copies of
+       the way and index are loaded from the same decision as the command
+       in the same cycle. The upgrade allocation is one register, which
+       also loads its C5 copy.
+     - Unit test ``rdc_tag_bank_tb`` (assertion ``a_c4_decoded``, walker
+       quota). Top-level tests ``snpinv_fill_upgrade``,
+       ``mshr_full_same_line``, ``flip_to_device``.
+   * - G5
+     - An op issued after a bubble, or after the bubble of a tag write,
+       takes the held recency update by the same-set flag, which compares
+       it with an older op than the one ahead.
+     - none
+     - None needed. The op ahead is a bubble, which touched nothing, so the
+       hold is not valid and the flag is not used. With an op ahead, the
+       flag compares exactly the set of the op that made the hold. The
+       hold keeps the tree and the way, and the same update is applied
+       wherever it is read.
+     - Unit test ``rdc_tag_bank_tb`` (assertions ``a_same_set``,
+       ``a_next_same_set``). Top-level tests ``evictions``, ``random``.
+   * - G6
+     - Three misses to one set issue in consecutive cycles. The third
+       reaches C3 with the first in C5 and the second in C4, and must not
+       take either of their victim ways.
+     - none
+     - None needed. The first was applied as the op in C4 when the third
+       was in C2 (its reservation and its invalidated victim way), and the
+       second is applied in C3. The slice's reserved ways were sampled in
+       C2 in both versions.
+     - Unit test ``rdc_tag_bank_tb`` (back-to-back misses, assertion
+       ``a_vic_inputs``). Top-level tests ``measure_miss_bw_clean``,
+       ``measure_miss_bw_dirty``.
+   * - G7
+     - To take the choice out of C3 altogether, a miss whose set the op in
+       C4 changed would park with ``WAIT_NOW`` and use the choice of C2
+       when it comes back. Two misses to one set back to back then always
+       park the second, and the unit test of back-to-back misses fails.
+     - medium
+     - Not taken. C3 still applies the op in C4 to the victim choice.
+     - Unit test ``rdc_tag_bank_tb`` (back-to-back misses).
+   * - G8
+     - The walker takes the base and mask of the range at the start pulse,
+       and clears the done bits from the registered phase, one cycle after
+       the snapshot phase begins. A request in the region is looked up in
+       that cycle, or the phase moves on at once.
+     - none
+     - None needed. The ownership unit holds base and mask from the
+       snapshot phase to the end of the operation. The snapshot phase lasts
+       at least the 4 cycles of the snapshot window, and holds every
+       request of a TO_HOST region whatever its done bit. The start pulse
+       comes while the registered phase still shows the snapshot, and
+       clears the done bits as well.
+     - Unit test ``rdc_tag_bank_tb`` (range walks, assertion
+       ``a_range_still``). Top-level tests ``flip_to_host``,
+       ``range_flush``, ``range_invalidate``, ``reconf_random``.
+
 Faults found by the tests
 -------------------------
 

@@ -27,7 +27,8 @@ Units
        port/bank matching and the result crossbar
    * - Tag pipeline
      - ``rdc_tag_bank`` x4 (``rdc_tag_bank_lookup``,
-       ``rdc_tag_bank_resolve``, ``rdc_tag_bank_result``,
+       ``rdc_tag_bank_resolve``, ``rdc_tag_bank_decide``,
+       ``rdc_tag_bank_victim``, ``rdc_tag_bank_result``,
        ``rdc_tag_bank_array``, ``rdc_tag_bank_walk``)
      - One operation per cycle: port requests, fills, snoops, walk ops. Hit,
        miss, merge, hold and park decisions, victim choice under the way
@@ -116,7 +117,8 @@ Cycle names follow a read hit. Every bank runs the same stages.
      - Decision (hit, miss with allocation and victim, merge, park), victim
        choice, commands to the miss tracker and the writeback buffer
    * - C4
-     - Data SRAM access, way select
+     - Data macro outputs, gated by the one-hot read select and merged in
+       groups of four ways, then the write merge into the result register
    * - C5
      - Result to the port through the crossbar
    * - C6
@@ -129,9 +131,16 @@ victim hand-offs through a bypass instead of re-reading the SRAM. A tag hit
 wins over an MSHR hit. Because a fill's tag write is bypassed to younger
 operations of the same set, no merge reaches an MSHR after its fill.
 
-The data macros take their address, enable, write enable and write data from
-registers loaded in C2 (``rdc_tag_bank_array``), so that the macro pins see
-no decision logic. C2
+The data macros take their address, one-hot way enable, write enable and
+write data from registers loaded in C2 (``rdc_tag_bank_array``), so that the
+macro pins see no decision logic and no decode. The data bank keeps the
+one-hot way of the last read in registers next to the macros (one copy for
+every 64 bits of a way) and loads them only on a read. A macro that was not
+read keeps its last output, so every way but the one read is gated to zero,
+and the gated outputs are ORed in groups of four ways and then across the
+groups. The bank's output therefore crosses only an AND-OR tree from the
+macros, and the tag bank registers it in its C5 result register after the
+write merge. C2
 chooses the way from the tag row with the tag write of the operation in C4
 applied, because the operation in C3 is still deciding. A read takes the hit
 way (or the way of a fill of the same line in C3), else the victim way, or
@@ -142,6 +151,21 @@ way read. For a dirty victim that differs, the port request parks with
 partition is also taken at issue. A miss that finds the live way masks
 changed since then parks with ``WAIT_NOW``, so every victim is still chosen
 under the masks live in its C3.
+C2 builds the data way one-hot from one-hot sources (the hit vector, the
+lowest walk candidate and the early victim choice), so no decode follows
+the victim choice, and it registers the same one-hot way for the checks of
+C3.
+
+The victim choice of C3 starts from the eligible and valid ways that C2
+computed for its own early choice, registered. C2 has already applied the
+op one stage ahead of it, which is in C5 when the choice is made in C3, so
+C3 applies only the reservation and tag write of the op in C4. The recency
+update that an op makes in C3 is held for one cycle as the tree it read and
+the way it touched, and the next op of the same set takes the updated tree
+from that hold. Whether the held update belongs to the same set is taken
+from the registered same-set flags of the issue stage. The command, tag way
+and reservation way of the op in C4 are also registered decoded, with one
+copy for each group of users in C2 and C3.
 A write is issued from C2 only when C3 is bound to make it. This is either a
 fill or a full-line write hit on E or M with no operation of the same set in
 C3 and no pending merge write to the way. Every other write hit reads,
@@ -512,7 +536,9 @@ The writeback entry must be free and within the walk quota. If it is not,
 the op changes nothing. A set stays current, and is walked again, until a
 walk op finds no way in range left. Its done bit is then set. A set that is
 already done, or whose index or bank lies outside the range, is skipped
-without a walk op.
+without a walk op. The index and bank are compared with the base and mask
+that the walker takes at the start pulse, which the ownership unit holds
+still until the operation ends.
 
 Line walk
 ~~~~~~~~~
@@ -575,8 +601,10 @@ urgent list of four sets, which the walker takes ahead of the set order. The
 bank pulses ``o_wake_hold`` in the cycle after a set of a device-to-host walk
 becomes done and in the cycle after ``i_walk.phase`` changes. Both come no
 earlier than the change that the request missed, so the port's wake history
-covers the race. The done bits are cleared in the snapshot phase and at the
-start pulse.
+covers the race. The done bits are cleared in the snapshot phase, from the
+phase registered in the bank and so one cycle after the phase starts, and
+at the start pulse, which always comes in a cycle in which the registered
+phase still shows the snapshot.
 
 The bank reads the phase and the region state in the same cycle, so the
 ownership unit must change a region's state and the phase together. A
