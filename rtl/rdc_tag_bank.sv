@@ -69,12 +69,12 @@ module rdc_tag_bank
     output logic     [DATA_W-1:0] o_snp_res_data,
 
     // Data array
-    output logic              o_data_en,
-    output logic              o_data_we,
-    output logic [ SET_W-1:0] o_data_set,
-    output logic [ WAY_W-1:0] o_data_way,
-    output logic [DATA_W-1:0] o_data_wdata,
-    input  logic [DATA_W-1:0] i_data_rdata,
+    output logic                o_data_en,
+    output logic                o_data_we,
+    output logic [NUM_WAYS-1:0] o_data_way_en,
+    output logic [   SET_W-1:0] o_data_set,
+    output logic [  DATA_W-1:0] o_data_wdata,
+    input  logic [  DATA_W-1:0] i_data_rdata,
 
     // Counter events
     output bank_evt_t o_evt,
@@ -98,6 +98,9 @@ module rdc_tag_bank
   wdata_t                       c2_wdata;
   logic                         c2_hold;
   logic                         c2_urgent;
+  logic                         c2_port;
+  logic                         c2_fill;
+  logic                         c2_walk;
   logic                         c2_seq_a;
   logic                         c2_leq_a;
   logic                         c2_seq_b;
@@ -117,7 +120,8 @@ module rdc_tag_bank
   logic       [   NUM_WAYS-1:0] c2_eligible;
   logic       [   NUM_WAYS-1:0] c2_row_valid;
   logic       [      WAY_W-1:0] c2_vic_way;
-  logic       [      WAY_W-1:0] c3_read_way_r;
+  logic       [   NUM_WAYS-1:0] c2_vic_way_en;
+  logic       [   NUM_WAYS-1:0] c3_read_way_en_r;
   logic                         c3_direct_write_r;
   logic       [      WAY_W-1:0] c3_walk_way_r;
   logic                         c3_walk_found_r;
@@ -150,12 +154,14 @@ module rdc_tag_bank
   logic                         c4_tag_we_r;
   logic       [      SET_W-1:0] c4_set_r;
   tag_row_t                     c4_row_r;
-  logic       [      WAY_W-1:0] c4_tag_way_r;
+  logic       [   NUM_WAYS-1:0] c4_tag_way_en_r;
   tag_entry_t                   c4_tag_entry_r;
   logic                         c4_rmw_r;
   logic       [      WAY_W-1:0] c4_data_way_r;
   logic                         c4_cmd_valid_r;
   mshr_cmd_t                    c4_cmd_r;
+  logic                         c4_rsv_alloc_r;
+  logic       [   NUM_WAYS-1:0] c4_rsv_way_en_r;
   logic                         c4_vict_valid_r;
   vict_t                        c4_vict_r;
   logic                         c4_walk_r;
@@ -210,6 +216,9 @@ module rdc_tag_bank
       .o_c2_wdata      (c2_wdata),
       .o_c2_hold       (c2_hold),
       .o_c2_urgent     (c2_urgent),
+      .o_c2_port       (c2_port),
+      .o_c2_fill       (c2_fill),
+      .o_c2_walk       (c2_walk),
       .o_c2_seq_a      (c2_seq_a),
       .o_c2_leq_a      (c2_leq_a),
       .o_c2_seq_b      (c2_seq_b),
@@ -219,7 +228,7 @@ module rdc_tag_bank
       .i_c4_tag_we     (c4_tag_we_r),
       .i_c4_set        (c4_set_r),
       .i_c4_row        (c4_row_r),
-      .i_c4_tag_way    (c4_tag_way_r),
+      .i_c4_tag_way_en (c4_tag_way_en_r),
       .i_c4_tag_entry  (c4_tag_entry_r)
   );
 
@@ -260,9 +269,9 @@ module rdc_tag_bank
       .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(c2_valid_r),
-      .i_port(c2_op_r.kind == OP_PORT),
-      .i_fill(c2_op_r.kind == OP_FILL),
-      .i_walk(c2_op_r.kind == OP_WALK),
+      .i_port(c2_port),
+      .i_fill(c2_fill),
+      .i_walk(c2_walk),
       .i_write(c2_op_r.write),
       .i_tag_only(c2_op_r.tag_only),
       .i_fill_way(c2_op_r.way),
@@ -282,12 +291,11 @@ module rdc_tag_bank
       .i_seq_b(c2_seq_b),
       .i_leq_b(c2_leq_b),
       .i_c4_tag_we(c4_tag_we_r),
-      .i_c4_tag_way(c4_tag_way_r),
+      .i_c4_tag_way_en(c4_tag_way_en_r),
       .i_c4_tag_entry(c4_tag_entry_r),
       .i_c4_walk_acts(c4_line_match_r && walk_acts(c4_tag_entry_r.state, walk_op)),
-      .i_c4_alloc    (c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC) &&
-                      (!c4_cmd_r.walk || c4_cmd_r.upgrade)),
-      .i_c4_alloc_way(c4_cmd_r.way),
+      .i_c4_alloc(c4_rsv_alloc_r),
+      .i_c4_alloc_way_en(c4_rsv_way_en_r),
       .i_c4_rmw(c4_rmw_r),
       .i_c4_data_way(c4_data_way_r),
       .i_rmw_write(c5_rmw_r),
@@ -297,14 +305,15 @@ module rdc_tag_bank
       .o_eligible(c2_eligible),
       .o_row_valid(c2_row_valid),
       .i_vic_way(c2_vic_way),
-      .o_read_way(c3_read_way_r),
+      .i_vic_way_en(c2_vic_way_en),
+      .o_read_way_en(c3_read_way_en_r),
       .o_direct_write(c3_direct_write_r),
       .o_walk_way(c3_walk_way_r),
       .o_walk_found(c3_walk_found_r),
       .o_data_en(o_data_en),
       .o_data_we(o_data_we),
+      .o_data_way_en(o_data_way_en),
       .o_data_set(o_data_set),
-      .o_data_way(o_data_way),
       .o_data_wdata(o_data_wdata)
   );
 
@@ -334,11 +343,12 @@ module rdc_tag_bank
       .i_c2_eligible    (c2_eligible),
       .i_c2_row_valid   (c2_row_valid),
       .o_c2_vic_way     (c2_vic_way),
+      .o_c2_vic_way_en  (c2_vic_way_en),
       .i_cam            (i_cam),
       .i_rsv_ways       (i_rsv_ways),
       .i_wbb_cam        (i_wbb_cam),
       .i_bias           (i_bias),
-      .i_read_way       (c3_read_way_r),
+      .i_read_way_en    (c3_read_way_en_r),
       .i_direct_write   (c3_direct_write_r),
       .i_walk_way       (c3_walk_way_r),
       .i_walk_found     (c3_walk_found_r),
@@ -382,12 +392,14 @@ module rdc_tag_bank
       .o_c4_tag_we      (c4_tag_we_r),
       .o_c4_set         (c4_set_r),
       .o_c4_row         (c4_row_r),
-      .o_c4_tag_way     (c4_tag_way_r),
+      .o_c4_tag_way_en  (c4_tag_way_en_r),
       .o_c4_tag_entry   (c4_tag_entry_r),
       .o_c4_rmw         (c4_rmw_r),
       .o_c4_data_way    (c4_data_way_r),
       .o_c4_cmd_valid   (c4_cmd_valid_r),
       .o_c4_cmd         (c4_cmd_r),
+      .o_c4_rsv_alloc   (c4_rsv_alloc_r),
+      .o_c4_rsv_way_en  (c4_rsv_way_en_r),
       .o_c4_vict_valid  (c4_vict_valid_r),
       .o_c4_vict        (c4_vict_r),
       .o_c5_rmw         (c5_rmw_r),
@@ -453,7 +465,7 @@ module rdc_tag_bank
   // The registered array access is exactly the decided one
   a_data_early :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      dec_data_en |-> c3_valid_r && o_data_en && (o_data_way == dec_data_way) &&
+      dec_data_en |-> c3_valid_r && o_data_en && (o_data_way_en == (NUM_WAYS'(1) << dec_data_way)) &&
       (o_data_we == dec_data_we));
   a_data_write_decided :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

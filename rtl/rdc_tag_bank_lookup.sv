@@ -49,6 +49,9 @@ module rdc_tag_bank_lookup
     output wdata_t                  o_c2_wdata,
     output logic                    o_c2_hold,
     output logic                    o_c2_urgent,
+    output logic                    o_c2_port,
+    output logic                    o_c2_fill,
+    output logic                    o_c2_walk,
     output logic                    o_c2_seq_a,
     output logic                    o_c2_leq_a,
     output logic                    o_c2_seq_b,
@@ -60,7 +63,7 @@ module rdc_tag_bank_lookup
     input logic                         i_c4_tag_we,
     input logic       [      SET_W-1:0] i_c4_set,
     input tag_row_t                     i_c4_row,
-    input logic       [      WAY_W-1:0] i_c4_tag_way,
+    input logic       [   NUM_WAYS-1:0] i_c4_tag_way_en,
     input tag_entry_t                   i_c4_tag_entry
 );
 
@@ -94,6 +97,9 @@ module rdc_tag_bank_lookup
   logic                    c2_seq_a_r;
   logic                    c2_leq_a_r;
   logic                    c2_seq_b_r;
+  logic                    c2_port_r;
+  logic                    c2_fill_r;
+  logic                    c2_walk_r;
   logic                    c2_leq_b_r;
   logic     [NUM_WAYS-1:0] c2_mask_r;
   logic                    c2_hold;
@@ -168,11 +174,15 @@ module rdc_tag_bank_lookup
 
   // Tag SRAM port: walk, C4 row write, or C1 read
   always_comb begin
-    tag_ce = issue;
-    tag_we = 1'b0;
+    tag_ce   = issue;
+    tag_we   = 1'b0;
     tag_addr = c1_op.line[SET_W-1:0];
     tag_wrow = i_c4_row;
-    tag_wrow[i_c4_tag_way] = i_c4_tag_entry;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (i_c4_tag_way_en[w]) begin
+        tag_wrow[w] = i_c4_tag_entry;
+      end
+    end
     if (init_r) begin
       tag_ce   = 1'b1;
       tag_we   = 1'b1;
@@ -202,6 +212,19 @@ module rdc_tag_bank_lookup
       c2_valid_r <= 1'b0;
     end else begin
       c2_valid_r <= issue;
+    end
+  end
+
+  // Decode the kind at issue, to spare the kind field its loads in C2
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c2_port_r <= 1'b0;
+      c2_fill_r <= 1'b0;
+      c2_walk_r <= 1'b0;
+    end else if (issue) begin
+      c2_port_r <= c1_op.kind == OP_PORT;
+      c2_fill_r <= c1_op.kind == OP_FILL;
+      c2_walk_r <= c1_op.kind == OP_WALK;
     end
   end
 
@@ -256,7 +279,7 @@ module rdc_tag_bank_lookup
   // Fill data rides the write-data path
   always_comb begin
     c2_wdata = i_wdata;
-    if (c2_op_r.kind == OP_FILL) begin
+    if (c2_fill_r) begin
       c2_wdata.data = c2_fill_data_r;
       c2_wdata.strb = '1;
     end else if (!c2_op_r.write) begin
@@ -273,6 +296,9 @@ module rdc_tag_bank_lookup
   assign o_c2_wdata   = c2_wdata;
   assign o_c2_hold    = c2_hold;
   assign o_c2_urgent  = c2_urgent;
+  assign o_c2_port    = c2_port_r;
+  assign o_c2_fill    = c2_fill_r;
+  assign o_c2_walk    = c2_walk_r;
   assign o_c2_seq_a   = c2_seq_a_r;
   assign o_c2_leq_a   = c2_leq_a_r;
   assign o_c2_seq_b   = c2_seq_b_r;
