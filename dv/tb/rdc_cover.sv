@@ -22,6 +22,21 @@ module rdc_cover
   import rdc_pkg::SNP_ID_W;
   import rdc_pkg::DM_ID_W;
   import rdc_pkg::APB_ADDR_W;
+  import rdc_tb_pkg::REQ_RD_SHARED;
+  import rdc_tb_pkg::REQ_RD_OWN;
+  import rdc_tb_pkg::REQ_RD_OWN_NO_DATA;
+  import rdc_tb_pkg::EV_DIRTY;
+  import rdc_tb_pkg::EV_CLEAN;
+  import rdc_tb_pkg::GO_S;
+  import rdc_tb_pkg::GO_E;
+  import rdc_tb_pkg::GO_M;
+  import rdc_tb_pkg::GO_RETRY;
+  import rdc_tb_pkg::SNP_INV;
+  import rdc_tb_pkg::SNP_DATA;
+  import rdc_tb_pkg::SNP_CUR;
+  import rdc_tb_pkg::RSP_I;
+  import rdc_tb_pkg::RSP_S;
+  import rdc_tb_pkg::RSP_FWD_M;
 #(
     parameter int AXI_ID_W = 8
 ) (
@@ -134,23 +149,6 @@ module rdc_cover
   localparam int REGIONS = 256;
   localparam int WINDOW_W = ADDR_W - 29;
   localparam int REGION_KEY_W = LINE_ADDR_W - 15;
-
-  // Message codes
-  localparam logic [1:0] RD_SHARED = 2'd0;
-  localparam logic [1:0] RD_OWN = 2'd1;
-  localparam logic [1:0] RD_OWN_NO_DATA = 2'd2;
-  localparam logic EV_DIRTY = 1'b0;
-  localparam logic EV_CLEAN = 1'b1;
-  localparam logic [1:0] GO_S = 2'd0;
-  localparam logic [1:0] GO_E = 2'd1;
-  localparam logic [1:0] GO_M = 2'd2;
-  localparam logic [1:0] GO_RETRY = 2'd3;
-  localparam logic [1:0] SNP_INV = 2'd0;
-  localparam logic [1:0] SNP_DATA = 2'd1;
-  localparam logic [1:0] SNP_CUR = 2'd2;
-  localparam logic [1:0] RSP_I = 2'd0;
-  localparam logic [1:0] RSP_S = 2'd1;
-  localparam logic [1:0] RSP_FWD_M = 2'd2;
 
   // Register offsets
   localparam logic [11:0] REG_CTRL = 12'h008;
@@ -645,7 +643,7 @@ module rdc_cover
   endfunction
 
   function automatic void try_end_attempt(int tag);
-    if (att_open[tag] && att_go[tag] && (att_data[tag] || att_opcode[tag] == RD_OWN_NO_DATA)) begin
+    if (att_open[tag] && att_go[tag] && (att_data[tag] || att_opcode[tag] == REQ_RD_OWN_NO_DATA)) begin
       end_attempt(tag);
     end
   endfunction
@@ -662,7 +660,7 @@ module rdc_cover
     data_now = 1'b0;
     go_ok = i_rsp_go_valid && i_rsp_ready && att_open[go_tag] && !att_go[go_tag];
     data_ok = i_rsp_data_valid && i_rsp_ready && att_open[data_tag] && !att_data[data_tag] &&
-        att_opcode[data_tag] != RD_OWN_NO_DATA;
+        att_opcode[data_tag] != REQ_RD_OWN_NO_DATA;
     if (i_rsp_go_valid && i_rsp_ready && !go_ok) ev.unexpected_go = 1'b1;
     if (i_rsp_data_valid && i_rsp_ready && !data_ok) ev.unexpected_data = 1'b1;
 
@@ -677,7 +675,8 @@ module rdc_cover
     // GO
     if (go_ok) begin
       if (data_ok && data_tag == go_tag) ev.go_data_same_cycle = 1'b1;
-      else if (!att_data[go_tag] && att_opcode[go_tag] != RD_OWN_NO_DATA) ev.go_before_data = 1'b1;
+      else if (!att_data[go_tag] && att_opcode[go_tag] != REQ_RD_OWN_NO_DATA)
+        ev.go_before_data = 1'b1;
       att_go[go_tag] = 1'b1;
       att_go_kind[go_tag] = i_rsp_go_kind;
       go_now = 1'b1;
@@ -734,14 +733,14 @@ module rdc_cover
     end else if (line_open_tag.exists(line)) begin
       int tag;
       tag = line_open_tag[line];
-      if (att_go[tag] && !att_data[tag] && att_opcode[tag] != RD_OWN_NO_DATA) begin
+      if (att_go[tag] && !att_data[tag] && att_opcode[tag] != REQ_RD_OWN_NO_DATA) begin
         ev.snoop_after_go_before_data = 1'b1;
       end else if (!att_go[tag]) begin
         if (i_snp_opcode == SNP_INV) begin
           if (data_now && data_now_line == line) ev.snpinv_same_cycle_data = 1'b1;
           else if (att_data[tag]) ev.snpinv_after_data = 1'b1;
           else ev.snpinv_before_data = 1'b1;
-          if (att_opcode[tag] != RD_SHARED) ev.snpinv_upgrade = 1'b1;
+          if (att_opcode[tag] != REQ_RD_SHARED) ev.snpinv_upgrade = 1'b1;
           if (spec_of_serial.exists(att_serial[tag])) ev.poison_after_spec = 1'b1;
           att_poisoned[tag] = 1'b1;
         end else begin
@@ -811,7 +810,7 @@ module rdc_cover
         if (resend_kind[tag] == RESEND_POISON) ev.poison_resend = 1'b1;
         else ev.retry_resend = 1'b1;
       end
-      if (op_kind == OP_FLIP && op_to_device && i_req_rd_opcode == RD_OWN_NO_DATA && region_of(
+      if (op_kind == OP_FLIP && op_to_device && i_req_rd_opcode == REQ_RD_OWN_NO_DATA && region_of(
               line
           ) == op_region) begin
         ev.flip_walk_rdownnodata = 1'b1;
@@ -990,7 +989,7 @@ module rdc_cover
           if (supported && line_open_tag.exists(entry.line)) begin
             int tag;
             tag = line_open_tag[entry.line];
-            if (att_go[tag] && !att_data[tag] && att_opcode[tag] != RD_OWN_NO_DATA) begin
+            if (att_go[tag] && !att_data[tag] && att_opcode[tag] != REQ_RD_OWN_NO_DATA) begin
               ev.merge_after_go_before_data = 1'b1;
             end
             if (!att_go[tag]) begin
@@ -1293,10 +1292,10 @@ module rdc_cover
   end
 
   // Host coherence port
-  `RDC_COVER(cp_req_rdshared, i_req_rd_valid && i_req_rd_ready && i_req_rd_opcode == RD_SHARED)
-  `RDC_COVER(cp_req_rdown, i_req_rd_valid && i_req_rd_ready && i_req_rd_opcode == RD_OWN)
+  `RDC_COVER(cp_req_rdshared, i_req_rd_valid && i_req_rd_ready && i_req_rd_opcode == REQ_RD_SHARED)
+  `RDC_COVER(cp_req_rdown, i_req_rd_valid && i_req_rd_ready && i_req_rd_opcode == REQ_RD_OWN)
   `RDC_COVER(cp_req_rdownnodata,
-             i_req_rd_valid && i_req_rd_ready && i_req_rd_opcode == RD_OWN_NO_DATA)
+             i_req_rd_valid && i_req_rd_ready && i_req_rd_opcode == REQ_RD_OWN_NO_DATA)
   `RDC_COVER(cp_req_dirtyevict, i_req_ev_valid && i_req_ev_ready && i_req_ev_opcode == EV_DIRTY)
   `RDC_COVER(cp_req_cleanevict, i_req_ev_valid && i_req_ev_ready && i_req_ev_opcode == EV_CLEAN)
   `RDC_COVER(cp_go_s, i_rsp_go_valid && i_rsp_ready && i_rsp_go_kind == GO_S)
