@@ -547,6 +547,9 @@ Responses can return in any order. A read of a line is issued only after the
 write response of any earlier write of that line. A full-line write miss to a
 device-bias line reads nothing and installs the line in M.
 
+``o_dm_bready`` is 0 during reset and in the first cycle after reset, and 1 in
+every later cycle. The block never holds a write response back.
+
 A read response with ``RRESP[1]`` set is an error. The device answers
 SLVERR to every request merged on that miss, installs nothing, frees the
 miss, sets the device-memory read error flag and captures the address. A

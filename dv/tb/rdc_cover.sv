@@ -1451,7 +1451,6 @@ module rdc_cover
   `RDC_COVER(cp_dm_aw_stalled, i_dm_awvalid && !i_dm_awready)
   `RDC_COVER(cp_dm_w_stalled, i_dm_wvalid && !i_dm_wready)
   `RDC_COVER(cp_dm_r_stalled, i_dm_rvalid && !i_dm_rready)
-  `RDC_COVER(cp_dm_b_stalled, i_dm_bvalid && !i_dm_bready)
 
   // Reset
   `RDC_COVER_RESET(cp_reset_port_traffic, ev.reset_port_traffic)

@@ -487,10 +487,7 @@ module rdc_tb;
     rst_n_q <= rst_n;
     cycles_since_reset <= rst_n ? cycles_since_reset + 1 : 0;
     if (cycle >= max_cycles) begin
-      lookup[0].dump();
-      lookup[1].dump();
-      lookup[2].dump();
-      lookup[3].dump();
+      foreach (lookup[port]) lookup[port].dump();
       host.dump();
       $display("FAIL %s", test_name);
       $fatal(1, "watchdog: test %s still running after %0d cycles", test_name, max_cycles);
@@ -602,6 +599,15 @@ module rdc_tb;
   assert property (@(posedge clk) disable iff (!rst_n)
     !(req_rd_valid && req_ev_valid && req_rd_addr == req_ev_addr))
   else tb_error("read-type request and evict of one line presented together");
+
+  // Device-memory write responses are never back-pressured after the first cycle out of reset
+  a_dm_bready_first_cycle :
+  assert property (@(posedge clk) (rst_n && rst_n_q === 1'b0) |-> dm_bready === 1'b0)
+  else tb_error("o_dm_bready high in the first cycle after reset");
+
+  a_dm_bready :
+  assert property (@(posedge clk) (rst_n && rst_n_q === 1'b1) |-> dm_bready === 1'b1)
+  else tb_error("o_dm_bready low outside reset after the first cycle");
 
   a_irq_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
