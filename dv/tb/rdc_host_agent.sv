@@ -86,7 +86,7 @@ module rdc_host_agent
 
       // Take a snoop handshake, ordered after a GO of the same cycle
       if (o_snp_valid && i_snp_ready) begin
-        model.snoop_accepted(model.presented_snoop);
+        model.snoop_accepted(model.presented_snoop, i_req_rd_valid, i_req_rd_addr);
         model.presented_snoop = -1;
       end
 
@@ -116,6 +116,7 @@ module rdc_host_agent
         end else begin
           data_tag = model.pick_data();
           if (data_tag >= 0) begin
+            model.plan_gap_snoop(data_tag);
             o_rsp_data_valid <= 1'b1;
             o_rsp_data_tag <= HOST_TAG_W'(data_tag);
             o_rsp_data <= host_mem_read(model.attempts[data_tag].line);

@@ -102,6 +102,7 @@ package rdc_host_pkg;
     int gap_snoop_percent = 0;
     int gap_snoop_budget = -1;
     int same_cycle_snoop_percent = 20;
+    int gap_snoop_with_data_percent = 0;
     int gap_snoop_inv_percent = 70;
     int shared_percent = 0;
     int rd_ready_percent = 100;
@@ -123,6 +124,7 @@ package rdc_host_pkg;
     int grants[tb_laddr_t];
     bit core_busy[tb_laddr_t];
     bit core_line_set[tb_laddr_t];
+    bit snooped_before_accept[tb_laddr_t];
     snoop_t snoop_tx_q[$];
     snoop_t snoop_rsp_q[$];
     logic [SNP_ID_W-1:0] next_snoop_id;
@@ -140,6 +142,7 @@ package rdc_host_pkg;
     longint go_count[4];
     longint data_count;
     longint poison_count;
+    longint gap_snoop_place[4];
     longint snoop_count;
     longint core_write_count;
     longint data_cycle_of[tb_laddr_t];
@@ -186,6 +189,7 @@ package rdc_host_pkg;
     function void reset_state();
       foreach (attempts[tag]) attempts[tag].active = 1'b0;
       line_tag.delete();
+      snooped_before_accept.delete();
       view.delete();
       expect_clean_evict.delete();
       snoop_tx_q.delete();
@@ -469,7 +473,8 @@ package rdc_host_pkg;
       attempt_t attempt;
       int gap;
       request_log.push_back('{tb_cycle, opcode, line, tag});
-      if (verbose) $display("%0d host: request %0d line 0x%0h tag %0d", tb_cycle, opcode, line, tag);
+      if (verbose)
+        $display("%0d host: request %0d line 0x%0h tag %0d", tb_cycle, opcode, line, tag);
       if (opcode > REQ_RD_OWN_NO_DATA) begin
         tb_error($sformatf("read lane opcode %0d is not a request", opcode));
         return;
@@ -521,6 +526,13 @@ package rdc_host_pkg;
       attempt.go_with_snoop = 1'b0;
       attempt.data_cycle = 0;
       attempt.go_cycle = 0;
+
+      // Apply a snoop taken while the request waited on the lane
+      if (snooped_before_accept.exists(line)) begin
+        attempt.snooped  = 1'b1;
+        attempt.poisoned = snooped_before_accept[line];
+        snooped_before_accept.delete(line);
+      end
       attempts[tag] = attempt;
       attempt_serial[tag]++;
       line_tag[line] = int'(tag);
@@ -550,34 +562,45 @@ package rdc_host_pkg;
       if (verbose)
         $display("%0d host: data tag %0d line 0x%0h data %08h", tb_cycle, tag, line, data[31:0]);
 
-      // Plan a snoop inside the data-to-GO gap
-      if (!attempts[tag].go_sent && !attempts[tag].snooped && !core_busy.exists(
+      end_attempt_if_done(tag);
+    endfunction
+
+    // Plan a snoop inside the data-to-GO gap, from the cycle of the data to the
+    // cycle of the GO. Called when the data is placed on its lane. Unless it
+    // goes with the GO, the GO waits until the snoop is accepted, so that a
+    // GO due with the data cannot overtake it.
+    function void plan_gap_snoop(int tag);
+      tb_laddr_t line;
+      bit with_go;
+      longint due;
+      core_op_e op;
+      tb_line_t data;
+      tb_strb_t strobe;
+      logic [1:0] opcode;
+      line = attempts[tag].line;
+      if (attempts[tag].go_sent || attempts[tag].snooped || core_busy.exists(
               line
-          ) && gap_snoop_budget != 0 && chance(
+          ) || gap_snoop_budget == 0 || !chance(
               gap_snoop_percent
           )) begin
-        bit with_go;
-        longint due;
-        core_op_e op;
-        tb_line_t data;
-        tb_strb_t strobe;
-        logic [1:0] opcode;
-        with_go = chance(same_cycle_snoop_percent);
-        due = tb_cycle + 1 + longint
-            '(random_below(attempts[tag].go_due > tb_cycle ? 32'(attempts[tag].go_due - tb_cycle) : 1));
-        data = value_pattern(random_below(32'hffff_ffff));
-        strobe = '1;
-        if (chance(gap_snoop_inv_percent)) begin
-          op = core_line_set.exists(line) ? CORE_WRITE : CORE_NONE;
-          opcode = SNP_INV;
-        end else begin
-          op = CORE_READ;
-          opcode = chance(50) ? SNP_DATA : SNP_CUR;
-        end
-        queue_snoop(opcode, line, op, data, strobe, due, with_go ? tag : -1, with_go ? -1 : tag);
-        if (gap_snoop_budget > 0) gap_snoop_budget--;
+        return;
       end
-      end_attempt_if_done(tag);
+      with_go = chance(same_cycle_snoop_percent);
+      due = tb_cycle;
+      if (!chance(gap_snoop_with_data_percent) && attempts[tag].go_due > tb_cycle) begin
+        due = tb_cycle + longint'(random_below(32'(attempts[tag].go_due - tb_cycle)));
+      end
+      data   = value_pattern(random_below(32'hffff_ffff));
+      strobe = '1;
+      if (chance(gap_snoop_inv_percent)) begin
+        op = core_line_set.exists(line) ? CORE_WRITE : CORE_NONE;
+        opcode = SNP_INV;
+      end else begin
+        op = CORE_READ;
+        opcode = chance(50) ? SNP_DATA : SNP_CUR;
+      end
+      queue_snoop(opcode, line, op, data, strobe, due, with_go ? tag : -1, with_go ? -1 : tag);
+      if (gap_snoop_budget > 0) gap_snoop_budget--;
     endfunction
 
     // GO went out on the GO lane
@@ -605,17 +628,22 @@ package rdc_host_pkg;
       end_attempt_if_done(tag);
     endfunction
 
-    // A snoop was accepted; its effect on the host's view applies now
-    function void snoop_accepted(int index);
+    // A snoop was accepted; its effect on the host's view applies now. A read-type
+    // request of the line presented in this cycle counts as sent before the snoop,
+    // even when the host takes it later.
+    function void snoop_accepted(int index, bit rd_presented, tb_laddr_t rd_line);
       snoop_t snoop;
       tb_laddr_t line;
+      bit presented;
+      int gap_tag;
       snoop = snoop_tx_q[index];
       snoop_tx_q.delete(index);
       line = snoop.line;
       snoop.accept_cycle = tb_cycle;
       snoop_accept_of[line] = tb_cycle;
       snoop.view_before = view_of(line);
-      snoop.pending = line_pending(line);
+      presented = rd_presented && rd_line == line && !line_tag.exists(line);
+      snoop.pending = line_pending(line) || presented;
       snoop.expect_clean = expect_clean_evict.exists(line);
       snoop.grants_before = grants_of(line);
       snoop.to_device_flip = in_to_device_region(line);
@@ -634,7 +662,13 @@ package rdc_host_pkg;
       if (snoop.hold_tag >= 0 && attempt_serial[snoop.hold_tag] == snoop.serial) begin
         attempts[snoop.hold_tag].hold_go = 1'b0;
       end
-      if (snoop.pending) begin
+      if (presented) begin
+        snooped_before_accept[line] = snoop.opcode == SNP_INV;
+        if (snoop.opcode == SNP_INV) begin
+          poison_cycle[line] = tb_cycle;
+          poison_count++;
+        end
+      end else if (snoop.pending) begin
         attempts[line_tag[line]].snooped = 1'b1;
         if (snoop.opcode == SNP_INV) begin
           attempts[line_tag[line]].poisoned = 1'b1;
@@ -648,6 +682,17 @@ package rdc_host_pkg;
         default:  ;
       endcase
       if (snoop.opcode == SNP_INV) expect_clean_evict.delete(line);
+
+      // Where a snoop timed against an attempt landed: with its data, inside
+      // the gap, with its GO or after it
+      gap_tag = (snoop.sync_tag >= 0) ? snoop.sync_tag : snoop.hold_tag;
+      if (gap_tag >= 0 && attempt_serial[gap_tag] == snoop.serial && attempts[gap_tag].data_sent) begin
+        if (attempts[gap_tag].go_sent && attempts[gap_tag].go_cycle < tb_cycle)
+          gap_snoop_place[3]++;
+        else if (attempts[gap_tag].data_cycle == tb_cycle) gap_snoop_place[0]++;
+        else if (attempts[gap_tag].go_sent) gap_snoop_place[2]++;
+        else gap_snoop_place[1]++;
+      end
       snoop_rsp_q.push_back(snoop);
     endfunction
 
