@@ -2008,6 +2008,7 @@ endtask
 `include "rdc_tests_flip.svh"
 `include "rdc_tests_race.svh"
 `include "rdc_tests_reconf.svh"
+`include "rdc_tests_cover.svh"
 
 // Select a test by name
 // Run each test in a fork of its own, so that Verilator compiles it into a separate C++
@@ -2245,6 +2246,30 @@ task automatic run_test(string name);
     "reconf_case_1":
     fork
       test_reconf_case_1();
+    join
+    "reset_operation":
+    fork
+      test_reset_operation();
+    join
+    "reset_during_walk":
+    fork
+      test_reset_during_walk();
+    join
+    "snpinv_same_cycle_data":
+    fork
+      test_snpinv_same_cycle_data();
+    join
+    "snoop_presented_request":
+    fork
+      test_snoop_presented_request();
+    join
+    "range_nothing":
+    fork
+      test_range_nothing();
+    join
+    "flip_region_traffic":
+    fork
+      test_flip_region_traffic();
     join
     default: tb_error($sformatf("no test named %s", name));
   endcase
