@@ -17,10 +17,7 @@ COVER_PREFIX = "cp_"
 # Figures below their target that are known issues, each with its reason and
 # a line in the README's known issues. They are reported without failing the
 # run. The keys are line, branch and cover.
-known_unmet = {
-    "cover": "six cover points of the test plan have no test that hits them yet, "
-             "as doc/test_plan.rst and the README's known issues list",
-}
+known_unmet = {}
 
 # Units of the design by file, as the microarchitecture lists them
 UNITS = [
