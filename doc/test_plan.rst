@@ -210,7 +210,7 @@ Snoop races
      - ``cp_snpinv_before_data``
      - Host coherence port
    * - SnpInv in the same cycle as the data, before GO
-     - **no test**
+     - ``snpinv_same_cycle_data``, ``random``, ``race_random``
      - ``cp_snpinv_same_cycle_data``
      - Host coherence port
    * - A poisoned GO-E or GO-M returns the line with CleanEvict before the
@@ -237,7 +237,7 @@ Snoop races
        after the response of a snoop accepted while its lane was blocked)
      - Host coherence port
    * - Snoop to a line whose request is presented and not yet accepted
-     - **no test**
+     - ``snoop_presented_request``
      - ``cp_snoop_presented_request``
      - Host coherence port
    * - A read of a line whose evict was held on the evict lane waits for
@@ -297,7 +297,9 @@ Bias flips
      - ``cp_flip_no_change``
      - Safe reconfiguration (bias flips)
    * - Requests to the flipping region and to other regions during a flip
-     - ``flip_to_device``, ``flip_to_host``, ``reconf_case_1``
+     - ``flip_to_device``, ``flip_to_host``, ``reconf_case_1``,
+       ``flip_region_traffic`` (one request in eight to the region on every
+       port, through flips in both directions)
      - ``cp_flip_region_traffic``, ``cp_flip_other_traffic``
      - Safe reconfiguration (bias flips)
    * - Evict lane stalled during a flip
@@ -368,7 +370,7 @@ Range operations
      - ``cp_range_one_line``, ``cp_range_whole_space``
      - Safe reconfiguration
    * - A range operation with nothing to do (``RANGE_CMD.OP`` 0 or 3)
-     - **no test**
+     - ``range_nothing``
      - ``cp_range_nothing``
      - Safe reconfiguration
 
@@ -456,8 +458,9 @@ Lookup ports and device memory
      - ``device_bias``, ``random``, ``reset_mid_traffic``,
        ``reconfig_random``
      - ``cp_dm_ar_stalled``, ``cp_dm_aw_stalled``, ``cp_dm_w_stalled``,
-       ``cp_dm_r_stalled``, ``cp_dm_b_stalled`` (the block may keep
-       ``o_dm_bready`` high, which the specification allows)
+       ``cp_dm_r_stalled``. The block never stalls the B channel, so an
+       assertion of the testbench (``a_dm_bready``) checks ``o_dm_bready``
+       in every test instead of a cover point.
      - Data array and eviction path
 
 Reset
@@ -481,21 +484,21 @@ applied in each kind of activity.
        ``cp_reset_snoops``, ``cp_reset_dm_traffic``
      - Reset
    * - Reset while a flip or range operation runs
-     - **no test**
+     - ``reset_operation``
      - ``cp_reset_operation``
      - Reset
    * - Reset during the reset walk
-     - **no test**
+     - ``reset_during_walk``
      - ``cp_reset_during_walk``
      - Reset
    * - An access in the first cycle after reset, accepted when the walk ends
-     - ``reset_mid_traffic``
+     - ``reset_mid_traffic``, ``reset_operation``, ``reset_during_walk``
      - ``cp_ar_first_cycle``, ``cp_aw_first_cycle``,
        ``cp_ar_first_cycle_accepted``, ``cp_snoop_first_cycle``,
        ``cp_apb_first_cycle``
      - Reset
    * - Snoops during the walk are answered RspI, commits are refused
-     - ``reset_mid_traffic``, ``regs_all``
+     - ``reset_mid_traffic``, ``regs_all``, ``reset_during_walk``
      - ``cp_snoop_walk_rspi``, ``cp_commit_refused_walk``
      - Reset
 
@@ -532,7 +535,9 @@ and each fails when its figure misses its target.
      - ``cp_squash_two_ports``
      - Target
    * - Throughput to other regions drops by at most 10 % during a flip
-     - ``measure_flip_impact_to_device``, ``measure_flip_impact_to_host``
+     - ``measure_flip_impact_to_device``, ``measure_flip_impact_to_host``,
+       ``flip_region_traffic`` (with one request in eight to the flipping
+       region)
      - ``cp_flip_other_traffic``
      - Target
 
@@ -540,36 +545,32 @@ Results
 -------
 
 The whole test list was run in the four-state simulator with the cover
-module in place (``JOBS=2 dv/run_tests.sh sim``). All 75 runs passed, and
-every measured figure was the same as without the module. Of the 174 cover
-points (per-port points counted once per port), 168 were hit.
+module in place (``JOBS=3 dv/run_tests.sh sim``). All 82 runs passed, and
+all 173 cover points (per-port points counted once per port) were hit.
+``cp_snpinv_same_cycle_data`` is also hit by ``random``, ``race_random``,
+``reset_mid_traffic`` and the reconfiguration tests, whose host agent now
+places gap snoops in the cycle of the data too.
 
-The module has not run in a Verilator model of the whole testbench. A build
-with ``--coverage-user`` was stopped after 70 minutes, still in Verilator's
-front end. The module alone was built with Verilator (``--coverage-user``)
-and run on random port stimulus, and it printed its hits as in the
-four-state simulator.
+The new tests have not yet run in the Verilator model. Its build with the
+new tests did not finish in the time available on a shared machine.
 
-These cover points were not hit by any test:
+``flip_region_traffic`` sends one request in eight to the flipping region
+from every port and measures the hit rate to other regions as
+``measure_flip_impact_to_device`` and ``measure_flip_impact_to_host`` do. It
+measured a drop of 58.7 % during a device-to-host flip (3.29 lines per cycle
+before the flip, 1.36 during it), which misses the 10 % target, and a rise of
+4.1 % during a host-to-device flip (3.07 and 3.20 lines per cycle). Each port
+of the test keeps at most 32 requests in flight, and the held requests to the
+flipping region count among them.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 35 65
+``cp_dm_b_stalled`` was dropped. The block keeps ``o_dm_bready`` at 1 from the
+second cycle after reset on, as the interface specification now states, and
+the assertions ``a_dm_bready`` and ``a_dm_bready_first_cycle`` of the
+testbench check that in every test.
 
-   * - Cover point
-     - Reason
-   * - ``cp_snpinv_same_cycle_data``
-     - The host agent schedules the snoops of a data-to-GO gap at least one
-       cycle after the data, so no test sends SnpInv with the data.
-   * - ``cp_snoop_presented_request``
-     - ``snoop_interlock`` snoops requests that wait behind another request,
-       not a request that is itself presented on a stalled read lane.
-   * - ``cp_range_nothing``
-     - No test starts a range operation with ``RANGE_CMD.OP`` 0 or 3.
-   * - ``cp_reset_operation``
-     - No test resets the block while a flip or range operation runs.
-   * - ``cp_reset_during_walk``
-     - No test resets the block again before the reset walk has ended.
-   * - ``cp_dm_b_stalled``
-     - The block never held ``o_dm_bready`` low. The specification does not
-       require it to, so this point may be unreachable.
+``range_nothing`` reads ``STATUS.BUSY`` as 1 on the first access after the
+COMMIT write of a range command with ``RANGE_CMD.OP`` 0 or 3, and reads
+``IRQ_STATUS.OP_DONE`` as 1 and ``BUSY`` as 0 from the next access on. The
+test checks this as the interface specification gives it for every
+operation: ``BUSY`` is 1 from the first access after the COMMIT write until
+the operation ends.
