@@ -15,25 +15,24 @@ jobs=${JOBS:-$(nproc)}
 flist=${TB_F:-dv/tb.f}
 started=$(date +%s)
 
-# Tests and their fixed seeds, longest run first
+# Tests and their fixed seeds, longest first by four-state simulator run time
 tests=(
-  flip_region_traffic:1 reconf_random:1 reconf_random:2 reconf_random:3 reconf_random:4
-  reconf_random:5 reconf_random:6 reconfig_random:1 reconfig_random:2 measure_miss_bw_clean:1
-  measure_miss_bw_dirty:1 flip_to_device:1 measure_flip_impact_to_device:1
-  measure_flip_impact_to_host:1 flip_to_host:1 reset_operation:1 way_mask_change:1 range_flush:1
-  range_invalidate:1 regs_all:1 flip_dm_write_error:1 reconf_case_1:1 measure_hit_throughput:1
-  measure_squash_replay_hot:1 random:4 random:3 random:1 random:2 reset_mid_traffic:2
-  reset_mid_traffic:1 reset_during_walk:1 snpinv_same_cycle_data:1 range_nothing:1 race_random:1
-  race_random_long:1 race_random:4 race_random:5 race_random:2 evictions:1 race_random_long:2
-  race_random:3 snoop_wbb_stalled:1 race_random:6 retry_after_spec:1 race_random:8 race_random:7
-  snoop_presented_request:1 snpinv_before_go:1 snoop_table:1 merged_first_committed:1 model_c6:1
-  model_c3:1 spec_ids_exhausted:1 model_c4:1 spec_event_order:1 merge_offsets:1 model_c5:1
-  device_bias:1 dmem_errors:1 spec_hit_poisoned:1 snpinv_fill_upgrade:1 host_data_burst:1
-  snpinv_same_cycle_go:1 snoop_at_go:1 snpinv_victim_handoff:1 snoop_around_go_data:1
-  protocol_errors:1 model_c7:1 snoop_evict_race:1 write_miss_poison:1 unsupported_bursts:1
-  snoop_interlock:1 mshr_full_same_line:1 model_c2:1 writes:1 hit_pending_go:1 merge_ports:1
-  retry_repeat:1 read_hit_miss:1 measure_merged_first_beat:1 measure_hit_latency:1
-  measure_miss_first_beat:1
+  reconfig_random:2 reconfig_random:1 reconf_random:3 reconf_random:4 flip_to_device:1
+  reconf_random:5 reconf_random:1 reconf_random:6 reconf_random:2 flip_region_traffic:1
+  measure_flip_impact_to_device:1 measure_miss_bw_clean:1 measure_flip_impact_to_host:1
+  reconf_case_1:1 measure_miss_bw_dirty:1 flip_to_host:1 random:1 random:2 measure_hit_throughput:1
+  reset_mid_traffic:1 reset_mid_traffic:2 race_random_long:1 random:4 snpinv_same_cycle_data:1
+  range_invalidate:1 random:3 way_mask_change:1 race_random_long:2 range_flush:1 reset_operation:1
+  race_random:8 race_random:4 evictions:1 race_random:6 reset_during_walk:1 race_random:1
+  race_random:7 range_nothing:1 snoop_table:1 race_random:3 race_random:5 spec_event_order:1
+  device_bias:1 snoop_presented_request:1 regs_all:1 snpinv_victim_handoff:1 model_c5:1
+  snpinv_before_go:1 race_random:2 snpinv_same_cycle_go:1 snoop_at_go:1 spec_hit_poisoned:1
+  read_hit_miss:1 model_c6:1 write_miss_poison:1 snoop_around_go_data:1 merged_first_committed:1
+  snpinv_fill_upgrade:1 model_c3:1 flip_dm_write_error:1 dmem_errors:1 retry_after_spec:1
+  merge_offsets:1 snoop_evict_race:1 hit_pending_go:1 model_c4:1 writes:1 mshr_full_same_line:1
+  snoop_interlock:1 measure_hit_latency:1 spec_ids_exhausted:1 measure_merged_first_beat:1
+  merge_ports:1 unsupported_bursts:1 snoop_wbb_stalled:1 model_c7:1 host_data_burst:1
+  measure_squash_replay_hot:1 retry_repeat:1 protocol_errors:1 model_c2:1 measure_miss_first_beat:1
 )
 
 # Failing tests listed as known issues in the README: they run, and their
