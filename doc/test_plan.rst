@@ -551,17 +551,36 @@ all 173 cover points (per-port points counted once per port) were hit.
 ``reset_mid_traffic`` and the reconfiguration tests, whose host agent now
 places gap snoops in the cycle of the data too.
 
-The new tests have not yet run in the Verilator model. Its build with the
-new tests did not finish in the time available on a shared machine.
+The six new tests were also run in the Verilator model (``JOBS=2
+dv/run_tests.sh verilator`` with their names), whose C++ was compiled without
+optimisation for this run. All six passed and hit the same five cover points.
 
 ``flip_region_traffic`` sends one request in eight to the flipping region
 from every port and measures the hit rate to other regions as
-``measure_flip_impact_to_device`` and ``measure_flip_impact_to_host`` do. It
-measured a drop of 58.7 % during a device-to-host flip (3.29 lines per cycle
-before the flip, 1.36 during it), which misses the 10 % target, and a rise of
-4.1 % during a host-to-device flip (3.07 and 3.20 lines per cycle). Each port
-of the test keeps at most 32 requests in flight, and the held requests to the
-flipping region count among them.
+``measure_flip_impact_to_device`` and ``measure_flip_impact_to_host`` do.
+Each port of the test keeps at most 32 requests in flight, and the held
+requests to the flipping region count among them. The drop during a
+device-to-host flip misses the 10 % target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Hit rate to other regions
+     - Four-state simulator
+     - Verilator
+   * - Before the host-to-device flip
+     - 3.07 lines/cycle
+     - 3.11 lines/cycle
+   * - During it
+     - 3.20 lines/cycle (4.1 % more)
+     - 3.16 lines/cycle (1.8 % more)
+   * - Before the device-to-host flip
+     - 3.29 lines/cycle
+     - 3.29 lines/cycle
+   * - During it
+     - 1.36 lines/cycle (58.7 % drop)
+     - 1.55 lines/cycle (53.0 % drop)
 
 ``cp_dm_b_stalled`` was dropped. The block keeps ``o_dm_bready`` at 1 from the
 second cycle after reset on, as the interface specification now states, and
