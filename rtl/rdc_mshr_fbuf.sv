@@ -37,7 +37,7 @@ module rdc_mshr_fbuf
     input  logic              i_dm_head_ok,
     output logic              o_dm_pop,
 
-    // Line read operations
+    // Line read operations; the payload is taken whenever the register is free
     output logic               o_op_free,
     input  logic               i_op_load,
     input  logic               i_op_fill,
@@ -127,6 +127,7 @@ module rdc_mshr_fbuf
   op_t                         op_r;
   logic                        op_access;
   logic                        op_last;
+  logic                        op_last_early;
   logic                        port_free;
   logic                        acc_valid_r;
   logic                        acc_last_r;
@@ -222,7 +223,12 @@ module rdc_mshr_fbuf
                                || (op_access && !(op_r.need_w && op_r.need_h)));
   end
 
-  assign o_op_free = !op_valid_r || op_last;
+  // Free the register for the next load only when the port is free without the device-memory
+  // check, which would otherwise lead into the load decisions. A dropped entry costs a bubble.
+  assign op_last_early = op_valid_r && ((!op_r.need_w && !op_r.need_h)
+                                        || (!i_host_slot && wrow_empty && dm_empty
+                                            && !(op_r.need_w && op_r.need_h)));
+  assign o_op_free = !op_valid_r || op_last_early;
 
   always_comb begin
     ram_ce    = i_host_wr || wrow_pop || dm_write || op_access;
@@ -263,8 +269,9 @@ module rdc_mshr_fbuf
     end
   end
 
+  // Take the payload whenever the register is free, so that its enables wait for no load decision
   always_ff @(posedge i_clk) begin
-    if (i_op_load) begin
+    if (o_op_free) begin
       op_r.fill      <= i_op_fill;
       op_r.idx       <= i_op_idx;
       op_r.need_w    <= i_op_need_w;
@@ -389,11 +396,13 @@ module rdc_mshr_fbuf
     end
   end
 
+  // Take arriving host data into an empty fill register whether or not it fills now, to keep the
+  // fill decision off the wide enable
   always_ff @(posedge i_clk) begin
     if (fill_load) begin
       fill_r      <= acc_r.fill_info;
       fill_data_r <= result;
-    end else if (i_fill_direct) begin
+    end else if (i_host_slot && !fill_valid_r) begin
       fill_r      <= i_fill_info;
       fill_data_r <= i_host_data;
     end
@@ -410,6 +419,8 @@ module rdc_mshr_fbuf
 
   a_wrow_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wrow_push |-> !wrow_full);
+  a_early_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_last_early |-> op_last);
   a_load_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_load |-> o_op_free);
   a_one_dlv_push :

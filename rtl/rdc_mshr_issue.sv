@@ -61,7 +61,7 @@ module rdc_mshr_issue
   logic                 rd_free;
   logic                 rd_load;
   logic                 rd_direct;
-  logic    [ MSHRS-1:0] rd_grant;
+  logic                 rd_pick_valid;
   logic    [MSHR_W-1:0] rd_pick;
 
   // Device-memory read register
@@ -70,7 +70,7 @@ module rdc_mshr_issue
   logic                 dm_free;
   logic                 dm_load;
   logic                 dm_issued;
-  logic    [ MSHRS-1:0] dm_grant;
+  logic                 dm_pick_valid;
   logic    [MSHR_W-1:0] dm_pick;
 
   // CleanEvict register, one in flight per slice
@@ -81,10 +81,11 @@ module rdc_mshr_issue
   logic    [MSHR_W-1:0] ev_wait_idx_r;
   logic                 ev_free;
   logic                 ev_load;
-  logic    [ MSHRS-1:0] ev_grant;
+  logic                 ev_pick_valid;
   logic    [MSHR_W-1:0] ev_pick;
 
-  // The arbiters work from registered requests so that the pick starts at a flop
+  // Pick from registered requests into a register, so that the lane registers read the table
+  // with a select from a flop. The current requests only gate the valid.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_req_r <= '0;
@@ -97,27 +98,23 @@ module rdc_mshr_issue
     end
   end
 
-  // Host read lane
-  rdc_rr_arb #(
-      .N(MSHRS),
-      .ADVANCE_ONLY_ON_GRANT(1'b1)
-  ) u_rd_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (rd_req_r),
-      .i_advance  (rd_free),
-      .o_grant    (rd_grant),
-      .o_grant_idx(rd_pick)
+  // Host read lane; a stale pick is dropped when the register frees
+  rdc_mshr_pick u_rd_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req  (rd_req_r),
+      .i_take (rd_free),
+      .o_valid(rd_pick_valid),
+      .o_idx  (rd_pick)
   );
 
-  // The pointer moves on even past a stale pick, which is only skipped
-  assign rd_free = (!rd_valid_r || i_rd_take) && (|rd_req_r);
-  assign rd_load = rd_free && (|(rd_grant & i_rd_req));
+  assign rd_free = !rd_valid_r || i_rd_take;
+  assign rd_load = rd_free && rd_pick_valid && i_rd_req[rd_pick];
 
   // Present a new host miss straight from its allocation when the register is empty and no older
   // request waits for the lane. The take of this cycle is left out to keep the host lane's snoop
   // check off this path.
-  assign rd_direct = i_alloc_valid && !rd_valid_r && !(|rd_req_r);
+  assign rd_direct = i_alloc_valid && !rd_valid_r && !(|rd_req_r) && !rd_pick_valid;
   assign o_alloc_queued = rd_direct;
 
   always_ff @(posedge i_clk) begin
@@ -130,13 +127,15 @@ module rdc_mshr_issue
     end
   end
 
+  // Take the pick whenever the register frees, so that the enables wait only for the registered
+  // requests; the valid alone follows the check against the current ones
   always_ff @(posedge i_clk) begin
     if (rd_direct) begin
       rd_idx_r  <= i_alloc_idx;
       rd_r.op   <= i_alloc_op;
       rd_r.line <= {i_alloc_line, BANK};
       rd_r.tag  <= {1'b0, BANK, i_alloc_idx};
-    end else if (rd_load) begin
+    end else if (rd_free) begin
       rd_idx_r  <= rd_pick;
       rd_r.op   <= i_info[rd_pick].rd_op;
       rd_r.line <= {i_info[rd_pick].line, BANK};
@@ -148,21 +147,18 @@ module rdc_mshr_issue
   assign o_rd = rd_r;
 
   // Device-memory reads
-  rdc_rr_arb #(
-      .N(MSHRS),
-      .ADVANCE_ONLY_ON_GRANT(1'b1)
-  ) u_dm_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (dm_req_r),
-      .i_advance  (dm_free),
-      .o_grant    (dm_grant),
-      .o_grant_idx(dm_pick)
+  rdc_mshr_pick u_dm_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req  (dm_req_r),
+      .i_take (dm_free),
+      .o_valid(dm_pick_valid),
+      .o_idx  (dm_pick)
   );
 
   assign dm_issued = dm_valid_r && i_dm_rd_ready;
-  assign dm_free   = (!dm_valid_r || dm_issued) && (|dm_req_r);
-  assign dm_load   = dm_free && (|(dm_grant & i_dm_req));
+  assign dm_free   = !dm_valid_r || dm_issued;
+  assign dm_load   = dm_free && dm_pick_valid && i_dm_req[dm_pick];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -175,7 +171,7 @@ module rdc_mshr_issue
   end
 
   always_ff @(posedge i_clk) begin
-    if (dm_load) begin
+    if (dm_free) begin
       dm_r.idx  <= dm_pick;
       dm_r.line <= {i_info[dm_pick].line, BANK};
     end
@@ -184,21 +180,18 @@ module rdc_mshr_issue
   assign o_dm_rd_valid = dm_valid_r;
   assign o_dm_rd = dm_r;
 
-  // CleanEvict: nothing is loaded while a snoop check may be cancelling it
-  rdc_rr_arb #(
-      .N(MSHRS),
-      .ADVANCE_ONLY_ON_GRANT(1'b1)
-  ) u_ev_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (ev_req_r),
-      .i_advance  (ev_free),
-      .o_grant    (ev_grant),
-      .o_grant_idx(ev_pick)
+  // CleanEvict: nothing is loaded while a snoop check may be cancelling it, and the pick is kept
+  rdc_mshr_pick u_ev_pick (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req  (ev_req_r),
+      .i_take (ev_free),
+      .o_valid(ev_pick_valid),
+      .o_idx  (ev_pick)
   );
 
-  assign ev_free = !ev_valid_r && !ev_wait_r && (|ev_req_r);
-  assign ev_load = ev_free && (|(ev_grant & i_ev_req)) && !i_ev_hold;
+  assign ev_free = !ev_valid_r && !ev_wait_r && !i_ev_hold;
+  assign ev_load = ev_free && ev_pick_valid && i_ev_req[ev_pick];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -211,8 +204,11 @@ module rdc_mshr_issue
       end else if (i_ev_cancel[ev_idx_r]) begin
         ev_valid_r <= 1'b0;
       end else if (i_ev_take) begin
-        ev_valid_r    <= 1'b0;
-        ev_wait_r     <= 1'b1;
+        ev_valid_r <= 1'b0;
+        ev_wait_r  <= 1'b1;
+      end
+      // No CleanEvict is loaded while one waits, so the index can follow the presented one
+      if (ev_valid_r) begin
         ev_wait_idx_r <= ev_idx_r;
       end
       if (i_ev_done) begin
@@ -222,7 +218,7 @@ module rdc_mshr_issue
   end
 
   always_ff @(posedge i_clk) begin
-    if (ev_load) begin
+    if (ev_free) begin
       ev_idx_r  <= ev_pick;
       ev_r.op   <= REQ_CLEAN_EVICT;
       ev_r.line <= {i_info[ev_pick].line, BANK};

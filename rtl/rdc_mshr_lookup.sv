@@ -30,6 +30,9 @@ module rdc_mshr_lookup
     input logic [BANK_LINE_W-1:0] i_alloc_line,
     input logic                   i_alloc_walk,
     input logic [      MSHRS-1:0] i_free_now,
+    input logic [      MSHRS-1:0] i_settled,
+    input logic                   i_fill_done_valid,
+    input logic [     MSHR_W-1:0] i_fill_done_idx,
     input logic                   i_free_avail_nxt,
 
     // Snoop check; the line comes one cycle ahead of the check
@@ -60,50 +63,53 @@ module rdc_mshr_lookup
     output logic                   o_match_busy
 );
 
-  logic     [     MSHRS-1:0]             cam_match;
-  logic     [     MSHRS-1:0]             line_match_r;
-  logic     [     MSHRS-1:0]             snp_match;
-  logic                                  snp_hit;
-  logic     [    MSHR_W-1:0]             snp_idx;
+  logic     [      MSHRS-1:0]             cam_match;
+  logic     [      MSHRS-1:0]             line_match_r;
+  logic     [      MSHRS-1:0]             snp_match;
+  logic                                   snp_hit;
+  logic     [     MSHR_W-1:0]             snp_idx;
 
   // Fields of the snooped MSHR
-  phase_e                                s_phase;
-  logic                                  s_device;
-  logic                                  s_poisoned;
-  logic                                  s_upgrade;
-  logic                                  s_go_in;
-  go_kind_e                              s_go_kind;
-  logic                                  s_ev_drop;
-  logic                                  s_go_now;
-  logic                                  s_ev_presented;
-  logic                                  s_ev_accepted;
+  phase_e                                 s_phase;
+  logic                                   s_device;
+  logic                                   s_poisoned;
+  logic                                   s_upgrade;
+  logic                                   s_go_in;
+  go_kind_e                               s_go_kind;
+  logic                                   s_ev_drop;
+  logic                                   s_go_now;
+  logic                                   s_ev_presented;
+  logic                                   s_ev_accepted;
 
   // Snoop outcome before the valid
-  logic                                  poison;
-  logic                                  unupgrade;
-  logic                                  cancel_ev;
-  logic                                  drop_ev;
+  logic                                   poison;
+  logic                                   unupgrade;
+  logic                                   cancel_ev;
+  logic                                   drop_ev;
 
   // Operation match and snapshot marks
-  logic     [     MSHRS-1:0]             valid;
-  logic     [     MSHRS-1:0]             stay;
-  logic     [     MSHRS-1:0]             alloc_sel;
-  logic     [     MSHRS-1:0]             op_match;
-  logic                                  alloc_match;
-  logic     [     MSHRS-1:0]             mark_r;
-  logic     [     MSHRS-1:0]             mark_nxt;
-  logic                                  match_busy_r;
+  logic     [      MSHRS-1:0]             valid;
+  logic     [      MSHRS-1:0]             stay;
+  logic     [      MSHRS-1:0]             alloc_sel;
+  logic     [      MSHRS-1:0]             op_match;
+  logic                                   alloc_match;
+  logic                                   snap_r;
+  logic     [LINE_ADDR_W-1:0]             op_base_r;
+  logic     [LINE_ADDR_W-1:0]             op_mask_r;
+  logic     [      MSHRS-1:0]             mark_r;
+  logic     [      MSHRS-1:0]             mark_nxt;
+  logic                                   match_busy_r;
 
   // Walker slots: each valid walker miss holds one, which frees with its MSHR
-  logic     [  WALK_MAX-1:0]             slot_valid_r;
-  logic     [  WALK_MAX-1:0][MSHR_W-1:0] slot_idx_r;
-  logic     [  WALK_MAX-1:0]             slot_keep;
-  logic     [  WALK_MAX-1:0]             slot_take;
-  logic     [  WALK_MAX-1:0]             slot_valid_nxt;
-  logic     [WALK_CNT_W-1:0]             walk_count;
-  logic     [WALK_CNT_W-1:0]             walk_count_nxt;
-  logic     [WALK_CNT_W-1:0]             walk_quota;
-  logic                                  walk_avail_r;
+  logic     [   WALK_MAX-1:0]             slot_valid_r;
+  logic     [   WALK_MAX-1:0][MSHR_W-1:0] slot_idx_r;
+  logic     [   WALK_MAX-1:0]             slot_keep;
+  logic     [   WALK_MAX-1:0]             slot_take;
+  logic     [   WALK_MAX-1:0]             slot_valid_nxt;
+  logic     [ WALK_CNT_W-1:0]             walk_count;
+  logic     [ WALK_CNT_W-1:0]             walk_count_nxt;
+  logic     [ WALK_CNT_W-1:0]             walk_quota;
+  logic                                   walk_avail_r;
 
   // Tag pipeline lookup
   always_comb begin
@@ -237,22 +243,36 @@ module rdc_mshr_lookup
   assign o_snp_cancel_ev = (cancel_ev && i_snp_chk_valid) ? snp_match : '0;
   assign o_snp_drop_ev   = (drop_ev && i_snp_chk_valid) ? snp_match : '0;
 
+  // Register the operation before the compares. It changes only at a commit, and its snapshot
+  // window moves a cycle later as a whole.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snap_r    <= 1'b0;
+      op_base_r <= '0;
+      op_mask_r <= '0;
+    end else begin
+      snap_r    <= i_snap;
+      op_base_r <= i_op_base;
+      op_mask_r <= i_op_mask;
+    end
+  end
+
   // Compare every MSHR line, and the one allocated now, with the operation's base and mask
   always_comb begin
     for (int i = 0; i < MSHRS; i++) begin
       valid[i]     = i_ctl[i].phase != PH_IDLE;
       stay[i]      = valid[i] && !i_free_now[i];
       alloc_sel[i] = i_alloc_valid && i_alloc_idx == MSHR_W'(i);
-      op_match[i]  = walk_match({i_info[i].line, BANK}, i_op_base, i_op_mask);
+      op_match[i]  = walk_match({i_info[i].line, BANK}, op_base_r, op_mask_r);
     end
-    alloc_match = walk_match({i_alloc_line, BANK}, i_op_base, i_op_mask);
+    alloc_match = walk_match({i_alloc_line, BANK}, op_base_r, op_mask_r);
   end
 
   // Mark the matching MSHRs while the snapshot is open; a mark clears when its MSHR frees
   always_comb begin
     for (int i = 0; i < MSHRS; i++) begin
-      mark_nxt[i] = (stay[i] && (mark_r[i] || (i_snap && op_match[i])))
-                 || (alloc_sel[i] && i_snap && alloc_match);
+      mark_nxt[i] = (stay[i] && (mark_r[i] || (snap_r && op_match[i])))
+                 || (alloc_sel[i] && snap_r && alloc_match);
     end
   end
 
@@ -272,8 +292,13 @@ module rdc_mshr_lookup
   // Walker slots: a new walker miss takes the first slot not held after this cycle's frees
   always_comb begin
     slot_take = '0;
+    // Form the free of a slot's MSHR from its index register, so that the fill done index meets
+    // only a compare. No request merges into a walker miss.
     for (int k = 0; k < WALK_MAX; k++) begin
-      slot_keep[k] = slot_valid_r[k] && !i_free_now[slot_idx_r[k]];
+      slot_keep[k] = slot_valid_r[k] && !(i_settled[slot_idx_r[k]]
+                                          && (i_ctl[slot_idx_r[k]].phase == PH_DONE
+                                              || (i_fill_done_valid
+                                                  && i_fill_done_idx == slot_idx_r[k])));
     end
     for (int k = WALK_MAX - 1; k >= 0; k--) begin
       if (!slot_keep[k]) begin
@@ -327,6 +352,13 @@ module rdc_mshr_lookup
       walk_avail_r
   ));
 
+  // A slot frees exactly with its MSHR
+  for (genvar k = 0; k < WALK_MAX; k++) begin : g_slot_free
+    a_walk_slot_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_keep[k] == (slot_valid_r[k] && !i_free_now[slot_idx_r[k]]));
+  end
+
   // Every valid walker miss holds exactly one slot
   for (genvar i = 0; i < MSHRS; i++) begin : g_walk_slot
     logic [WALK_MAX-1:0] held;
@@ -343,7 +375,7 @@ module rdc_mshr_lookup
   a_mark_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (mark_r & ~valid) == '0);
   a_mark_in_snap :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_snap |-> (mark_nxt & ~mark_r) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !snap_r |-> (mark_nxt & ~mark_r) == '0);
 `endif
 
 endmodule

@@ -102,6 +102,8 @@ module rdc_mshr_slice
   // Host messages, registered at the slice
   logic                                        go_valid_r;
   go_kind_e                                    go_kind_r;
+  go_kind_e                                    go_kind_read_r;
+  logic                                        go_retry_r;
   logic     [      MSHRS-1:0]                  go_sel_r;
   logic                                        data_valid_r;
   logic     [     MSHR_W-1:0]                  data_idx_r;
@@ -128,6 +130,7 @@ module rdc_mshr_slice
   logic     [      MSHRS-1:0]                  dm_req;
   logic     [      MSHRS-1:0]                  ev_req;
   logic     [      MSHRS-1:0]                  free_now;
+  logic     [      MSHRS-1:0]                  settled;
   logic     [      MSHRS-1:0]                  go_ok;
   logic     [      MSHRS-1:0]                  data_ok;
   logic     [      MSHRS-1:0]                  end_good;
@@ -149,11 +152,14 @@ module rdc_mshr_slice
   logic     [     MSHR_W-1:0]                  free_idx_r;
   logic                                        free_avail_nxt;
   logic     [     MSHR_W-1:0]                  free_idx_nxt;
-  logic     [      MSHRS-1:0]                  free_vec;
+  logic                                        offer_prev_valid_r;
+  logic     [     MSHR_W-1:0]                  offer_prev_idx_r;
   logic     [      MSHRS-1:0]                  free_other;
   logic     [     MSHR_W-1:0]                  free_other_idx;
+  logic                                        free_done;
   logic                                        free_again;
   logic                                        cmd_alloc;
+  logic                                        cmd_merge;
 
   // Device-memory data
   logic                                        dm_head_valid;
@@ -164,8 +170,6 @@ module rdc_mshr_slice
 
   // Delivery straight from arriving data
   logic                                        byp_fire;
-  logic     [      ENT_W-1:0]                  byp_ent;
-  logic                                        byp_spec;
   dlv_t                                        byp_dlv;
 
   // Fill buffer read operations
@@ -175,14 +179,8 @@ module rdc_mshr_slice
   logic                                        fill_busy;
   logic                                        load_fill;
   logic                                        load_dlv;
-  logic     [      MSHRS-1:0]                  fill_req_r;
-  logic     [      MSHRS-1:0]                  dlv_req_r;
   logic     [      MSHRS-1:0]                  dlv_grant;
-  logic     [     MSHR_W-1:0]                  dlv_pick;
-  logic     [      MSHRS-1:0]                  fill_grant;
-  logic     [     MSHR_W-1:0]                  fill_pick;
-  logic     [      ENT_W-1:0]                  dlv_ent;
-  logic                                        op_spec;
+  logic                                        op_fill_sel;
   logic     [     MSHR_W-1:0]                  op_idx;
   logic                                        op_need_w;
   logic                                        op_need_h;
@@ -192,8 +190,7 @@ module rdc_mshr_slice
   logic                                        dlv_pop;
   logic                                        direct_fill;
   fill_t                                       direct_info;
-  logic                                        fill_issue;
-  logic     [     MSHR_W-1:0]                  fill_issue_idx;
+  logic     [      MSHRS-1:0]                  fill_sel;
   logic                                        wrow_room;
   logic                                        wrow_done;
   logic     [     MSHR_W-1:0]                  wrow_done_idx;
@@ -229,9 +226,13 @@ module rdc_mshr_slice
     end
   end
 
+  // Keep one copy of the GO kind per consumer and decode GO-Retry here, to keep the kind off the
+  // wide enables behind it
   always_ff @(posedge i_clk) begin
-    go_kind_r  <= i_go_kind;
-    data_idx_r <= i_data_idx;
+    go_kind_r      <= i_go_kind;
+    go_kind_read_r <= i_go_kind;
+    go_retry_r     <= i_go_kind == GO_RETRY;
+    data_idx_r     <= i_data_idx;
   end
 
   assign host_wr = |data_ok;
@@ -244,19 +245,16 @@ module rdc_mshr_slice
       .i_cmd            (i_cmd),
       .i_go_sel         (go_sel_r),
       .i_go_kind        (go_kind_r),
+      .i_go_retry       (go_retry_r),
       .i_data_sel       (data_sel_r),
       .i_dm_pop         (dm_pop),
       .i_dm_idx         (dm_head_idx),
       .i_dm_err         (dm_head_err),
       .o_dm_ok          (dm_head_ok),
       .i_dlv_load       (load_dlv),
-      .i_dlv_idx        (dlv_pick),
-      .i_dlv_ent        (dlv_ent),
-      .i_dlv_spec       (op_spec),
+      .i_dlv_sel        (dlv_grant),
       .i_byp_fire       (byp_fire),
       .i_byp_sel        (data_sel_r),
-      .i_byp_ent        (byp_ent),
-      .i_byp_spec       (byp_spec),
       .i_dlv_pop        (dlv_pop),
       .i_dlv_pop_idx    (o_dlv.mshr),
       .i_alloc_queued   (alloc_queued),
@@ -267,8 +265,7 @@ module rdc_mshr_slice
       .i_snp_unupgrade  (snp_unupgrade),
       .i_snp_cancel_ev  (snp_cancel_ev),
       .i_snp_drop_ev    (snp_drop_ev),
-      .i_fill_load      (fill_issue),
-      .i_fill_idx       (fill_issue_idx),
+      .i_fill_sel       (fill_sel),
       .i_fill_done_valid(i_fill_done_valid),
       .i_fill_done_idx  (i_fill_done_idx),
       .i_wrow_done      (wrow_done),
@@ -290,6 +287,7 @@ module rdc_mshr_slice
       .o_dm_req         (dm_req),
       .o_ev_req         (ev_req),
       .o_free_now       (free_now),
+      .o_settled        (settled),
       .o_go_ok          (go_ok),
       .o_data_ok        (data_ok),
       .o_end_good       (end_good),
@@ -304,44 +302,47 @@ module rdc_mshr_slice
   rdc_mshr_lookup #(
       .BANK(BANK)
   ) u_lookup (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_ctl           (ctl),
-      .i_info          (info),
-      .i_active        (active),
-      .i_has_data      (has_data),
-      .i_epoch_go      (epoch_go),
-      .i_list_full     (list_full),
-      .i_spec_full     (spec_full),
-      .i_cam_line      (i_cam_line),
-      .o_cam           (o_cam),
-      .i_rsv_set       (i_rsv_set),
-      .o_rsv_ways      (o_rsv_ways),
-      .i_alloc_valid   (cmd_alloc),
-      .i_alloc_idx     (i_cmd.idx),
-      .i_alloc_line    (i_cmd.line),
-      .i_alloc_walk    (i_cmd.walk),
-      .i_free_now      (free_now),
-      .i_free_avail_nxt(free_avail_nxt),
-      .i_snp_chk_valid (i_snp_chk_valid),
-      .i_snp_chk_line  (i_snp_chk_line),
-      .i_snp_chk_op    (i_snp_chk_op),
-      .o_snp_chk       (o_snp_chk),
-      .i_go_ok         (go_ok),
-      .i_go_kind       (go_kind_r),
-      .i_ev_presented  (ev_presented),
-      .i_ev_accepted   (ev_accepted),
-      .o_snp_poison    (snp_poison),
-      .o_snp_unupgrade (snp_unupgrade),
-      .o_snp_cancel_ev (snp_cancel_ev),
-      .o_snp_drop_ev   (snp_drop_ev),
-      .i_snap          (i_walk.snap),
-      .i_op_base       (i_walk.base),
-      .i_op_mask       (i_walk.mask),
-      .i_walk_quota    (i_walk_quota),
-      .o_walk_avail    (o_walk_avail),
-      .o_snap_busy     (o_snap_busy),
-      .o_match_busy    (o_match_busy)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_ctl            (ctl),
+      .i_info           (info),
+      .i_active         (active),
+      .i_has_data       (has_data),
+      .i_epoch_go       (epoch_go),
+      .i_list_full      (list_full),
+      .i_spec_full      (spec_full),
+      .i_cam_line       (i_cam_line),
+      .o_cam            (o_cam),
+      .i_rsv_set        (i_rsv_set),
+      .o_rsv_ways       (o_rsv_ways),
+      .i_alloc_valid    (cmd_alloc),
+      .i_alloc_idx      (i_cmd.idx),
+      .i_alloc_line     (i_cmd.line),
+      .i_alloc_walk     (i_cmd.walk),
+      .i_free_now       (free_now),
+      .i_settled        (settled),
+      .i_fill_done_valid(i_fill_done_valid),
+      .i_fill_done_idx  (i_fill_done_idx),
+      .i_free_avail_nxt (free_avail_nxt),
+      .i_snp_chk_valid  (i_snp_chk_valid),
+      .i_snp_chk_line   (i_snp_chk_line),
+      .i_snp_chk_op     (i_snp_chk_op),
+      .o_snp_chk        (o_snp_chk),
+      .i_go_ok          (go_ok),
+      .i_go_kind        (go_kind_r),
+      .i_ev_presented   (ev_presented),
+      .i_ev_accepted    (ev_accepted),
+      .o_snp_poison     (snp_poison),
+      .o_snp_unupgrade  (snp_unupgrade),
+      .o_snp_cancel_ev  (snp_cancel_ev),
+      .o_snp_drop_ev    (snp_drop_ev),
+      .i_snap           (i_walk.snap),
+      .i_op_base        (i_walk.base),
+      .i_op_mask        (i_walk.mask),
+      .i_walk_quota     (i_walk_quota),
+      .o_walk_avail     (o_walk_avail),
+      .o_snap_busy      (o_snap_busy),
+      .o_match_busy     (o_match_busy)
   );
 
   // Host read lane, device-memory reads and CleanEvicts
@@ -377,180 +378,107 @@ module rdc_mshr_slice
       .i_ev_done     (i_ev_done)
   );
 
-  // Free index: an MSHR freeing now counts, the one allocated now does not. The next offer is
-  // another free MSHR, because the one offered now may be taken in this cycle. Only the last free
-  // MSHR is offered again, so that a request retried at a fixed period cannot keep missing it. The
-  // tag pipeline treats an offer that its C4 op is allocating as stale.
+  // Free index: the next offer is another free MSHR, because the one offered now may be taken in
+  // this cycle. Only the last free MSHR is offered again, so that a request retried at a fixed
+  // period cannot keep missing it. The tag pipeline treats an offer that its C4 op is allocating as
+  // stale.
   assign cmd_alloc = i_cmd_valid && i_cmd.op == MCMD_ALLOC;
+  assign cmd_merge = i_cmd_valid && i_cmd.op == MCMD_MERGE;
 
+  // Search idle MSHRs from registers only. An allocation now always takes the previous offer, so
+  // that offer is left out for a cycle instead of decoding the command into the search.
   always_comb begin
     free_other_idx = '0;
     for (int i = MSHRS - 1; i >= 0; i--) begin
-      free_vec[i] = (ctl[i].phase == PH_IDLE || free_now[i])
-                 && !(cmd_alloc && i_cmd.idx == MSHR_W'(i));
-      free_other[i] = free_vec[i] && !(free_avail_r && free_idx_r == MSHR_W'(i));
+      free_other[i] = ctl[i].phase == PH_IDLE
+                   && !(offer_prev_valid_r && offer_prev_idx_r == MSHR_W'(i))
+                   && !(free_avail_r && free_idx_r == MSHR_W'(i));
       if (free_other[i]) begin
         free_other_idx = MSHR_W'(i);
       end
     end
-    free_again = free_avail_r && free_vec[free_idx_r];
-    free_idx_nxt = (|free_other) ? free_other_idx : free_idx_r;
-    free_avail_nxt = ((|free_other) || free_again) && wrow_room;
+  end
+
+  // Offer an MSHR that frees on its fill done now when no idle one is left
+  always_comb begin
+    free_done = i_fill_done_valid && settled[i_fill_done_idx]
+             && !(cmd_merge && i_cmd.idx == i_fill_done_idx);
+    free_again = free_avail_r && ctl[free_idx_r].phase == PH_IDLE
+              && !(cmd_alloc && i_cmd.idx == free_idx_r);
+    if (|free_other) begin
+      free_idx_nxt = free_other_idx;
+    end else if (free_done) begin
+      free_idx_nxt = i_fill_done_idx;
+    end else begin
+      free_idx_nxt = free_idx_r;
+    end
+    free_avail_nxt = ((|free_other) || free_done || free_again) && wrow_room;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_avail_r <= 1'b0;
-      free_idx_r   <= '0;
+      free_avail_r       <= 1'b0;
+      free_idx_r         <= '0;
+      offer_prev_valid_r <= 1'b0;
+      offer_prev_idx_r   <= '0;
     end else begin
-      free_avail_r <= free_avail_nxt;
-      free_idx_r   <= free_idx_nxt;
+      free_avail_r       <= free_avail_nxt;
+      free_idx_r         <= free_idx_nxt;
+      offer_prev_valid_r <= free_avail_r;
+      offer_prev_idx_r   <= free_idx_r;
     end
   end
 
   assign o_free_avail = free_avail_r;
   assign o_free_idx   = free_idx_r;
 
-  // Deliver to the first waiting reader from the arriving data, selected one-hot by its tag
-  always_comb begin
-    logic [MSHRS-1:0] can;
-    byp_ent  = '0;
-    byp_spec = 1'b0;
-    byp_dlv  = '0;
-    for (int i = 0; i < MSHRS; i++) begin
-      logic [PORT_W-1:0] port;
-      logic              spec;
-      port = ctl[i].ent[ent_wait[i]].port;
-      spec = !epoch_go[i];
-      can[i] = data_ok[i] && ent_wait_any[i] && !info[i].write && !ctl[i].poisoned
-            && !(go_ok[i] && go_kind_r == GO_RETRY) && (!spec || !spec_full[i][port]);
-      if (data_sel_r[i]) begin
-        byp_ent               = byp_ent | ent_wait[i];
-        byp_spec              = byp_spec | spec;
-        byp_dlv.port          = byp_dlv.port | port;
-        byp_dlv.slot          = byp_dlv.slot | ctl[i].ent[ent_wait[i]].slot;
-        byp_dlv.epoch.attempt = byp_dlv.epoch.attempt | ctl[i].attempt;
-      end
-    end
-    byp_fire         = (|can) && dlv_used < USED_W'(DLV_DEPTH) && !dlv_landing;
-    byp_dlv.kind     = RES_READ;
-    byp_dlv.resp     = AXI_RESP_OKAY;
-    byp_dlv.spec     = byp_spec;
-    byp_dlv.mshr     = data_idx_r;
-    byp_dlv.epoch.go = !byp_spec;
-  end
-
-  // Pick the next fill buffer read, fills first, from the requests of the previous cycle
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fill_req_r <= '0;
-      dlv_req_r  <= '0;
-    end else begin
-      fill_req_r <= fill_req;
-      dlv_req_r  <= dlv_req;
-    end
-  end
-
-  rdc_rr_arb #(
-      .N(MSHRS),
-      .ADVANCE_ONLY_ON_GRANT(1'b1)
-  ) u_fill_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (fill_req_r),
-      .i_advance  (load_fill),
-      .o_grant    (fill_grant),
-      .o_grant_idx(fill_pick)
+  // Fill buffer read scheduling and fills straight from arriving data
+  rdc_mshr_read #(
+      .DLV_DEPTH(DLV_DEPTH)
+  ) u_read (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_ctl         (ctl),
+      .i_info        (info),
+      .i_epoch_go    (epoch_go),
+      .i_expect_data (expect_data),
+      .i_spec_full   (spec_full),
+      .i_ent_first   (ent_first),
+      .i_ent_wait    (ent_wait),
+      .i_ent_wait_any(ent_wait_any),
+      .i_dlv_req     (dlv_req),
+      .i_fill_req    (fill_req),
+      .i_commit_pend (commit_pend),
+      .i_go_valid    (go_valid_r),
+      .i_go_kind     (go_kind_read_r),
+      .i_go_retry    (go_retry_r),
+      .i_go_other    (go_other_r),
+      .i_data_valid  (data_valid_r),
+      .i_data_sel    (data_sel_r),
+      .i_data_idx    (data_idx_r),
+      .i_go_ok       (go_ok),
+      .i_data_ok     (data_ok),
+      .i_end_good    (end_good),
+      .i_op_free     (op_free),
+      .i_dlv_used    (dlv_used),
+      .i_dlv_landing (dlv_landing),
+      .i_fill_busy   (fill_busy),
+      .o_byp_fire    (byp_fire),
+      .o_byp_dlv     (byp_dlv),
+      .o_load_fill   (load_fill),
+      .o_load_dlv    (load_dlv),
+      .o_dlv_grant   (dlv_grant),
+      .o_op_fill_sel (op_fill_sel),
+      .o_op_idx      (op_idx),
+      .o_op_need_w   (op_need_w),
+      .o_op_need_h   (op_need_h),
+      .o_op_mask     (op_mask),
+      .o_op_dlv      (op_dlv),
+      .o_op_fill     (op_fill),
+      .o_direct_fill (direct_fill),
+      .o_direct_info (direct_info),
+      .o_fill_sel    (fill_sel)
   );
-
-  rdc_rr_arb #(
-      .N(MSHRS),
-      .ADVANCE_ONLY_ON_GRANT(1'b1)
-  ) u_dlv_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (dlv_req_r),
-      .i_advance  (load_dlv),
-      .o_grant    (dlv_grant),
-      .o_grant_idx(dlv_pick)
-  );
-
-  always_comb begin
-    // A fill pick that turns out stale leaves the port idle for a cycle rather than lengthen the
-    // delivery decision
-    load_fill = op_free && (|(fill_grant & fill_req)) && !fill_busy;
-    load_dlv  = op_free && !((|fill_req_r) && !fill_busy) && (|(dlv_grant & dlv_req))
-             && (dlv_used + USED_W'(byp_fire)) < USED_W'(DLV_DEPTH);
-  end
-
-  // Fill of one MSHR under the GO it was granted
-  function automatic fill_t fill_of(input logic [MSHR_W-1:0] idx, input info_t [MSHRS-1:0] mshr,
-                                    input go_kind_e kind);
-    fill_t fill;
-    fill.idx = idx;
-    fill.set = mshr[idx].line[SET_W-1:0];
-    fill.tag = mshr[idx].line[SET_W+:TAG_W];
-    fill.way = mshr[idx].way;
-    // Misses of a host-to-device flip, the walker's included, install device-bias lines
-    fill.device = mshr[idx].device || mshr[idx].to_device || mshr[idx].walk;
-    fill.tag_only = mshr[idx].walk;
-    if (mshr[idx].write) begin
-      fill.state = LINE_M;
-    end else if (mshr[idx].device || mshr[idx].walk) begin
-      fill.state = LINE_E;
-    end else begin
-      case (kind)
-        GO_S:    fill.state = LINE_S;
-        GO_E:    fill.state = LINE_E;
-        default: fill.state = LINE_M;
-      endcase
-    end
-    return fill;
-  endfunction
-
-  // Fill a read miss straight from its arriving data when the attempt ends with it. The commit
-  // goes out in the same cycle, because no other MSHR can have one pending or ending now, and the
-  // fill register and the fill queue must both be empty.
-  always_comb begin
-    direct_fill = data_valid_r && (|(data_sel_r & end_good)) && !info[data_idx_r].write
-               && !go_other_r && !(|commit_pend) && !fill_busy && !(|fill_req_r);
-    direct_info = fill_of(data_idx_r, info, go_valid_r ? go_kind_r : ctl[data_idx_r].go_kind);
-    fill_issue = load_fill || direct_fill;
-    fill_issue_idx = direct_fill ? data_idx_r : fill_pick;
-  end
-
-  // Build the read operation
-  always_comb begin
-    logic ent_write;
-    logic d_err;
-    dlv_ent = ent_first[dlv_pick];
-    ent_write = ctl[dlv_pick].ent[dlv_ent].write;
-    d_err = ctl[dlv_pick].err;
-
-    op_spec = !ent_write && !d_err && !epoch_go[dlv_pick];
-    op_dlv.port = ctl[dlv_pick].ent[dlv_ent].port;
-    op_dlv.slot = ctl[dlv_pick].ent[dlv_ent].slot;
-    op_dlv.kind = ent_write ? RES_WRITE : RES_READ;
-    op_dlv.resp = d_err ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-    op_dlv.spec = op_spec;
-    op_dlv.mshr = dlv_pick;
-    op_dlv.epoch.attempt = ctl[dlv_pick].attempt;
-    op_dlv.epoch.go = epoch_go[dlv_pick];
-
-    op_fill = fill_of(fill_pick, info, ctl[fill_pick].go_kind);
-
-    if (load_fill) begin
-      op_idx    = fill_pick;
-      op_need_w = info[fill_pick].write;
-      op_need_h = expect_data[fill_pick];
-      op_mask   = info[fill_pick].mask;
-    end else begin
-      op_idx    = dlv_pick;
-      op_need_w = !ent_write && !d_err && info[dlv_pick].write;
-      op_need_h = !ent_write && !d_err && expect_data[dlv_pick];
-      op_mask   = info[dlv_pick].mask;
-    end
-  end
 
   assign dlv_pop = o_dlv_valid && i_dlv_ready;
 
@@ -582,7 +510,7 @@ module rdc_mshr_slice
       .o_dm_pop       (dm_pop),
       .o_op_free      (op_free),
       .i_op_load      (load_fill || load_dlv),
-      .i_op_fill      (load_fill),
+      .i_op_fill      (op_fill_sel),
       .i_op_idx       (op_idx),
       .i_op_need_w    (op_need_w),
       .i_op_need_h    (op_need_h),
@@ -648,7 +576,7 @@ module rdc_mshr_slice
       proto_err_r <= (go_valid_r && !(|go_ok)) || (data_valid_r && !host_wr)
                   || (dm_pop && !dm_head_ok);
       dm_rd_err_r <= |dm_err;
-      retry_evt_r <= (|go_ok) && go_kind_r == GO_RETRY;
+      retry_evt_r <= (|go_ok) && go_retry_r;
     end
   end
 
@@ -684,8 +612,6 @@ module rdc_mshr_slice
   a_no_em_when_poisoned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fill_valid |-> !ctl[o_fill.idx].poisoned);
-  a_direct_fill_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) direct_fill |-> !load_fill);
   a_direct_fill_committed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     direct_fill |=> o_commit_valid && o_commit_idx == $past(
@@ -703,8 +629,6 @@ module rdc_mshr_slice
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dlv_valid |-> !info[o_dlv.mshr].walk);
   a_walk_no_byp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) byp_fire |-> !info[data_idx_r].walk);
-  a_walk_no_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_dlv |-> !info[dlv_pick].walk);
   a_tag_only_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fill_valid |-> o_fill.tag_only == info[o_fill.idx].walk);

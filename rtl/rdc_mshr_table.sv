@@ -14,6 +14,7 @@ module rdc_mshr_table
     // Host messages of this cycle, one-hot by MSHR
     input logic     [MSHRS-1:0] i_go_sel,
     input go_kind_e             i_go_kind,
+    input logic                 i_go_retry,
     input logic     [MSHRS-1:0] i_data_sel,
 
     // Device-memory data at the head of its queue
@@ -24,13 +25,9 @@ module rdc_mshr_table
 
     // Deliveries decided from the fill buffer and from arriving data, and accepted
     input logic              i_dlv_load,
-    input logic [MSHR_W-1:0] i_dlv_idx,
-    input logic [ ENT_W-1:0] i_dlv_ent,
-    input logic              i_dlv_spec,
+    input logic [ MSHRS-1:0] i_dlv_sel,
     input logic              i_byp_fire,
     input logic [ MSHRS-1:0] i_byp_sel,
-    input logic [ ENT_W-1:0] i_byp_ent,
-    input logic              i_byp_spec,
     input logic              i_dlv_pop,
     input logic [MSHR_W-1:0] i_dlv_pop_idx,
 
@@ -47,8 +44,7 @@ module rdc_mshr_table
     input logic [MSHRS-1:0] i_snp_drop_ev,
 
     // Fills and write-data rows
-    input logic              i_fill_load,
-    input logic [MSHR_W-1:0] i_fill_idx,
+    input logic [ MSHRS-1:0] i_fill_sel,
     input logic              i_fill_done_valid,
     input logic [MSHR_W-1:0] i_fill_done_idx,
     input logic              i_wrow_done,
@@ -74,6 +70,7 @@ module rdc_mshr_table
     output logic [MSHRS-1:0] o_dm_req,
     output logic [MSHRS-1:0] o_ev_req,
     output logic [MSHRS-1:0] o_free_now,
+    output logic [MSHRS-1:0] o_settled,
 
     // Host messages taken and attempt events
     output logic [MSHRS-1:0] o_go_ok,
@@ -207,9 +204,10 @@ module rdc_mshr_table
       o_ev_req[i] = ctl_r[i].phase == PH_EVICT && !ctl_r[i].queued;
       // A fill whose MSHR owes nothing more frees in the cycle the tag pipeline reports it done
       fill_done_now[i] = i_fill_done_valid && i_fill_done_idx == MSHR_W'(i);
-      o_free_now[i] = (ctl_r[i].phase == PH_DONE || fill_done_now[i]) && list_empty[i]
-                   && no_deliveries && !ctl_r[i].wrow_pend && !ctl_r[i].commit_pend
-                   && !ctl_r[i].squash_pend && !(cmd_merge && i_cmd.idx == MSHR_W'(i));
+      o_settled[i] = list_empty[i] && no_deliveries && !ctl_r[i].wrow_pend
+                  && !ctl_r[i].commit_pend && !ctl_r[i].squash_pend;
+      o_free_now[i] = (ctl_r[i].phase == PH_DONE || fill_done_now[i]) && o_settled[i]
+                   && !(cmd_merge && i_cmd.idx == MSHR_W'(i));
     end
   end
 
@@ -235,7 +233,7 @@ module rdc_mshr_table
     for (int i = 0; i < MSHRS; i++) begin
       logic go_nxt;
       logic data_nxt;
-      e_retry[i] = o_go_ok[i] && i_go_kind == GO_RETRY;
+      e_retry[i] = o_go_ok[i] && i_go_retry;
       e_dm_data[i] = i_dm_pop && dm_ok[i] && !i_dm_err;
       o_dm_err[i] = i_dm_pop && dm_ok[i] && i_dm_err;
       go_nxt = ctl_r[i].go_in || (o_go_ok[i] && !e_retry[i]);
@@ -293,20 +291,25 @@ module rdc_mshr_table
     for (int i = 0; i < MSHRS; i++) begin
       ctl_t c;
       logic dlv_now;
+      logic dlv_spec;
       logic byp_now;
       logic pop_now;
       logic drop_spec;
+      logic [ATTEMPT_W-1:0] attempt_inc;
       c = ctl_r[i];
+      attempt_inc = ctl_r[i].attempt + 1'b1;
 
-      // Deliveries decided now; the count steps are formed from the register ahead of the select
-      dlv_now = i_dlv_load && i_dlv_idx == MSHR_W'(i);
+      // Deliveries decided now, each from this MSHR's own first requester; the count steps are
+      // formed from the register ahead of the select
+      dlv_now = i_dlv_load && i_dlv_sel[i];
+      dlv_spec = !ctl_r[i].ent[o_ent_first[i]].write && !ctl_r[i].err && !o_epoch_go[i];
       byp_now = i_byp_fire && i_byp_sel[i];
       pop_now = i_dlv_pop && i_dlv_pop_idx == MSHR_W'(i);
       if (dlv_now) begin
-        c.ent[i_dlv_ent].state = i_dlv_spec ? ENT_SPEC : ENT_FREE;
+        c.ent[o_ent_first[i]].state = dlv_spec ? ENT_SPEC : ENT_FREE;
       end
       if (byp_now) begin
-        c.ent[i_byp_ent].state = i_byp_spec ? ENT_SPEC : ENT_FREE;
+        c.ent[o_ent_wait[i]].state = o_epoch_go[i] ? ENT_FREE : ENT_SPEC;
       end
       case ({
         dlv_now, byp_now, pop_now
@@ -388,9 +391,10 @@ module rdc_mshr_table
         c.poisoned = 1'b0;
         c.ev_drop  = 1'b0;
       end
+      // A snoop never poisons in the cycle of a GO, so the attempt steps at most once
       if (e_retry[i]) begin
         if (!c.poisoned) begin
-          c.attempt = c.attempt + 1'b1;
+          c.attempt = attempt_inc;
         end
         c.phase    = PH_BACKOFF;
         c.backoff  = BACKOFF_W'(RETRY_BACKOFF - 1);
@@ -401,7 +405,7 @@ module rdc_mshr_table
       end
       if (i_snp_poison[i]) begin
         c.poisoned = 1'b1;
-        c.attempt  = c.attempt + 1'b1;
+        c.attempt  = attempt_inc;
         drop_spec  = 1'b1;
       end
       if (i_snp_unupgrade[i] || (cmd_unupgrade && i_cmd.idx == MSHR_W'(i))) begin
@@ -424,7 +428,7 @@ module rdc_mshr_table
       c.squash_pend = squash_cand[i] && !(squash_any && squash_pick == MSHR_W'(i));
 
       // Fill
-      if (i_fill_load && i_fill_idx == MSHR_W'(i)) begin
+      if (i_fill_sel[i]) begin
         c.fill_issued = 1'b1;
       end
       if (fill_done_now[i]) begin
@@ -524,6 +528,8 @@ module rdc_mshr_table
   a_dlv_from_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dlv_pop |-> ctl_r[i_dlv_pop_idx].out_cnt != '0);
+  a_one_attempt_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (e_retry & i_snp_poison) == '0);
   a_no_poisoned_end_good :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (e_end_good & e_end_poisoned) == '0);
 

@@ -24,7 +24,9 @@ rtl/rdc_mshr_pkg.sv
 rtl/rdc_mshr_fbuf.sv
 rtl/rdc_mshr_table.sv
 rtl/rdc_mshr_lookup.sv
+rtl/rdc_mshr_pick.sv
 rtl/rdc_mshr_issue.sv
+rtl/rdc_mshr_read.sv
 rtl/rdc_mshr_slice.sv
 rtl/rdc_wbb.sv
 rtl/rdc_host_req.sv

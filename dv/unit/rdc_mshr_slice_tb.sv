@@ -820,7 +820,7 @@ module rdc_mshr_slice_tb;
     ev_take_en = 1'b0;
     merge_read(idx, 2, 51);
     host_go(idx, GO_E);
-    tick(3);
+    tick(4);
     check(ev_valid, "CleanEvict waiting");
     snoop(line, SNP_CUR, res);
     check(res.action == SCHK_ANSWERED && res.rsp == RSP_S, "SnpCur keeps the CleanEvict");
