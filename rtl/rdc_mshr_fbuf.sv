@@ -44,8 +44,9 @@ module rdc_mshr_fbuf
     input  logic  [MSHR_W-1:0] i_op_idx,
     input  logic               i_op_need_w,
     input  logic               i_op_need_h,
-    input  logic  [STRB_W-1:0] i_op_mask,
     input  dlv_t               i_op_dlv,
+    output logic  [MSHR_W-1:0] o_op_idx,
+    input  logic  [STRB_W-1:0] i_op_mask,
     input  fill_t              i_op_fill_info,
     output logic  [USED_W-1:0] o_dlv_used,
     output logic               o_dlv_landing,
@@ -102,9 +103,7 @@ module rdc_mshr_fbuf
     logic              need_w;
     logic              need_h;
     logic              merge;
-    logic [STRB_W-1:0] mask;
     dlv_t              dlv;
-    fill_t             fill_info;
   } op_t;
 
   // Write-data row queue
@@ -133,6 +132,8 @@ module rdc_mshr_fbuf
   logic                        acc_last_r;
   logic                        acc_read_r;
   op_t                         acc_r;
+  logic       [    STRB_W-1:0] acc_mask_r;
+  fill_t                       acc_fill_r;
   logic       [    DATA_W-1:0] wrow_data_r;
   logic       [    DATA_W-1:0] result;
 
@@ -272,14 +273,12 @@ module rdc_mshr_fbuf
   // Take the payload whenever the register is free, so that its enables wait for no load decision
   always_ff @(posedge i_clk) begin
     if (o_op_free) begin
-      op_r.fill      <= i_op_fill;
-      op_r.idx       <= i_op_idx;
-      op_r.need_w    <= i_op_need_w;
-      op_r.need_h    <= i_op_need_h;
-      op_r.merge     <= i_op_need_w && i_op_need_h;
-      op_r.mask      <= i_op_mask;
-      op_r.dlv       <= i_op_dlv;
-      op_r.fill_info <= i_op_fill_info;
+      op_r.fill   <= i_op_fill;
+      op_r.idx    <= i_op_idx;
+      op_r.need_w <= i_op_need_w;
+      op_r.need_h <= i_op_need_h;
+      op_r.merge  <= i_op_need_w && i_op_need_h;
+      op_r.dlv    <= i_op_dlv;
     end else if (op_access && op_r.need_w) begin
       op_r.need_w <= 1'b0;
     end
@@ -299,8 +298,14 @@ module rdc_mshr_fbuf
       acc_last_r <= op_last;
       acc_read_r <= op_access;
       acc_r      <= op_r;
+      acc_mask_r <= i_op_mask;
+      acc_fill_r <= i_op_fill_info;
     end
   end
+
+  // The write mask and the fill are read for the MSHR in the operation register, which keeps them
+  // fixed until its deliveries are counted or its fill is done
+  assign o_op_idx = op_r.idx;
 
   // Hold the write row of a two-row read
   always_ff @(posedge i_clk) begin
@@ -316,7 +321,7 @@ module rdc_mshr_fbuf
       result = ram_rdata;
       if (acc_r.merge) begin
         for (int b = 0; b < STRB_W; b++) begin
-          if (acc_r.mask[b]) begin
+          if (acc_mask_r[b]) begin
             result[b*8+:8] = wrow_data_r[b*8+:8];
           end
         end
@@ -400,7 +405,7 @@ module rdc_mshr_fbuf
   // fill decision off the wide enable
   always_ff @(posedge i_clk) begin
     if (fill_load) begin
-      fill_r      <= acc_r.fill_info;
+      fill_r      <= acc_fill_r;
       fill_data_r <= result;
     end else if (i_host_slot && !fill_valid_r) begin
       fill_r      <= i_fill_info;

@@ -16,16 +16,15 @@ module rdc_mshr_pick
 );
 
   logic              valid_r;
-  logic [ MSHRS-1:0] sel_r;
   logic [MSHR_W-1:0] idx_r;
-  logic [ MSHRS-1:0] req;
   logic [ MSHRS-1:0] grant;
   logic [MSHR_W-1:0] grant_idx;
   logic              load;
 
-  // Leave out the MSHR held in the register, which stays in the requests until its load is seen
-  assign req  = i_req & ~(valid_r ? sel_r : '0);
-  assign load = (!valid_r || i_take) && (|req);
+  // The arbiter moves past each pick, so the MSHR just taken, which stays in the registered
+  // requests for a cycle, comes up again only when it is the last requester. It is then dropped
+  // as stale.
+  assign load = (!valid_r || i_take) && (|i_req);
 
   rdc_rr_arb #(
       .N(MSHRS),
@@ -33,7 +32,7 @@ module rdc_mshr_pick
   ) u_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (req),
+      .i_req      (i_req),
       .i_advance  (load),
       .o_grant    (grant),
       .o_grant_idx(grant_idx)
@@ -42,11 +41,9 @@ module rdc_mshr_pick
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= 1'b0;
-      sel_r   <= '0;
       idx_r   <= '0;
     end else if (!valid_r || i_take) begin
-      valid_r <= |req;
-      sel_r   <= grant;
+      valid_r <= |i_req;
       idx_r   <= grant_idx;
     end
   end
@@ -55,10 +52,11 @@ module rdc_mshr_pick
   assign o_idx   = idx_r;
 
 `ifndef SYNTHESIS
-  a_pick_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r |-> $onehot(
-      sel_r
-  ) && sel_r[idx_r]);
+  a_pick_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> grant[grant_idx]);
+  a_pick_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!valid_r || i_take) && (|i_req) |=> valid_r);
   a_pick_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     valid_r && !i_take |=> valid_r && $stable(

@@ -46,15 +46,18 @@ module rdc_mshr_read
     output dlv_t o_byp_dlv,
 
     // Read operation: the payload follows o_op_fill_sel, the loads are decided late
-    output logic               o_load_fill,
-    output logic               o_load_dlv,
-    output logic  [ MSHRS-1:0] o_dlv_grant,
-    output logic               o_op_fill_sel,
-    output logic  [MSHR_W-1:0] o_op_idx,
-    output logic               o_op_need_w,
-    output logic               o_op_need_h,
+    output logic              o_load_fill,
+    output logic              o_load_dlv,
+    output logic [ MSHRS-1:0] o_dlv_grant,
+    output logic              o_op_fill_sel,
+    output logic [MSHR_W-1:0] o_op_idx,
+    output logic              o_op_need_w,
+    output logic              o_op_need_h,
+    output dlv_t              o_op_dlv,
+
+    // Mask and fill of the MSHR in the fill buffer's operation register
+    input  logic  [MSHR_W-1:0] i_op_busy_idx,
     output logic  [STRB_W-1:0] o_op_mask,
-    output dlv_t               o_op_dlv,
     output fill_t              o_op_fill,
 
     // Fill issue, from the fill buffer or straight from arriving data
@@ -201,20 +204,23 @@ module rdc_mshr_read
     o_op_dlv.epoch.attempt = i_ctl[dlv_pick].attempt;
     o_op_dlv.epoch.go = i_epoch_go[dlv_pick];
 
-    o_op_fill = fill_of(fill_pick, i_info, i_ctl[fill_pick].go_kind);
 
     o_op_fill_sel = fill_sel;
     if (fill_sel) begin
       o_op_idx    = fill_pick;
       o_op_need_w = i_info[fill_pick].write;
       o_op_need_h = i_expect_data[fill_pick];
-      o_op_mask   = i_info[fill_pick].mask;
     end else begin
       o_op_idx    = dlv_pick;
       o_op_need_w = !ent_write && !d_err && i_info[dlv_pick].write;
       o_op_need_h = !ent_write && !d_err && i_expect_data[dlv_pick];
-      o_op_mask   = i_info[dlv_pick].mask;
     end
+  end
+
+  // Read the mask and the fill of the operation a cycle after its pick
+  always_comb begin
+    o_op_mask = i_info[i_op_busy_idx].mask;
+    o_op_fill = fill_of(i_op_busy_idx, i_info, i_ctl[i_op_busy_idx].go_kind);
   end
 
 `ifndef SYNTHESIS

@@ -182,6 +182,7 @@ module rdc_mshr_slice
   logic     [      MSHRS-1:0]                  dlv_grant;
   logic                                        op_fill_sel;
   logic     [     MSHR_W-1:0]                  op_idx;
+  logic     [     MSHR_W-1:0]                  op_busy_idx;
   logic                                        op_need_w;
   logic                                        op_need_h;
   logic     [     STRB_W-1:0]                  op_mask;
@@ -472,8 +473,9 @@ module rdc_mshr_slice
       .o_op_idx      (op_idx),
       .o_op_need_w   (op_need_w),
       .o_op_need_h   (op_need_h),
-      .o_op_mask     (op_mask),
       .o_op_dlv      (op_dlv),
+      .i_op_busy_idx (op_busy_idx),
+      .o_op_mask     (op_mask),
       .o_op_fill     (op_fill),
       .o_direct_fill (direct_fill),
       .o_direct_info (direct_info),
@@ -514,8 +516,9 @@ module rdc_mshr_slice
       .i_op_idx       (op_idx),
       .i_op_need_w    (op_need_w),
       .i_op_need_h    (op_need_h),
-      .i_op_mask      (op_mask),
       .i_op_dlv       (op_dlv),
+      .o_op_idx       (op_busy_idx),
+      .i_op_mask      (op_mask),
       .i_op_fill_info (op_fill),
       .o_dlv_used     (dlv_used),
       .o_dlv_landing  (dlv_landing),

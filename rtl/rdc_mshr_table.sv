@@ -112,6 +112,8 @@ module rdc_mshr_table
   // Commit and squash emission
   logic  [ MSHRS-1:0]                  commit_cand;
   logic  [ MSHRS-1:0]                  squash_cand;
+  logic  [ MSHRS-1:0]                  commit_first;
+  logic  [ MSHRS-1:0]                  squash_first;
   logic                                commit_any;
   logic                                squash_any;
   logic  [MSHR_W-1:0]                  commit_pick;
@@ -246,19 +248,34 @@ module rdc_mshr_table
     end
   end
 
-  // Pick one commit and one squash per cycle
+  // Set where any lower bit is set, in log2 levels, so that each MSHR sees at once whether it is
+  // the lowest candidate
+  function automatic logic [MSHRS-1:0] any_below(input logic [MSHRS-1:0] value);
+    logic [MSHRS-1:0] acc;
+    acc = value << 1;
+    for (int shift = 1; shift < MSHRS; shift = shift * 2) begin
+      acc = acc | (acc << shift);
+    end
+    return acc;
+  endfunction
+
+  // Pick one commit and one squash per cycle, the lowest MSHR first
   always_comb begin
     commit_pick = '0;
     squash_pick = '0;
-    for (int i = MSHRS - 1; i >= 0; i--) begin
+    for (int i = 0; i < MSHRS; i++) begin
       // A walker miss has no requester, so it has no speculation ID to commit or squash
       commit_cand[i] = ctl_r[i].commit_pend || (e_end_good[i] && !info_r[i].walk);
       squash_cand[i] = ctl_r[i].squash_pend || (e_squash[i] && !info_r[i].walk);
-      if (commit_cand[i]) begin
-        commit_pick = MSHR_W'(i);
+    end
+    commit_first = commit_cand & ~any_below(commit_cand);
+    squash_first = squash_cand & ~any_below(squash_cand);
+    for (int i = 0; i < MSHRS; i++) begin
+      if (commit_first[i]) begin
+        commit_pick = commit_pick | MSHR_W'(i);
       end
-      if (squash_cand[i]) begin
-        squash_pick = MSHR_W'(i);
+      if (squash_first[i]) begin
+        squash_pick = squash_pick | MSHR_W'(i);
       end
     end
     commit_any = |commit_cand;
@@ -424,8 +441,8 @@ module rdc_mshr_table
       end
 
       // Commit and squash emission
-      c.commit_pend = commit_cand[i] && !(commit_any && commit_pick == MSHR_W'(i));
-      c.squash_pend = squash_cand[i] && !(squash_any && squash_pick == MSHR_W'(i));
+      c.commit_pend = commit_cand[i] && !commit_first[i];
+      c.squash_pend = squash_cand[i] && !squash_first[i];
 
       // Fill
       if (i_fill_sel[i]) begin
