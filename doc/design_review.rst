@@ -360,6 +360,156 @@ test of the first version.
      - ``make synth``. Unit test ``rdc_port_tb`` (R beat rate of a
        single-ID burst). Top-level test ``measure_hit_throughput``.
 
+Review of the timing changes
+----------------------------
+
+The miss tracker slice was changed to meet the clock. Its host message
+registers now also hold a decoded GO-Retry and a second copy of the GO kind,
+the free MSHR search reads registers only, the request lanes load from a
+registered pick, the fill buffer takes its payloads whenever its registers
+are free, and the MSHR compares of flips and range operations use a
+registered copy of the operation. The cases below were worked through for
+these changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H1
+     - The free search no longer sees the command. MSHR 5 is offered in
+       cycle t-1 and allocated in t, and in t it is still idle in the
+       table. Searched as idle, it would be offered again in t+1 while
+       the tag pipeline writes its first request.
+     - high
+     - The offer of cycle t-1 is left out of the search in t whether it
+       was taken or not, because an allocation always takes the previous
+       offer. A last free MSHR that is offered again is checked against the
+       command exactly, so it is offered in every cycle until taken.
+     - Unit test ``rdc_mshr_slice_tb`` (``a_alloc_offered``,
+       ``a_offered_idle``, miss turnaround). Top-level test
+       ``mshr_full_same_line``.
+   * - H2
+     - Every MSHR is busy. The fill of MSHR 9 is reported done in the cycle
+       in which a read merges into it, and the search offers 9 in the next
+       cycle while its merged reader still waits for data.
+     - high
+     - An MSHR freeing on its fill done is offered only when its settle
+       check holds and no merge to it arrives in the same cycle, the same
+       condition that frees it. It is offered only when no idle MSHR is
+       left, and an MSHR freeing from ``PH_DONE`` is offered once idle.
+     - Unit test ``rdc_mshr_slice_tb`` (``a_offered_idle``, miss
+       turnaround). Top-level tests ``measure_miss_bw_clean`` and
+       ``measure_miss_bw_dirty``.
+   * - H3
+     - A SnpInv check and GO-Retry of the same miss fall in one cycle. The
+       retry steps the attempt and the poison steps it again from the
+       precomputed value, so one step is lost and an old delivery could be
+       committed.
+     - high
+     - None needed. A check that sees a GO of the same cycle, GO-Retry
+       included, finds the miss not outstanding and does not poison, so
+       the attempt steps at most once per cycle. ``a_one_attempt_step``
+       checks this.
+     - Top-level tests ``snpinv_same_cycle_go``, ``snoop_at_go`` and
+       ``retry_after_spec``.
+   * - H4
+     - GO-Retry and data of a read miss arrive in the same cycle, with a
+       reader waiting. The decoded GO-Retry must still stop the delivery
+       from the arriving data, or the reader gets data of a discarded
+       attempt without a spec ID that is squashed.
+     - high
+     - The delivery is blocked when the MSHR takes a GO in this cycle and
+       the registered GO-Retry bit is set, as before with the kind.
+     - Unit test ``rdc_mshr_slice_tb`` (GO-Retry with backoff). Top-level
+       test ``retry_repeat``.
+   * - H5
+     - The fill register takes arriving host data whenever it is empty. A
+       fill read from the fill buffer lands in the next cycle, or the
+       register is full and waits for the tag pipeline, while data arrives.
+     - medium
+     - The register takes host data only while it is empty and no fill
+       lands, and only the valid bit follows the direct fill decision.
+       A landing fill overwrites the data, and a full register keeps its
+       payload (``a_fill_stable``).
+     - Unit test ``rdc_mshr_slice_tb`` (32 host data arrivals on
+       consecutive cycles). Top-level tests ``host_data_burst`` and
+       ``measure_miss_first_beat``.
+   * - H6
+     - A delivery is decided with two credits left. Host data arrives in
+       the same cycle and goes straight to its first reader. Without the
+       data check the two would overrun the three delivery places.
+     - high
+     - The credit check counts arriving host data as a delivery whether or
+       not it goes out, which can hold a fill buffer read for a cycle.
+     - Unit test ``rdc_mshr_slice_tb`` (``a_dlv_no_overflow``, merged
+       reads from several ports). Top-level test
+       ``measure_merged_first_beat``.
+   * - H7
+     - MSHR 3 is picked for the read lane, and in the next cycle a SnpInv
+       cancels its CleanEvict, or it is loaded directly, so the registered
+       pick is stale when the lane register frees.
+     - high
+     - The lane loads a pick only if the MSHR still requests the lane in
+       that cycle, and drops it otherwise. The arbiter moves past each
+       pick, so a taken MSHR comes up again only as the last requester,
+       and is then dropped. A new miss goes straight to the lane register
+       only when no pick is held.
+     - Unit test ``rdc_mshr_slice_tb`` (snoop cancels a CleanEvict,
+       GO-Retry with backoff). Top-level tests ``snoop_evict_race`` and
+       ``retry_repeat``.
+   * - H8
+     - A snoop check is valid while the CleanEvict pick waits for the evict
+       register. Taking the pick would drop it, and the CleanEvict would
+       be picked again only after a full round of the arbiter.
+     - low
+     - The pick is held, not taken, while a snoop check is valid.
+     - Unit test ``rdc_mshr_slice_tb`` (snoops on a poisoned attempt after
+       GO-E).
+   * - H9
+     - The fill buffer operation register is freed early, from the port
+       check without the device-memory queue. A device-memory entry is
+       written in the cycle the last access of an operation was counted.
+     - medium
+     - The register frees early only when the device-memory queue is
+       empty, which implies the real end of the operation
+       (``a_early_last``). Otherwise it frees a cycle later.
+     - Unit test ``rdc_mshr_slice_tb`` (device-memory read, read error and
+       full-line write). Top-level test ``device_bias``.
+   * - H10
+     - The operation's mask and fill are now read when the operation runs.
+       An MSHR could free and be allocated again between the pick and the
+       access.
+     - high
+     - None needed. A picked delivery raises the MSHR's count of
+       deliveries in flight, and a picked fill sets ``fill_issued`` and
+       keeps the MSHR until its fill is done, so neither MSHR can free
+       before its access.
+     - Unit test ``rdc_mshr_slice_tb`` (write misses allocated during a
+       host data stream). Top-level test ``writes``.
+   * - H11
+     - A flip's snapshot window is registered in the slice and ends a cycle
+       later. A miss allocated in the cycle after the window is marked, and
+       a second operation could wait for it in its own snapshot phase.
+     - low
+     - Accepted. The extra mark holds no walk of the current operation and
+       clears when its MSHR frees. A miss allocated in the last cycle of
+       the window is marked in the next cycle and seen by the ownership
+       unit, as before.
+     - Unit test ``rdc_mshr_slice_tb`` (snapshot marks and operation
+       match). Top-level tests ``flip_to_device`` and ``flip_to_host``.
+   * - H12
+     - A reset arrives while a pick, a previous offer or a registered
+       operation is held.
+     - medium
+     - Every added control register (the pick valid and index, the previous
+       offer, the registered snapshot, base and mask) is reset.
+     - Top-level tests ``reset_mid_traffic`` (seeds 1 and 2).
+
 Faults found by the tests
 -------------------------
 

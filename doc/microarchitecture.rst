@@ -36,7 +36,9 @@ Units
      - ``rdc_data_bank`` x4
      - 32 data macros per bank, way ``w`` in macro pair ``2w``, ``2w+1``
    * - Miss tracker
-     - ``rdc_mshr_slice`` x4, ``rdc_host_req``, ``rdc_dmem_master``
+     - ``rdc_mshr_slice`` x4 (``rdc_mshr_table``, ``rdc_mshr_lookup``,
+       ``rdc_mshr_issue``, ``rdc_mshr_pick``, ``rdc_mshr_read``,
+       ``rdc_mshr_fbuf``), ``rdc_host_req``, ``rdc_dmem_master``
      - 32 MSHRs per bank with merge lists, fill buffer, host and
        device-memory requests, GO and data handling, poison, GO-Retry,
        walker misses, deliveries to the ports
@@ -301,7 +303,9 @@ on it, because a walker miss has no requester to merge behind. A tag-only
 fill (the end of a walker upgrade) writes the tag entry and leaves the data.
 
 Host GO and data are registered in ``rdc_host_req`` and again in the slice
-before they change an MSHR. Host data is written into the MSHR's host-data
+before they change an MSHR. The slice decodes GO-Retry into a register of its
+own and keeps a separate copy of the GO kind for the fill it builds, so the
+kind reaches no wide enable. Host data is written into the MSHR's host-data
 row of the fill buffer with one write and never waits. The first waiting requester receives it straight
 from the arriving data in the next cycle, and later requesters are served
 from the fill buffer, merged with the write-data row under the write mask.
@@ -317,16 +321,35 @@ frees in that cycle when it has no requester left, no delivery in flight and
 no commit, squash or write row pending. Otherwise it frees as soon as the
 last of these is settled.
 
-The slice offers one free MSHR index to the tag pipeline from a register,
-counting an MSHR that frees in this cycle and leaving out the one allocated
-in this cycle. The next offer is another free MSHR, because the tag pipeline
-may be taking the current one in this cycle. The last free MSHR is offered
-again instead, and the tag pipeline treats an offer that its C4 operation is
-allocating as stale. Offering nothing every other cycle instead would let a
-request that is replayed at a fixed period keep missing the last MSHR. A new
-host miss is loaded into the slice's read-lane register in the cycle its
-allocation reaches the slice when no older request of the slice is waiting
-for the lane.
+The slice offers one free MSHR index to the tag pipeline from a register.
+The next offer is another free MSHR, because the tag pipeline may be taking
+the current one in this cycle. The last free MSHR is offered again instead,
+and the tag pipeline treats an offer that its C4 operation is allocating as
+stale. Offering nothing every other cycle instead would let a request that is
+replayed at a fixed period keep missing the last MSHR. The search for the
+next offer reads registers only. It takes idle MSHRs and leaves out the
+previous offer for one cycle, because an allocation always takes the offer of
+the cycle before. When no idle MSHR is left, an MSHR that frees on its fill
+done in this cycle is offered. An MSHR that frees later, from ``PH_DONE``, is
+offered once it is idle. The last free MSHR is checked against the command
+exactly, so it is offered in every cycle until it is taken.
+
+A new host miss is loaded into the slice's read-lane register in the cycle
+its allocation reaches the slice when no older request of the slice is
+waiting for the lane. Other requests to the read lane, the device-memory
+lane and the evict lane are picked round-robin from the requests of the
+previous cycle into a pick register. The lane register loads the pick when
+it is free and the MSHR still requests the lane, and drops a stale pick. A
+request that does not go straight to the read lane therefore reaches its lane
+register two cycles after it appears, and a snoop check in progress holds the
+CleanEvict pick.
+
+The fill buffer takes the payload of a read operation and of the fill
+register whenever they are free, and only their valid bits wait for the
+decision. A read operation reads the write mask and the fill of its MSHR
+when it runs, from the index in its register. Arriving host data counts as a
+delivery in the credit check of a fill buffer read, whether or not it goes
+straight out.
 
 With these steps the MSHR of a read miss whose GO and data arrive together
 frees 6 cycles after the attempt ends, and its host tag can be on the read
@@ -432,8 +455,10 @@ or walk entry until the flag it samples already reflects the first.
      - writeback buffer
      - Some walk-created entry is still valid
 
-While ``snap`` is 1 the slice marks every valid MSHR whose line is inside the
-operation, and also an MSHR allocated in that cycle. A mark clears only when
+The slice registers the snapshot flag, base and mask before its compares, so
+its snapshot window and ``o_match_busy`` follow the operation by one cycle.
+While the registered ``snap`` is 1 the slice marks every valid MSHR whose line
+is inside the operation, and also an MSHR allocated in that cycle. A mark clears only when
 its MSHR frees, so misses allocated after the snapshot never hold up the
 walk. A writeback entry for device memory frees only on its write response,
 including the one of its last try after a write has failed.
