@@ -37,15 +37,16 @@ module rdc_mshr_fbuf
     input  logic              i_dm_head_ok,
     output logic              o_dm_pop,
 
-    // Line read operations
+    // Line read operations; the payload is taken whenever the register is free
     output logic               o_op_free,
     input  logic               i_op_load,
     input  logic               i_op_fill,
     input  logic  [MSHR_W-1:0] i_op_idx,
     input  logic               i_op_need_w,
     input  logic               i_op_need_h,
-    input  logic  [STRB_W-1:0] i_op_mask,
     input  dlv_t               i_op_dlv,
+    output logic  [MSHR_W-1:0] o_op_idx,
+    input  logic  [STRB_W-1:0] i_op_mask,
     input  fill_t              i_op_fill_info,
     output logic  [USED_W-1:0] o_dlv_used,
     output logic               o_dlv_landing,
@@ -102,9 +103,7 @@ module rdc_mshr_fbuf
     logic              need_w;
     logic              need_h;
     logic              merge;
-    logic [STRB_W-1:0] mask;
     dlv_t              dlv;
-    fill_t             fill_info;
   } op_t;
 
   // Write-data row queue
@@ -127,11 +126,14 @@ module rdc_mshr_fbuf
   op_t                         op_r;
   logic                        op_access;
   logic                        op_last;
+  logic                        op_last_early;
   logic                        port_free;
   logic                        acc_valid_r;
   logic                        acc_last_r;
   logic                        acc_read_r;
   op_t                         acc_r;
+  logic       [    STRB_W-1:0] acc_mask_r;
+  fill_t                       acc_fill_r;
   logic       [    DATA_W-1:0] wrow_data_r;
   logic       [    DATA_W-1:0] result;
 
@@ -222,7 +224,12 @@ module rdc_mshr_fbuf
                                || (op_access && !(op_r.need_w && op_r.need_h)));
   end
 
-  assign o_op_free = !op_valid_r || op_last;
+  // Free the register for the next load only when the port is free without the device-memory
+  // check, which would otherwise lead into the load decisions. A dropped entry costs a bubble.
+  assign op_last_early = op_valid_r && ((!op_r.need_w && !op_r.need_h)
+                                        || (!i_host_slot && wrow_empty && dm_empty
+                                            && !(op_r.need_w && op_r.need_h)));
+  assign o_op_free = !op_valid_r || op_last_early;
 
   always_comb begin
     ram_ce    = i_host_wr || wrow_pop || dm_write || op_access;
@@ -263,16 +270,15 @@ module rdc_mshr_fbuf
     end
   end
 
+  // Take the payload whenever the register is free, so that its enables wait for no load decision
   always_ff @(posedge i_clk) begin
-    if (i_op_load) begin
-      op_r.fill      <= i_op_fill;
-      op_r.idx       <= i_op_idx;
-      op_r.need_w    <= i_op_need_w;
-      op_r.need_h    <= i_op_need_h;
-      op_r.merge     <= i_op_need_w && i_op_need_h;
-      op_r.mask      <= i_op_mask;
-      op_r.dlv       <= i_op_dlv;
-      op_r.fill_info <= i_op_fill_info;
+    if (o_op_free) begin
+      op_r.fill   <= i_op_fill;
+      op_r.idx    <= i_op_idx;
+      op_r.need_w <= i_op_need_w;
+      op_r.need_h <= i_op_need_h;
+      op_r.merge  <= i_op_need_w && i_op_need_h;
+      op_r.dlv    <= i_op_dlv;
     end else if (op_access && op_r.need_w) begin
       op_r.need_w <= 1'b0;
     end
@@ -292,8 +298,14 @@ module rdc_mshr_fbuf
       acc_last_r <= op_last;
       acc_read_r <= op_access;
       acc_r      <= op_r;
+      acc_mask_r <= i_op_mask;
+      acc_fill_r <= i_op_fill_info;
     end
   end
+
+  // The write mask and the fill are read for the MSHR in the operation register, which keeps them
+  // fixed until its deliveries are counted or its fill is done
+  assign o_op_idx = op_r.idx;
 
   // Hold the write row of a two-row read
   always_ff @(posedge i_clk) begin
@@ -309,7 +321,7 @@ module rdc_mshr_fbuf
       result = ram_rdata;
       if (acc_r.merge) begin
         for (int b = 0; b < STRB_W; b++) begin
-          if (acc_r.mask[b]) begin
+          if (acc_mask_r[b]) begin
             result[b*8+:8] = wrow_data_r[b*8+:8];
           end
         end
@@ -389,11 +401,13 @@ module rdc_mshr_fbuf
     end
   end
 
+  // Take arriving host data into an empty fill register whether or not it fills now, to keep the
+  // fill decision off the wide enable
   always_ff @(posedge i_clk) begin
     if (fill_load) begin
-      fill_r      <= acc_r.fill_info;
+      fill_r      <= acc_fill_r;
       fill_data_r <= result;
-    end else if (i_fill_direct) begin
+    end else if (i_host_slot && !fill_valid_r) begin
       fill_r      <= i_fill_info;
       fill_data_r <= i_host_data;
     end
@@ -410,6 +424,8 @@ module rdc_mshr_fbuf
 
   a_wrow_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wrow_push |-> !wrow_full);
+  a_early_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) op_last_early |-> op_last);
   a_load_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_load |-> o_op_free);
   a_one_dlv_push :
