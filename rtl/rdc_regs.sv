@@ -56,7 +56,6 @@ module rdc_regs
   localparam int PART_IDX_W = $clog2(NUM_PARTS);
   localparam int BIAS_PER_WORD = APB_DATA_W / $bits(bias_e);
   localparam int CNT_W = 32;
-  localparam int EVT_W = $clog2(NUM_BANKS + 1);
   localparam int QUOTA_W = 3;
   localparam int LOG2_W = 6;
   localparam int RANGE_OP_W = 2;
@@ -120,17 +119,6 @@ module rdc_regs
   localparam int ERR_DM_READ = 2;
   localparam int ERR_DM_WRITE = 3;
   localparam int IRQ_OP_DONE = 4;
-
-  // Walker quota limits applied to the live copy
-  localparam logic [QUOTA_W-1:0] QUOTA_MIN = 3'd1;
-  localparam logic [QUOTA_W-1:0] QUOTA_MAX = 3'd4;
-
-  // Range size limits applied to a started operation
-  localparam logic [LOG2_W-1:0] LOG2_MIN = LOG2_W'(LINE_OFFSET_W);
-  localparam logic [LOG2_W-1:0] LOG2_MAX = LOG2_W'(ADDR_W);
-
-  // Region index position in a line address
-  localparam int REGION_LSB = 21 - LINE_OFFSET_W;
 
   localparam cfg_t CFG_RESET = '{hdm_base: '0, port_part: '0, way_mask: '1, walk_quota: 3'd2};
 
@@ -204,16 +192,9 @@ module rdc_regs
   logic     [    REGIONS-1:0]            bias_target_sh_r;
   logic     [    REGIONS-1:0]            bias_target_sh_nxt;
 
-  // Live configuration and commit
-  cfg_t                                  cfg_r;
-  cfg_t                                  cfg_nxt;
+  // Commit
   logic                                  commit_write;
-  logic                                  commit_req_r;
-  logic                                  commit_refuse;
-  logic                                  start_both;
-  logic                                  way_mask_empty;
-  logic                                  live_not_host;
-  logic                                  hdm_base_change;
+  logic                                  commit_refused;
 
   // Errors and interrupt
   logic     [      ERR_W-1:0]            err_r;
@@ -231,14 +212,10 @@ module rdc_regs
   logic                                  irq_r;
 
   // Counters
-  logic     [  NUM_PORTS-1:0][EVT_W-1:0] hit_inc_r;
-  logic     [  NUM_PORTS-1:0][EVT_W-1:0] miss_inc_r;
-  logic     [      EVT_W-1:0]            squash_inc_r;
-  logic     [      EVT_W-1:0]            retry_inc_r;
-  logic     [  NUM_PORTS-1:0][CNT_W-1:0] hit_cnt_r;
-  logic     [  NUM_PORTS-1:0][CNT_W-1:0] miss_cnt_r;
-  logic     [      CNT_W-1:0]            squash_cnt_r;
-  logic     [      CNT_W-1:0]            retry_cnt_r;
+  logic     [  NUM_PORTS-1:0][CNT_W-1:0] hit_cnt;
+  logic     [  NUM_PORTS-1:0][CNT_W-1:0] miss_cnt;
+  logic     [      CNT_W-1:0]            squash_cnt;
+  logic     [      CNT_W-1:0]            retry_cnt;
 
   // Register images
   logic     [ APB_DATA_W-1:0]            ctrl_image;
@@ -306,16 +283,6 @@ module rdc_regs
                                                   input logic [APB_DATA_W-1:0] new_word,
                                                   input logic [APB_DATA_W-1:0] mask);
     return (old_word & ~mask) | (new_word & mask);
-  endfunction
-
-  // Count set bits of an event vector
-  function automatic logic [EVT_W-1:0] count_events(input logic [NUM_BANKS-1:0] events);
-    logic [EVT_W-1:0] total;
-    total = '0;
-    for (int i = 0; i < NUM_BANKS; i++) begin
-      total = total + EVT_W'(events[i]);
-    end
-    return total;
   endfunction
 
   // APB handshake
@@ -394,7 +361,7 @@ module rdc_regs
     range_cmd_image[CMD_START] = range_start_sh_r && !o_commit;
 
     err_view = err_r;
-    err_view[ERR_REFUSED] = err_r[ERR_REFUSED] || (commit_req_r && commit_refuse);
+    err_view[ERR_REFUSED] = err_r[ERR_REFUSED] || commit_refused;
     err_image = APB_DATA_W'(err_view);
     err_lo_image = '0;
     err_lo_image[LINE_OFFSET_W+:LINE_LO_W] = err_line_r[LINE_LO_W-1:0];
@@ -446,10 +413,10 @@ module rdc_regs
       REG_ERR_ADDR_HI:   rd_data = err_hi_image;
       REG_IRQ_EN:        rd_data = irq_en_image;
       REG_IRQ_STATUS:    rd_data = irq_status_image;
-      REG_HIT:           rd_data = hit_cnt_r[dec.index[PORT_W-1:0]];
-      REG_MISS:          rd_data = miss_cnt_r[dec.index[PORT_W-1:0]];
-      REG_SQUASH:        rd_data = squash_cnt_r;
-      REG_RETRY:         rd_data = retry_cnt_r;
+      REG_HIT:           rd_data = hit_cnt[dec.index[PORT_W-1:0]];
+      REG_MISS:          rd_data = miss_cnt[dec.index[PORT_W-1:0]];
+      REG_SQUASH:        rd_data = squash_cnt;
+      REG_RETRY:         rd_data = retry_cnt;
       REG_BIAS:          rd_data = bias_image;
       default:           rd_data = '0;
     endcase
@@ -583,92 +550,37 @@ module rdc_regs
     end
   end
 
-  // Check commit conditions
-  always_comb begin
-    way_mask_empty = 1'b0;
-    for (int n = 0; n < NUM_PARTS; n++) begin
-      way_mask_empty |= (cfg_sh_r.way_mask[n] == '0);
-    end
-    live_not_host = 1'b0;
-    for (int i = 0; i < REGIONS; i++) begin
-      live_not_host |= (i_bias_live[i] != BIAS_HOST);
-    end
-  end
-
-  // Register the COMMIT write
-  // The commit is decided and applied in the next cycle, from registers
-  // only, because it enables every live register and the whole bias table.
-  // No other write can complete in that cycle.
+  // Decide and apply the commit
   assign commit_write = apb_wr && (dec_r.sel == REG_COMMIT) && wmask[COMMIT_BIT] &&
       i_apb_pwdata[COMMIT_BIT];
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      commit_req_r <= 1'b0;
-    end else begin
-      commit_req_r <= commit_write;
-    end
-  end
-
-  // Decide the commit
-  assign hdm_base_change = (cfg_sh_r.hdm_base != cfg_r.hdm_base);
-  assign start_both = flip_start_sh_r && range_start_sh_r;
-  assign commit_refuse = !i_init_done || i_busy || way_mask_empty || start_both ||
-      (hdm_base_change && live_not_host);
-  assign o_commit = commit_req_r && !commit_refuse;
-
-  // Start the flip or range operation of an accepted commit
-  assign o_op_start = o_commit && (flip_start_sh_r || range_start_sh_r);
-
-  always_comb begin
-    o_op_cmd          = '0;
-    o_op_cmd.flip     = flip_start_sh_r;
-    o_op_cmd.region   = flip_region_sh_r;
-    o_op_cmd.target   = flip_target_sh_r;
-    o_op_cmd.range_op = range_op_sh_r;
-    o_op_cmd.log2     = range_log2_sh_r;
-    if (range_log2_sh_r < LOG2_MIN) begin
-      o_op_cmd.log2 = LOG2_MIN;
-    end else if (range_log2_sh_r > LOG2_MAX) begin
-      o_op_cmd.log2 = LOG2_MAX;
-    end
-
-    // A flip carries the first line of its region under the new window base
-    if (flip_start_sh_r) begin
-      o_op_cmd.base = {cfg_sh_r.hdm_base, flip_region_sh_r, REGION_LSB'(0)};
-    end else begin
-      o_op_cmd.base = range_base_sh_r;
-    end
-  end
-
-  // Copy shadow to live
-  always_comb begin
-    cfg_nxt = cfg_r;
-    if (o_commit) begin
-      cfg_nxt = cfg_sh_r;
-      if (cfg_sh_r.walk_quota < QUOTA_MIN) begin
-        cfg_nxt.walk_quota = QUOTA_MIN;
-      end else if (cfg_sh_r.walk_quota > QUOTA_MAX) begin
-        cfg_nxt.walk_quota = QUOTA_MAX;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cfg_r <= CFG_RESET;
-    end else begin
-      cfg_r <= cfg_nxt;
-    end
-  end
-
-  assign o_cfg = cfg_r;
+  rdc_regs_commit u_commit (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_commit_write(commit_write),
+      .i_cfg_shadow  (cfg_sh_r),
+      .i_flip_region (flip_region_sh_r),
+      .i_flip_target (flip_target_sh_r),
+      .i_flip_start  (flip_start_sh_r),
+      .i_range_base  (range_base_sh_r),
+      .i_range_log2  (range_log2_sh_r),
+      .i_range_op    (range_op_sh_r),
+      .i_range_start (range_start_sh_r),
+      .i_init_done   (i_init_done),
+      .i_busy        (i_busy),
+      .i_bias_live   (i_bias_live),
+      .o_commit      (o_commit),
+      .o_refused     (commit_refused),
+      .o_op_start    (o_op_start),
+      .o_op_cmd      (o_op_cmd),
+      .o_cfg         (o_cfg)
+  );
 
   // Collect errors
   always_comb begin
     err_set               = '0;
     err_set[ERR_PROTOCOL] = i_proto_err;
-    err_set[ERR_REFUSED]  = commit_req_r && commit_refuse;
+    err_set[ERR_REFUSED]  = commit_refused;
     err_set[ERR_DM_READ]  = i_dm_rd_err;
     err_set[ERR_DM_WRITE] = i_dm_wr_err;
 
@@ -720,46 +632,21 @@ module rdc_regs
   assign o_irq = irq_r;
 
   // Count events
-  // Events are registered before the 32-bit add. A clear drops the pending
-  // increment too, so a count restarts with the events of the next cycle.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hit_inc_r    <= '0;
-      miss_inc_r   <= '0;
-      squash_inc_r <= '0;
-      retry_inc_r  <= '0;
-      hit_cnt_r    <= '0;
-      miss_cnt_r   <= '0;
-      squash_cnt_r <= '0;
-      retry_cnt_r  <= '0;
-    end else if (cnt_clear) begin
-      hit_inc_r    <= '0;
-      miss_inc_r   <= '0;
-      squash_inc_r <= '0;
-      retry_inc_r  <= '0;
-      hit_cnt_r    <= '0;
-      miss_cnt_r   <= '0;
-      squash_cnt_r <= '0;
-      retry_cnt_r  <= '0;
-    end else begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        logic [NUM_BANKS-1:0] hits;
-        logic [NUM_BANKS-1:0] misses;
-        for (int b = 0; b < NUM_BANKS; b++) begin
-          hits[b]   = i_bank_evt[b].hit[p];
-          misses[b] = i_bank_evt[b].miss[p];
-        end
-        hit_inc_r[p]  <= cnt_en_r ? count_events(hits) : '0;
-        miss_inc_r[p] <= cnt_en_r ? count_events(misses) : '0;
-        hit_cnt_r[p]  <= hit_cnt_r[p] + CNT_W'(hit_inc_r[p]);
-        miss_cnt_r[p] <= miss_cnt_r[p] + CNT_W'(miss_inc_r[p]);
-      end
-      squash_inc_r <= cnt_en_r ? count_events(i_squash_evt) : '0;
-      retry_inc_r  <= cnt_en_r ? count_events(i_retry_evt) : '0;
-      squash_cnt_r <= squash_cnt_r + CNT_W'(squash_inc_r);
-      retry_cnt_r  <= retry_cnt_r + CNT_W'(retry_inc_r);
-    end
-  end
+  rdc_regs_cnt #(
+      .CNT_W(CNT_W)
+  ) u_cnt (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cnt_en    (cnt_en_r),
+      .i_cnt_clear (cnt_clear),
+      .i_bank_evt  (i_bank_evt),
+      .i_squash_evt(i_squash_evt),
+      .i_retry_evt (i_retry_evt),
+      .o_hit_cnt   (hit_cnt),
+      .o_miss_cnt  (miss_cnt),
+      .o_squash_cnt(squash_cnt),
+      .o_retry_cnt (retry_cnt)
+  );
 
 `ifndef SYNTHESIS
   // APB master protocol
@@ -789,49 +676,17 @@ module rdc_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     apb_wr && (dec_r.sel == REG_NONE) |-> o_apb_pslverr);
 
-  // Live configuration
-  a_cfg_only_at_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_commit |=> $stable(o_cfg));
-  a_commit_conditions :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_commit |-> i_init_done && !i_busy && !way_mask_empty);
-  a_live_way_masks :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |=> o_cfg.way_mask == $past(
-      cfg_sh_r.way_mask
-  ));
-  a_live_quota_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_cfg.walk_quota >= QUOTA_MIN && o_cfg.walk_quota <= QUOTA_MAX);
-
   // Interrupt follows enabled sources
   a_irq_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_irq == |({op_done_r, err_r} & irq_en_r));
 
-  // Registered commit
-  a_commit_registered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> $past(commit_write));
+  // No other write completes in the commit cycle
   a_no_write_after_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit_req_r |-> !apb_wr);
-  a_commit_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |=> !o_commit);
-  a_commit_refusal_rules :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_commit |-> !start_both && !(hdm_base_change && live_not_host));
-
-  // Operation start
-  a_start_one_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_start |=> !o_op_start);
-  a_start_with_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_start |-> o_commit);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit || commit_refused |-> !apb_wr);
   a_start_clears_bits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_op_start |=> !flip_start_sh_r && !range_start_sh_r);
-  a_start_log2_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_op_start |-> (o_op_cmd.log2 >= LOG2_MIN) && (o_op_cmd.log2 <= LOG2_MAX));
-  a_busy_after_start :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_start |=> i_busy);
 `endif
 
 endmodule

@@ -33,5 +33,7 @@ rtl/rdc_spec_port.sv
 rtl/rdc_spec.sv
 rtl/rdc_snoop.sv
 rtl/rdc_own.sv
+rtl/rdc_regs_cnt.sv
+rtl/rdc_regs_commit.sv
 rtl/rdc_regs.sv
 rtl/rdc_top.sv
