@@ -266,6 +266,10 @@ module rdc_spec_port_fv
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !id_avail || ((u_dut.state_r[id] == 2'd0) && !(u_dut.rec_valid_r && (u_dut.rec_id_r == id))
                   && !(spec_valid && (spec_id == id))));
+  a_inv_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!id_avail || (u_dut.id_onehot_r == (SPEC_IDS'(1) << id)))
+    && (!u_dut.rec_valid_r || (u_dut.rec_onehot_r == (SPEC_IDS'(1) << u_dut.rec_id_r))));
   a_inv_rec_mshr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !u_dut.rec_valid_r || (u_dut.rec_mshr_r == u_dut.mshr_r[u_dut.rec_id_r]));

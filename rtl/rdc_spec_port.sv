@@ -53,6 +53,7 @@ module rdc_spec_port
   logic                                   id_avail_nxt;
   logic      [SPEC_ID_W-1:0]              id_r;
   logic      [SPEC_ID_W-1:0]              id_nxt;
+  logic      [ SPEC_IDS-1:0]              id_onehot_r;
 
   logic                                   spec_valid_r;
   logic                                   spec_squash_r;
@@ -81,6 +82,7 @@ module rdc_spec_port
 
   logic                                   rec_valid_r;
   logic      [SPEC_ID_W-1:0]              rec_id_r;
+  logic      [ SPEC_IDS-1:0]              rec_onehot_r;
   logic      [  GMSHR_W-1:0]              rec_mshr_r;
   epoch_t                                 rec_epoch_r;
   epoch_t                                 alloc_now;
@@ -115,6 +117,16 @@ module rdc_spec_port
     end
   end
 
+  // Keep the record one-hot as well, to keep its decode out of the entry
+  // update and the next pick
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rec_onehot_r <= '0;
+    end else if (i_alloc_valid) begin
+      rec_onehot_r <= id_onehot_r;
+    end
+  end
+
   // Resolve the new record against the epoch and the sweeps of its cycle
   assign alloc_now = i_epoch_prev[rec_mshr_r[GMSHR_W-1-:BANK_W]][rec_mshr_r[MSHR_W-1:0]];
 
@@ -139,6 +151,9 @@ module rdc_spec_port
   end
 
   // Pick the next event: squashes ahead of commits
+  // Each arbiter moves on only when it has a request, so the squash arbiter
+  // advances at every squash and the commit arbiter whenever no squash goes
+  // out. This keeps the emit decision off the mask enables.
 
   rdc_rr_arb #(
       .N(SPEC_IDS)
@@ -146,7 +161,7 @@ module rdc_spec_port
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (squash_ready),
-      .i_advance  (emit_squash),
+      .i_advance  (1'b1),
       .o_grant    (squash_grant),
       .o_grant_idx(squash_grant_idx)
   );
@@ -157,7 +172,7 @@ module rdc_spec_port
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (commit_ready),
-      .i_advance  (emit_commit),
+      .i_advance  (!emit_squash),
       .o_grant    (commit_grant),
       .o_grant_idx(commit_grant_idx)
   );
@@ -166,13 +181,12 @@ module rdc_spec_port
   assign emit_commit = !emit_squash && (|commit_ready);
   assign emit        = emit_squash || emit_commit;
   assign emit_id     = emit_squash ? squash_grant_idx : commit_grant_idx;
-  assign emit_vec    = emit_squash ? squash_grant : (emit_commit ? commit_grant : '0);
+  assign emit_vec    = emit_squash ? squash_grant : commit_grant;
 
   // Entry updates, with the late record in place
   always_comb begin
-    state_cur = state_r;
-    if (rec_valid_r) begin
-      state_cur[rec_id_r] = alloc_state;
+    for (int i = 0; i < SPEC_IDS; i++) begin
+      state_cur[i] = (rec_valid_r && rec_onehot_r[i]) ? alloc_state : state_r[i];
     end
     state_upd = state_cur;
     rbeat_upd = rbeat_r;
@@ -220,8 +234,10 @@ module rdc_spec_port
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_alloc_valid) begin
-      mshr_r[id_r] <= i_alloc_mshr;
+    for (int i = 0; i < SPEC_IDS; i++) begin
+      if (i_alloc_valid && id_onehot_r[i]) begin
+        mshr_r[i] <= i_alloc_mshr;
+      end
     end
   end
 
@@ -230,13 +246,8 @@ module rdc_spec_port
   // once that ID is taken, so the allocation only enables the register.
   always_comb begin
     for (int i = 0; i < SPEC_IDS; i++) begin
-      free_vec[i] = (state_r[i] == ID_FREE);
-    end
-    if (rec_valid_r) begin
-      free_vec[rec_id_r] = 1'b0;
-    end
-    if (id_avail_r) begin
-      free_vec[id_r] = 1'b0;
+      free_vec[i] = (state_r[i] == ID_FREE) && !(rec_valid_r && rec_onehot_r[i]) &&
+          !(id_avail_r && id_onehot_r[i]);
     end
     pick_vec = free_vec & (~free_vec + 1'b1);
     id_nxt   = '0;
@@ -250,11 +261,13 @@ module rdc_spec_port
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      id_avail_r <= 1'b0;
-      id_r       <= '0;
+      id_avail_r  <= 1'b0;
+      id_r        <= '0;
+      id_onehot_r <= '0;
     end else if (i_alloc_valid || !id_avail_r) begin
-      id_avail_r <= id_avail_nxt;
-      id_r       <= id_nxt;
+      id_avail_r  <= id_avail_nxt;
+      id_r        <= id_nxt;
+      id_onehot_r <= pick_vec;
     end
   end
 
@@ -283,6 +296,14 @@ module rdc_spec_port
   a_alloc_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_alloc_valid |-> id_avail_r && (state_r[id_r] == ID_FREE) && !(rec_valid_r && (rec_id_r == id_r)));
+
+  // One-hot copies follow the IDs
+  a_id_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    id_avail_r |-> id_onehot_r == (SPEC_IDS'(1) << id_r));
+  a_rec_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    rec_valid_r |-> rec_onehot_r == (SPEC_IDS'(1) << rec_id_r));
 
   // Offered ID stays until taken
   a_id_stable :
