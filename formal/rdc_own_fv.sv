@@ -39,6 +39,12 @@ module rdc_own_fv
   logic                        op_fail;
 
   logic                        started_r = 1'b0;
+  op_cmd_t                     op_cmd_d_r;
+  walk_op_e                    cmd_op_d_r;
+  logic      [LINE_ADDR_W-1:0] cmd_mask_d_r;
+  logic                        real_flip_d_r;
+  logic      [LINE_ADDR_W-1:0] base_d;
+  bias_e     [    REGIONS-1:0] bias_shadow_d_r;
 
   // Reference: live table, the running operation and its walk
   bias_e     [    REGIONS-1:0] table_r;
@@ -83,20 +89,29 @@ module rdc_own_fv
       .o_op_fail        (op_fail)
   );
 
-  // Start in reset
+  // Start in reset, and keep the command and shadow table of the cycle before
   always_ff @(posedge i_clk) begin
-    started_r <= 1'b1;
+    started_r       <= 1'b1;
+    op_cmd_d_r      <= i_op_cmd;
+    cmd_op_d_r      <= cmd_op;
+    cmd_mask_d_r    <= cmd_mask;
+    real_flip_d_r   <= real_flip;
+    bias_shadow_d_r <= i_bias_shadow;
   end
 
   am_reset_first :
   assume property (@(posedge i_clk) started_r || !i_rst_n);
 
   // Follow the register block's contract: commits only while idle, a start
-  // only with a commit, and range sizes from a line to the whole space
+  // only with a commit and with the command and shadow table of the cycle
+  // before, and range sizes from a line to the whole space
   am_commit_idle :
   assume property (@(posedge i_clk) !i_rst_n || !i_commit || !busy);
   am_start_commit :
   assume property (@(posedge i_clk) !i_rst_n || !i_op_start || i_commit);
+  am_start_settled :
+  assume property (@(posedge i_clk)
+    !i_rst_n || !i_op_start || ((i_op_cmd == op_cmd_d_r) && (i_bias_shadow == bias_shadow_d_r)));
   am_range_size :
   assume property (@(posedge i_clk)
     !i_rst_n || !i_op_start || i_op_cmd.flip
@@ -224,6 +239,26 @@ module rdc_own_fv
     && (!(op_r == WALK_TO_DEVICE || op_r == WALK_TO_HOST) || (flip_r && (u_dut.region_r == region_r)
                                                              && (target_r == (op_r == WALK_TO_DEVICE))))
     && (running_r || (op_r == WALK_NONE)) && (!op_done || (walk.op == WALK_NONE)));
+
+  // Give the walk base of the command of the cycle before
+  always_comb begin
+    base_d = op_cmd_d_r.base & cmd_mask_d_r;
+    if (op_cmd_d_r.flip) begin
+      base_d[REGION_LSB+:REGION_W] = op_cmd_d_r.region;
+    end
+  end
+
+  // Tie the unit's decode of the command to the reference
+  a_inv_decode :
+  assert property (@(posedge i_clk)
+    !started_r || ((u_dut.pre_op_r == cmd_op_d_r) && (u_dut.pre_mask_r == cmd_mask_d_r)
+                   && (u_dut.pre_region_r == op_cmd_d_r.region) && (u_dut.pre_flip_r == real_flip_d_r)
+                   && (u_dut.pre_region_onehot_r == (REGIONS'(1) << op_cmd_d_r.region))
+                   && (u_dut.pre_flip_bias_r == (op_cmd_d_r.target ? BIAS_TO_DEVICE : BIAS_TO_HOST))
+                   && (u_dut.pre_base_r == base_d)));
+  a_inv_region :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (walk.phase == PHASE_IDLE) || (u_dut.region_onehot_r == (REGIONS'(1) << u_dut.region_r)));
   a_inv_run :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !running_r || op_done || ((32'(run_r) + remaining) <= RUN_BOUND));

@@ -85,6 +85,7 @@ module rdc_own_fv_tb;
     snp_line        = '0;
     op_start        = 1'b0;
     op_cmd          = '0;
+    op_cmd.log2     = 6'(ADDR_W);
     walk_done       = '0;
     snap_busy       = '0;
     mshr_match_busy = '0;
@@ -101,18 +102,21 @@ module rdc_own_fv_tb;
         rst_n = 1'b1;
       end
 
-      commit = !u_fv.busy && ($urandom_range(5) == 0);
-      bias_shadow = u_fv.bias_live;
-      if ($urandom_range(2) == 0) begin
-        bias_shadow[$urandom_range(3)] = bias_e'($urandom_range(1));
-      end
+      // A start keeps the command and shadow table of the cycle before
+      commit   = !u_fv.busy && ($urandom_range(5) == 0);
       op_start = commit && ($urandom_range(1) == 0);
-      op_cmd.flip = ($urandom_range(1) == 0);
-      op_cmd.region = REGION_W'($urandom_range(3));
-      op_cmd.target = 1'($urandom);
-      op_cmd.base = {$urandom, $urandom};
-      op_cmd.log2 = 6'($urandom_range(ADDR_W, LINE_OFFSET_W));
-      op_cmd.range_op = 2'($urandom);
+      if (!op_start) begin
+        bias_shadow = u_fv.bias_live;
+        if ($urandom_range(2) == 0) begin
+          bias_shadow[$urandom_range(3)] = bias_e'($urandom_range(1));
+        end
+        op_cmd.flip = ($urandom_range(1) == 0);
+        op_cmd.region = REGION_W'($urandom_range(3));
+        op_cmd.target = 1'($urandom);
+        op_cmd.base = {$urandom, $urandom};
+        op_cmd.log2 = 6'($urandom_range(ADDR_W, LINE_OFFSET_W));
+        op_cmd.range_op = 2'($urandom);
+      end
 
       // Let every bank go on for a stretch now and then
       calm = (cycle % 64) < 24;

@@ -61,7 +61,6 @@ module rdc_own
 
   // Single-entry write port into the live table
   logic                          entry_wr_valid;
-  logic        [   REGION_W-1:0] entry_wr_region;
   bias_e                         entry_wr_bias;
 
   // Operation state
@@ -78,11 +77,20 @@ module rdc_own
   logic                          fail_r;
   logic                          fail_nxt;
 
-  // Start decode
+  // Start decode, one cycle ahead of the start
   walk_op_e                      start_op;
   logic        [LINE_ADDR_W-1:0] start_mask;
+  logic        [LINE_ADDR_W-1:0] start_base;
   logic                          start_bias_bit;
+  walk_op_e                      pre_op_r;
+  logic        [LINE_ADDR_W-1:0] pre_mask_r;
+  logic        [LINE_ADDR_W-1:0] pre_base_r;
+  logic        [   REGION_W-1:0] pre_region_r;
+  logic        [    REGIONS-1:0] pre_region_onehot_r;
+  logic                          pre_flip_r;
+  bias_e                         pre_flip_bias_r;
   logic                          start_now;
+  logic        [    REGIONS-1:0] region_onehot_r;
   logic                          drain_clear;
   logic                          op_end;
 
@@ -115,13 +123,13 @@ module rdc_own
 
   assign o_bias_live = bias_r;
 
-  // Decode the started operation
+  // Decode the command
   // A flip is compared with the bias its region takes at this commit, which
   // is the shadow entry, because a start always comes with a commit. The
   // window base of a flip comes with the command, because the live base
   // changes at the same commit.
   always_comb begin
-    start_bias_bit = i_commit ? i_bias_shadow[i_op_cmd.region][0] : bias_r[i_op_cmd.region][0];
+    start_bias_bit = i_bias_shadow[i_op_cmd.region][0];
     start_op       = WALK_NONE;
     if (i_op_cmd.flip) begin
       if (i_op_cmd.target != start_bias_bit) begin
@@ -132,7 +140,6 @@ module rdc_own
     end else if (i_op_cmd.range_op == RANGE_INVAL) begin
       start_op = WALK_INVAL;
     end
-    start_now = i_op_start && (start_op != WALK_NONE);
   end
 
   // Build the compare mask: a flip compares the region, a range the bits
@@ -145,7 +152,29 @@ module rdc_own
         start_mask[i] = (LOG2_CMP_W'(i + LINE_OFFSET_W) >= LOG2_CMP_W'(i_op_cmd.log2));
       end
     end
+    start_base = i_op_cmd.base & start_mask;
+    if (i_op_cmd.flip) begin
+      start_base[REGION_LSB+:REGION_W] = i_op_cmd.region;
+    end
   end
+
+  // Register the decoded command in every cycle
+  // The register block holds the command and the shadow table in the cycle
+  // before a start, so the start acts on this copy and the command never
+  // reaches the table write or the walk registers through the decode.
+  always_ff @(posedge i_clk) begin
+    pre_op_r        <= start_op;
+    pre_mask_r      <= start_mask;
+    pre_base_r      <= start_base;
+    pre_region_r    <= i_op_cmd.region;
+    pre_flip_r      <= i_op_cmd.flip && (start_op != WALK_NONE);
+    pre_flip_bias_r <= i_op_cmd.target ? BIAS_TO_DEVICE : BIAS_TO_HOST;
+    for (int i = 0; i < REGIONS; i++) begin
+      pre_region_onehot_r[i] <= (i_op_cmd.region == REGION_W'(i));
+    end
+  end
+
+  assign start_now = i_op_start && (pre_op_r != WALK_NONE);
 
   // Check the drain condition of the running operation
   always_comb begin
@@ -172,17 +201,14 @@ module rdc_own
         if (i_op_start) begin
           fail_seen_nxt = i_dm_wr_err;
           fail_nxt      = 1'b0;
-          region_nxt    = i_op_cmd.region;
+          region_nxt    = pre_region_r;
           if (start_now) begin
-            walk_nxt.op    = start_op;
+            walk_nxt.op    = pre_op_r;
             walk_nxt.phase = PHASE_SNAP;
             walk_nxt.snap  = 1'b1;
-            walk_nxt.base  = i_op_cmd.base & start_mask;
-            if (i_op_cmd.flip) begin
-              walk_nxt.base[REGION_LSB+:REGION_W] = i_op_cmd.region;
-            end
-            walk_nxt.mask = start_mask;
-            snap_cnt_nxt  = SNAP_CNT_W'(SNAP_CYCLES - 1);
+            walk_nxt.base  = pre_base_r;
+            walk_nxt.mask  = pre_mask_r;
+            snap_cnt_nxt   = SNAP_CNT_W'(SNAP_CYCLES - 1);
           end else begin
             // Nothing to walk: end in the next cycle
             done_nxt = 1'b1;
@@ -234,13 +260,17 @@ module rdc_own
       };
       snap_cnt_r <= '0;
       region_r <= '0;
+      region_onehot_r <= '0;
       done_r <= 1'b0;
       fail_seen_r <= 1'b0;
       fail_r <= 1'b0;
     end else begin
-      walk_r      <= walk_nxt;
-      snap_cnt_r  <= snap_cnt_nxt;
-      region_r    <= region_nxt;
+      walk_r     <= walk_nxt;
+      snap_cnt_r <= snap_cnt_nxt;
+      region_r   <= region_nxt;
+      if (i_op_start) begin
+        region_onehot_r <= pre_region_onehot_r;
+      end
       done_r      <= done_nxt;
       fail_seen_r <= fail_seen_nxt;
       fail_r      <= fail_nxt;
@@ -258,13 +288,11 @@ module rdc_own
   // Write the transitional state at the start of a flip and the final state
   // at its end
   always_comb begin
-    entry_wr_valid  = 1'b0;
-    entry_wr_region = region_r;
-    entry_wr_bias   = (walk_r.op == WALK_TO_DEVICE) ? BIAS_DEVICE : BIAS_HOST;
-    if (start_now && i_op_cmd.flip) begin
-      entry_wr_valid  = 1'b1;
-      entry_wr_region = i_op_cmd.region;
-      entry_wr_bias   = i_op_cmd.target ? BIAS_TO_DEVICE : BIAS_TO_HOST;
+    entry_wr_valid = 1'b0;
+    entry_wr_bias  = (walk_r.op == WALK_TO_DEVICE) ? BIAS_DEVICE : BIAS_HOST;
+    if (i_op_start && pre_flip_r) begin
+      entry_wr_valid = 1'b1;
+      entry_wr_bias  = pre_flip_bias_r;
     end else if (op_end && ((walk_r.op == WALK_TO_DEVICE) || (walk_r.op == WALK_TO_HOST))) begin
       entry_wr_valid = 1'b1;
     end
@@ -272,12 +300,12 @@ module rdc_own
 
   // Update live table
   always_comb begin
-    bias_nxt = bias_r;
-    if (i_commit) begin
-      bias_nxt = i_bias_shadow;
-    end
-    if (entry_wr_valid) begin
-      bias_nxt[entry_wr_region] = entry_wr_bias;
+    for (int i = 0; i < REGIONS; i++) begin
+      bias_nxt[i] = i_commit ? i_bias_shadow[i] : bias_r[i];
+      if (i_op_start ? (pre_flip_r && pre_region_onehot_r[i]) :
+          (entry_wr_valid && region_onehot_r[i])) begin
+        bias_nxt[i] = entry_wr_bias;
+      end
     end
   end
 
@@ -311,6 +339,17 @@ module rdc_own
     entry_wr_valid |-> (i_commit == i_op_start));
   a_end_write_no_commit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) op_end |-> !i_commit && !i_op_start);
+
+  // Command and shadow table settle in the cycle before a start
+  a_start_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_op_start |-> $stable(
+      i_op_cmd
+  ) && $stable(
+      i_bias_shadow
+  ));
+  a_region_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    walk_r.phase != PHASE_IDLE |-> region_onehot_r == (REGIONS'(1) << region_r));
 
   // One operation at a time, started by a commit
   a_start_known :

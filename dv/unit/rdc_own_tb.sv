@@ -154,10 +154,12 @@ module rdc_own_tb;
   endtask
 
   // Start an operation with its commit; returns in the cycle after the start
+  // The command is driven a cycle ahead, as the register block holds it.
   task automatic start_op(input op_cmd_t cmd);
+    op_cmd <= cmd;
+    step();
     commit   <= 1'b1;
     op_start <= 1'b1;
-    op_cmd   <= cmd;
     step();
     commit   <= 1'b0;
     op_start <= 1'b0;
@@ -580,21 +582,20 @@ module rdc_own_tb;
           walk_done[b] = 1'b1;
         end
       end
-      commit   = 1'b0;
-      op_start = 1'b0;
-      op_cmd   = '0;
-      if (!busy && ($urandom_range(9) == 0)) begin
-        for (int i = 0; i < 8; i++) begin
-          bias_shadow[$urandom_range(REGIONS-1)] = $urandom_range(1) ? BIAS_DEVICE : BIAS_HOST;
-        end
-        commit = 1'b1;
-        if ($urandom_range(3) != 0) begin
-          op_start = 1'b1;
-          if ($urandom_range(1)) begin
-            op_cmd = flip_cmd(hdm_base, 8'($urandom_range(15)), 1'($urandom()));
-          end else begin
-            op_cmd = range_cmd({$urandom(), $urandom()}, $urandom_range(52, 6), 2'($urandom()));
+      // Start with the command and shadow table of the cycle before, and
+      // draw new ones in every other cycle
+      commit   = !busy && ($urandom_range(9) == 0);
+      op_start = commit && ($urandom_range(3) != 0);
+      if (!op_start) begin
+        if (commit || ($urandom_range(9) == 0)) begin
+          for (int i = 0; i < 8; i++) begin
+            bias_shadow[$urandom_range(REGIONS-1)] = $urandom_range(1) ? BIAS_DEVICE : BIAS_HOST;
           end
+        end
+        if ($urandom_range(1)) begin
+          op_cmd = flip_cmd(hdm_base, 8'($urandom_range(15)), 1'($urandom()));
+        end else begin
+          op_cmd = range_cmd({$urandom(), $urandom()}, $urandom_range(52, 6), 2'($urandom()));
         end
       end
 
