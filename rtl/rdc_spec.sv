@@ -38,7 +38,7 @@ module rdc_spec
   logic   [NUM_BANKS-1:0][MSHR_W-1:0] squash_prev_idx;
   epoch_t [NUM_BANKS-1:0][ MSHRS-1:0] epoch_prev;
 
-  // Keep the outcomes and epochs of the last cycle for the late records
+  // Register the outcomes and epochs before the ID tables compare them
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       commit_prev_valid <= '0;
@@ -66,10 +66,6 @@ module rdc_spec
         .i_alloc_epoch      (i_alloc_epoch[p]),
         .i_rbeat_valid      (i_rbeat_valid[p]),
         .i_rbeat_id         (i_rbeat_id[p]),
-        .i_commit_valid     (i_commit_valid),
-        .i_commit_idx       (i_commit_idx),
-        .i_squash_valid     (i_squash_valid),
-        .i_squash_idx       (i_squash_idx),
         .i_commit_prev_valid(commit_prev_valid),
         .i_commit_prev_idx  (commit_prev_idx),
         .i_squash_prev_valid(squash_prev_valid),

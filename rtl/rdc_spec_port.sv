@@ -17,13 +17,7 @@ module rdc_spec_port
     input logic                 i_rbeat_valid,
     input logic [SPEC_ID_W-1:0] i_rbeat_id,
 
-    // Attempt outcomes of every bank
-    input logic [NUM_BANKS-1:0]             i_commit_valid,
-    input logic [NUM_BANKS-1:0][MSHR_W-1:0] i_commit_idx,
-    input logic [NUM_BANKS-1:0]             i_squash_valid,
-    input logic [NUM_BANKS-1:0][MSHR_W-1:0] i_squash_idx,
-
-    // The same outcomes and epochs one cycle earlier
+    // Attempt outcomes and epochs of every bank, one cycle late
     input logic   [NUM_BANKS-1:0]             i_commit_prev_valid,
     input logic   [NUM_BANKS-1:0][MSHR_W-1:0] i_commit_prev_idx,
     input logic   [NUM_BANKS-1:0]             i_squash_prev_valid,
@@ -80,6 +74,8 @@ module rdc_spec_port
   logic                                   emit;
   logic      [SPEC_ID_W-1:0]              emit_id;
 
+  logic                                   rbeat_valid_r;
+  logic      [SPEC_ID_W-1:0]              rbeat_id_r;
   logic                                   rec_valid_r;
   logic      [SPEC_ID_W-1:0]              rec_id_r;
   logic      [ SPEC_IDS-1:0]              rec_onehot_r;
@@ -93,9 +89,22 @@ module rdc_spec_port
   // Sweep keys as global MSHR numbers
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      commit_mshr[b] = {BANK_W'(b), i_commit_idx[b]};
-      squash_mshr[b] = {BANK_W'(b), i_squash_idx[b]};
+      commit_mshr[b] = {BANK_W'(b), i_commit_prev_idx[b]};
+      squash_mshr[b] = {BANK_W'(b), i_squash_prev_idx[b]};
     end
+  end
+
+  // Register the R beat before its decode
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rbeat_valid_r <= 1'b0;
+    end else begin
+      rbeat_valid_r <= i_rbeat_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rbeat_id_r <= i_rbeat_id;
   end
 
   // Record a delivery one cycle late, against the epochs and sweeps of the
@@ -183,7 +192,7 @@ module rdc_spec_port
   assign emit_id     = emit_squash ? squash_grant_idx : commit_grant_idx;
   assign emit_vec    = emit_squash ? squash_grant : commit_grant;
 
-  // Entry updates, with the late record in place
+  // Apply the outcomes of the cycle before, with the late record in place
   always_comb begin
     for (int i = 0; i < SPEC_IDS; i++) begin
       state_cur[i] = (rec_valid_r && rec_onehot_r[i]) ? alloc_state : state_r[i];
@@ -193,17 +202,17 @@ module rdc_spec_port
     for (int i = 0; i < SPEC_IDS; i++) begin
       if (state_cur[i] == ID_RECORDED) begin
         for (int b = NUM_BANKS - 1; b >= 0; b--) begin
-          if (i_commit_valid[b] && (commit_mshr[b] == mshr_r[i])) begin
+          if (i_commit_prev_valid[b] && (commit_mshr[b] == mshr_r[i])) begin
             state_upd[i] = ID_COMMIT;
           end
         end
         for (int b = NUM_BANKS - 1; b >= 0; b--) begin
-          if (i_squash_valid[b] && (squash_mshr[b] == mshr_r[i])) begin
+          if (i_squash_prev_valid[b] && (squash_mshr[b] == mshr_r[i])) begin
             state_upd[i] = ID_SQUASH;
           end
         end
       end
-      if (i_rbeat_valid && (i_rbeat_id == SPEC_ID_W'(i))) begin
+      if (rbeat_valid_r && (rbeat_id_r == SPEC_ID_W'(i))) begin
         rbeat_upd[i] = 1'b1;
       end
     end

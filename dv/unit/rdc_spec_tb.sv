@@ -102,6 +102,8 @@ module rdc_spec_tb;
     errors++;
   endfunction
 
+  // Outcomes and R beats reach the ID table one cycle late, the record of an
+  // allocation compares the outcomes of its own cycle
   function automatic int ready_cycle(input int p, input int i);
     int res;
     int m;
@@ -109,9 +111,9 @@ module rdc_spec_tb;
     if (!end_cycle[m].exists(id_att[p][i]) || (beat_cyc[p][i] < 0)) begin
       return -1;
     end
-    res = end_cycle[m][id_att[p][i]];
+    res = end_cycle[m][id_att[p][i]] + 1;
     if (rec_cycle[p][i] > res) res = rec_cycle[p][i];
-    if (beat_cyc[p][i] > res) res = beat_cyc[p][i];
+    if (beat_cyc[p][i] + 1 > res) res = beat_cyc[p][i] + 1;
     return res + 1;
   endfunction
 
@@ -377,7 +379,7 @@ module rdc_spec_tb;
     sweep = cyc;
     last_squash_cycle[3] = -1;
     steps(12);
-    if (last_squash_cycle[3] < 0 || last_squash_cycle[3] > sweep + 5) begin
+    if (last_squash_cycle[3] < 0 || last_squash_cycle[3] > sweep + 6) begin
       fail($sformatf("last squash at cycle %0d, sweep at %0d", last_squash_cycle[3], sweep));
     end
     drain(100);
