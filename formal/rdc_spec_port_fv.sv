@@ -268,6 +268,9 @@ module rdc_spec_port_fv
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !beat_here || (!u_dut.rbeat_r[i] && !sent_here && ((u_dut.state_r[i] != 2'd0) || rec_here)
                      && u_dut.rbeat_valid_r && (u_dut.rbeat_id_r == SPEC_ID_W'(i))));
+    a_inv_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_dut.free_r[i] == (u_dut.state_r[i] == 2'd0));
     a_inv_rbeat_state :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !u_dut.rbeat_r[i] || (u_dut.state_r[i] != 2'd0));

@@ -30,6 +30,15 @@ module rdc_spec_port
     output logic [SPEC_ID_W-1:0] o_spec_id
 );
 
+  // Event arbiters: two kinds, each of groups of eight IDs
+  localparam int KINDS = 2;
+  localparam int KIND_SQUASH = 0;
+  localparam int KIND_COMMIT = 1;
+  localparam int GROUP_IDS = 8;
+  localparam int GROUPS = SPEC_IDS / GROUP_IDS;
+  localparam int GROUP_W = $clog2(GROUPS);
+  localparam int LOCAL_W = $clog2(GROUP_IDS);
+
   typedef enum logic [1:0] {
     ID_FREE     = 2'd0,
     ID_RECORDED = 2'd1,
@@ -37,54 +46,60 @@ module rdc_spec_port
     ID_SQUASH   = 2'd3
   } id_state_e;
 
-  id_state_e [ SPEC_IDS-1:0]              state_r;
-  id_state_e [ SPEC_IDS-1:0]              state_nxt;
-  logic      [ SPEC_IDS-1:0]              rbeat_r;
-  logic      [ SPEC_IDS-1:0]              rbeat_nxt;
-  logic      [ SPEC_IDS-1:0][GMSHR_W-1:0] mshr_r;
+  id_state_e [ SPEC_IDS-1:0]                state_r;
+  id_state_e [ SPEC_IDS-1:0]                state_nxt;
+  logic      [ SPEC_IDS-1:0]                rbeat_r;
+  logic      [ SPEC_IDS-1:0]                rbeat_nxt;
+  logic      [ SPEC_IDS-1:0][  GMSHR_W-1:0] mshr_r;
 
-  logic                                   id_avail_r;
-  logic                                   id_avail_nxt;
-  logic      [SPEC_ID_W-1:0]              id_r;
-  logic      [SPEC_ID_W-1:0]              id_nxt;
-  logic      [ SPEC_IDS-1:0]              id_onehot_r;
+  logic                                     id_avail_r;
+  logic                                     id_avail_nxt;
+  logic      [SPEC_ID_W-1:0]                id_r;
+  logic      [SPEC_ID_W-1:0]                id_nxt;
+  logic      [ SPEC_IDS-1:0]                id_onehot_r;
 
-  logic                                   spec_valid_r;
-  logic                                   spec_squash_r;
-  logic      [SPEC_ID_W-1:0]              spec_id_r;
+  logic                                     spec_valid_r;
+  logic                                     spec_squash_r;
+  logic      [SPEC_ID_W-1:0]                spec_id_r;
 
-  logic      [NUM_BANKS-1:0][GMSHR_W-1:0] commit_mshr;
-  logic      [NUM_BANKS-1:0][GMSHR_W-1:0] squash_mshr;
-  logic      [ SPEC_IDS-1:0]              free_vec;
-  logic      [ SPEC_IDS-1:0]              pick_vec;
-  logic      [ SPEC_IDS-1:0]              squash_ready;
-  logic      [ SPEC_IDS-1:0]              commit_ready;
-  logic      [ SPEC_IDS-1:0]              squash_ready_nxt;
-  logic      [ SPEC_IDS-1:0]              commit_ready_nxt;
-  logic      [ SPEC_IDS-1:0]              emit_vec;
-  id_state_e [ SPEC_IDS-1:0]              state_cur;
-  id_state_e [ SPEC_IDS-1:0]              state_upd;
-  logic      [ SPEC_IDS-1:0]              rbeat_upd;
-  logic      [ SPEC_IDS-1:0]              squash_grant;
-  logic      [ SPEC_IDS-1:0]              commit_grant;
-  logic      [SPEC_ID_W-1:0]              squash_grant_idx;
-  logic      [SPEC_ID_W-1:0]              commit_grant_idx;
-  logic                                   emit_squash;
-  logic                                   emit_commit;
-  logic                                   emit;
-  logic      [SPEC_ID_W-1:0]              emit_id;
+  logic      [NUM_BANKS-1:0][  GMSHR_W-1:0] commit_mshr;
+  logic      [NUM_BANKS-1:0][  GMSHR_W-1:0] squash_mshr;
+  logic      [ SPEC_IDS-1:0]                free_r;
+  logic      [ SPEC_IDS-1:0]                free_vec;
+  logic      [ SPEC_IDS-1:0]                free_below;
+  logic      [ SPEC_IDS-1:0]                pick_vec;
+  logic      [ SPEC_IDS-1:0]                squash_ready;
+  logic      [ SPEC_IDS-1:0]                commit_ready;
+  logic      [ SPEC_IDS-1:0]                squash_ready_nxt;
+  logic      [ SPEC_IDS-1:0]                commit_ready_nxt;
+  logic      [ SPEC_IDS-1:0]                emit_vec;
+  id_state_e [ SPEC_IDS-1:0]                state_cur;
+  id_state_e [ SPEC_IDS-1:0]                state_upd;
+  logic      [ SPEC_IDS-1:0]                rbeat_upd;
+  logic      [ SPEC_IDS-1:0]                squash_grant;
+  logic      [ SPEC_IDS-1:0]                commit_grant;
+  logic      [SPEC_ID_W-1:0]                squash_grant_idx;
+  logic      [SPEC_ID_W-1:0]                commit_grant_idx;
+  logic                                     emit_squash;
+  logic                                     emit_commit;
+  logic                                     emit;
+  logic      [SPEC_ID_W-1:0]                emit_id;
+  logic      [    KINDS-1:0][ SPEC_IDS-1:0] kind_req;
+  logic      [    KINDS-1:0]                kind_advance;
+  logic      [    KINDS-1:0][ SPEC_IDS-1:0] kind_grant;
+  logic      [    KINDS-1:0][SPEC_ID_W-1:0] kind_grant_idx;
 
-  logic                                   rbeat_valid_r;
-  logic      [SPEC_ID_W-1:0]              rbeat_id_r;
-  logic                                   rec_valid_r;
-  logic      [SPEC_ID_W-1:0]              rec_id_r;
-  logic      [ SPEC_IDS-1:0]              rec_onehot_r;
-  logic      [  GMSHR_W-1:0]              rec_mshr_r;
-  epoch_t                                 rec_epoch_r;
-  epoch_t                                 alloc_now;
-  logic                                   alloc_squash;
-  logic                                   alloc_commit;
-  id_state_e                              alloc_state;
+  logic                                     rbeat_valid_r;
+  logic      [SPEC_ID_W-1:0]                rbeat_id_r;
+  logic                                     rec_valid_r;
+  logic      [SPEC_ID_W-1:0]                rec_id_r;
+  logic      [ SPEC_IDS-1:0]                rec_onehot_r;
+  logic      [  GMSHR_W-1:0]                rec_mshr_r;
+  epoch_t                                   rec_epoch_r;
+  epoch_t                                   alloc_now;
+  logic                                     alloc_squash;
+  logic                                     alloc_commit;
+  id_state_e                                alloc_state;
 
   // Sweep keys as global MSHR numbers
   always_comb begin
@@ -160,37 +175,72 @@ module rdc_spec_port
   end
 
   // Pick the next event: squashes ahead of commits
-  // Each arbiter moves on only when it has a request, so the squash arbiter
-  // advances at every squash and the commit arbiter whenever no squash goes
+  // Each kind picks round-robin in two levels, a group of eight IDs and then
+  // an ID in it, to keep the pick and the priority update short. Every
+  // arbiter moves on only when it has a request, so the squash arbiters
+  // advance at every squash and the commit arbiters whenever no squash goes
   // out. This keeps the emit decision off the mask enables.
+  assign kind_req[KIND_SQUASH]     = squash_ready;
+  assign kind_req[KIND_COMMIT]     = commit_ready;
+  assign kind_advance[KIND_SQUASH] = 1'b1;
+  assign kind_advance[KIND_COMMIT] = !emit_squash;
 
-  rdc_rr_arb #(
-      .N(SPEC_IDS)
-  ) u_squash_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (squash_ready),
-      .i_advance  (1'b1),
-      .o_grant    (squash_grant),
-      .o_grant_idx(squash_grant_idx)
-  );
+  for (genvar k = 0; k < KINDS; k++) begin : g_kind
+    logic [ GROUPS-1:0]                group_req;
+    logic [ GROUPS-1:0]                group_grant;
+    logic [GROUP_W-1:0]                group_idx;
+    logic [ GROUPS-1:0][GROUP_IDS-1:0] local_grant;
+    logic [ GROUPS-1:0][  LOCAL_W-1:0] local_idx;
 
-  rdc_rr_arb #(
-      .N(SPEC_IDS)
-  ) u_commit_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (commit_ready),
-      .i_advance  (!emit_squash),
-      .o_grant    (commit_grant),
-      .o_grant_idx(commit_grant_idx)
-  );
+    for (genvar g = 0; g < GROUPS; g++) begin : g_group
+      assign group_req[g] = |kind_req[k][g*GROUP_IDS+:GROUP_IDS];
 
-  assign emit_squash = |squash_ready;
-  assign emit_commit = !emit_squash && (|commit_ready);
-  assign emit        = emit_squash || emit_commit;
-  assign emit_id     = emit_squash ? squash_grant_idx : commit_grant_idx;
-  assign emit_vec    = emit_squash ? squash_grant : commit_grant;
+      rdc_rr_arb #(
+          .N(GROUP_IDS)
+      ) u_id_arb (
+          .i_clk      (i_clk),
+          .i_rst_n    (i_rst_n),
+          .i_req      (kind_req[k][g*GROUP_IDS+:GROUP_IDS]),
+          .i_advance  (kind_advance[k] && group_grant[g]),
+          .o_grant    (local_grant[g]),
+          .o_grant_idx(local_idx[g])
+      );
+
+      assign kind_grant[k][g*GROUP_IDS+:GROUP_IDS] = group_grant[g] ? local_grant[g] : '0;
+    end
+
+    rdc_rr_arb #(
+        .N(GROUPS)
+    ) u_group_arb (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (group_req),
+        .i_advance  (kind_advance[k]),
+        .o_grant    (group_grant),
+        .o_grant_idx(group_idx)
+    );
+
+    // Take the ID of the granted group
+    always_comb begin
+      kind_grant_idx[k] = '0;
+      for (int g = 0; g < GROUPS; g++) begin
+        if (group_grant[g]) begin
+          kind_grant_idx[k] = {group_idx, local_idx[g]};
+        end
+      end
+    end
+  end
+
+  assign squash_grant     = kind_grant[KIND_SQUASH];
+  assign squash_grant_idx = kind_grant_idx[KIND_SQUASH];
+  assign commit_grant     = kind_grant[KIND_COMMIT];
+  assign commit_grant_idx = kind_grant_idx[KIND_COMMIT];
+
+  assign emit_squash      = |squash_ready;
+  assign emit_commit      = !emit_squash && (|commit_ready);
+  assign emit             = emit_squash || emit_commit;
+  assign emit_id          = emit_squash ? squash_grant_idx : commit_grant_idx;
+  assign emit_vec         = emit_squash ? squash_grant : commit_grant;
 
   // Apply the outcomes of the cycle before, with the late record in place
   always_comb begin
@@ -231,11 +281,15 @@ module rdc_spec_port
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r      <= {SPEC_IDS{ID_FREE}};
+      free_r       <= '1;
       rbeat_r      <= '0;
       squash_ready <= '0;
       commit_ready <= '0;
     end else begin
-      state_r      <= state_nxt;
+      state_r <= state_nxt;
+      for (int i = 0; i < SPEC_IDS; i++) begin
+        free_r[i] <= (state_nxt[i] == ID_FREE);
+      end
       rbeat_r      <= rbeat_nxt;
       squash_ready <= squash_ready_nxt;
       commit_ready <= commit_ready_nxt;
@@ -255,10 +309,16 @@ module rdc_spec_port
   // once that ID is taken, so the allocation only enables the register.
   always_comb begin
     for (int i = 0; i < SPEC_IDS; i++) begin
-      free_vec[i] = (state_r[i] == ID_FREE) && !(rec_valid_r && rec_onehot_r[i]) &&
+      free_vec[i] = free_r[i] && !(rec_valid_r && rec_onehot_r[i]) &&
           !(id_avail_r && id_onehot_r[i]);
     end
-    pick_vec = free_vec & (~free_vec + 1'b1);
+
+    // Find the lowest free ID in log2(SPEC_IDS) levels
+    free_below = free_vec << 1;
+    for (int shift = 1; shift < SPEC_IDS; shift = shift * 2) begin
+      free_below = free_below | (free_below << shift);
+    end
+    pick_vec = free_vec & ~free_below;
     id_nxt   = '0;
     for (int i = 0; i < SPEC_IDS; i++) begin
       if (pick_vec[i]) begin
@@ -347,8 +407,10 @@ module rdc_spec_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     emit |-> (emit_squash ? squash_grant[emit_id] : commit_grant[emit_id]));
 
-  // Ready vectors follow the entries
+  // Free flags and ready vectors follow the entries
   for (genvar i = 0; i < SPEC_IDS; i++) begin : g_ready_chk
+    a_free_match :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) free_r[i] == (state_r[i] == ID_FREE));
     a_ready_match :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (squash_ready[i] == (rbeat_r[i] && (state_r[i] == ID_SQUASH)))
