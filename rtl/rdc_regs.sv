@@ -53,6 +53,8 @@ module rdc_regs
   localparam int STRB_BYTES = APB_DATA_W / 8;
   localparam int WORD_LSB = $clog2(STRB_BYTES);
   localparam int INDEX_W = 4;
+  localparam int PAGE_BYTES = 256;
+  localparam int PAGE_WORD_W = $clog2(PAGE_BYTES) - WORD_LSB;
   localparam int PART_IDX_W = $clog2(NUM_PARTS);
   localparam int BIAS_PER_WORD = APB_DATA_W / $bits(bias_e);
   localparam int CNT_W = 32;
@@ -100,6 +102,10 @@ module rdc_regs
   localparam logic [APB_ADDR_W-1:0] ADDR_RETRY = 12'h0A4;
   localparam logic [APB_ADDR_W-1:0] ADDR_BIAS0 = 12'h100;
   localparam logic [APB_ADDR_W-1:0] ADDR_BIAS15 = 12'h13C;
+
+  // Word range of the way masks in the register page
+  localparam logic [PAGE_WORD_W-1:0] WAY_MASK_FIRST = ADDR_WAY_MASK0[WORD_LSB+:PAGE_WORD_W];
+  localparam logic [PAGE_WORD_W-1:0] WAY_MASK_LAST = ADDR_WAY_MASK7[WORD_LSB+:PAGE_WORD_W];
 
   // Field positions
   localparam int CTRL_CNT_EN = 0;
@@ -163,6 +169,7 @@ module rdc_regs
   reg_dec_t                              dec;
   reg_dec_t                              dec_r;
   logic     [ APB_DATA_W-1:0]            rd_data;
+  logic     [ APB_DATA_W-1:0]            rd_low;
   logic     [ APB_DATA_W-1:0]            prdata_r;
   logic                                  pslverr_r;
   logic     [ APB_DATA_W-1:0]            wmask;
@@ -373,53 +380,70 @@ module rdc_regs
   end
 
   // Build the live bias word of a read
-  // A read whose setup phase is the commit cycle sees the committed table:
-  // shadow codes, and the transitional state of a flip that starts.
-  always_comb begin
-    for (int i = 0; i < BIAS_PER_WORD; i++) begin
-      logic [REGION_W-1:0] region;
-      logic                shadow_bit;
-      logic                flip_here;
-      region     = {dec.index, (REGION_W - INDEX_W)'(i)};
-      shadow_bit = bias_target_sh_r[region];
-      flip_here  = o_op_start && flip_start_sh_r && (region == flip_region_sh_r);
-      if (o_commit) begin
-        bias_image[2*i]   = flip_here ? flip_target_sh_r : shadow_bit;
-        bias_image[2*i+1] = flip_here && (flip_target_sh_r != shadow_bit);
-      end else begin
-        bias_image[2*i+:2] = i_bias_live[region];
-      end
-    end
-  end
+  rdc_regs_bias #(
+      .WORD_W (APB_DATA_W),
+      .INDEX_W(INDEX_W)
+  ) u_bias (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_bias_live  (i_bias_live),
+      .i_bias_target(bias_target_sh_r),
+      .i_flip_region(flip_region_sh_r),
+      .i_flip_target(flip_target_sh_r),
+      .i_flip_start (flip_start_sh_r),
+      .i_commit     (o_commit),
+      .i_op_start   (o_op_start),
+      .i_op_done    (i_op_done),
+      .i_index      (dec.index),
+      .o_word       (bias_image)
+  );
 
   // Select read data
+  // The mux is indexed by the word address itself, with the page and the
+  // byte offset checked beside it, so that the register decode stays off
+  // the read path. It covers exactly the readable registers of the decode.
   always_comb begin
-    unique case (dec.sel)
-      REG_ID:            rd_data = ID_VALUE;
-      REG_VERSION:       rd_data = VERSION_VALUE;
-      REG_CTRL:          rd_data = ctrl_image;
-      REG_STATUS:        rd_data = status_image;
-      REG_HDM_BASE_LO:   rd_data = hdm_lo_image;
-      REG_HDM_BASE_HI:   rd_data = hdm_hi_image;
-      REG_PORT_PART:     rd_data = port_part_image;
-      REG_WALK_QUOTA:    rd_data = walk_quota_image;
-      REG_WAY_MASK:      rd_data = APB_DATA_W'(cfg_sh_r.way_mask[dec.index[PART_IDX_W-1:0]]);
-      REG_FLIP_CMD:      rd_data = flip_image;
-      REG_RANGE_BASE_LO: rd_data = range_lo_image;
-      REG_RANGE_BASE_HI: rd_data = range_hi_image;
-      REG_RANGE_CMD:     rd_data = range_cmd_image;
-      REG_ERR_STATUS:    rd_data = err_image;
-      REG_ERR_ADDR_LO:   rd_data = err_lo_image;
-      REG_ERR_ADDR_HI:   rd_data = err_hi_image;
-      REG_IRQ_EN:        rd_data = irq_en_image;
-      REG_IRQ_STATUS:    rd_data = irq_status_image;
-      REG_HIT:           rd_data = hit_cnt[dec.index[PORT_W-1:0]];
-      REG_MISS:          rd_data = miss_cnt[dec.index[PORT_W-1:0]];
-      REG_SQUASH:        rd_data = squash_cnt;
-      REG_RETRY:         rd_data = retry_cnt;
-      REG_BIAS:          rd_data = bias_image;
-      default:           rd_data = '0;
+    logic [PAGE_WORD_W-1:0] word;
+    logic [ APB_ADDR_W-1:0] page;
+    word = i_apb_paddr[WORD_LSB+:PAGE_WORD_W];
+    page = i_apb_paddr & ~APB_ADDR_W'(PAGE_BYTES - 1);
+    unique case (word) inside
+      ADDR_ID[WORD_LSB+:PAGE_WORD_W]: rd_low = ID_VALUE;
+      ADDR_VERSION[WORD_LSB+:PAGE_WORD_W]: rd_low = VERSION_VALUE;
+      ADDR_CTRL[WORD_LSB+:PAGE_WORD_W]: rd_low = ctrl_image;
+      ADDR_STATUS[WORD_LSB+:PAGE_WORD_W]: rd_low = status_image;
+      ADDR_HDM_BASE_LO[WORD_LSB+:PAGE_WORD_W]: rd_low = hdm_lo_image;
+      ADDR_HDM_BASE_HI[WORD_LSB+:PAGE_WORD_W]: rd_low = hdm_hi_image;
+      ADDR_PORT_PART[WORD_LSB+:PAGE_WORD_W]: rd_low = port_part_image;
+      ADDR_WALK_QUOTA[WORD_LSB+:PAGE_WORD_W]: rd_low = walk_quota_image;
+      [WAY_MASK_FIRST : WAY_MASK_LAST]:
+      rd_low = APB_DATA_W'(cfg_sh_r.way_mask[word[PART_IDX_W-1:0]]);
+      ADDR_FLIP_CMD[WORD_LSB+:PAGE_WORD_W]: rd_low = flip_image;
+      ADDR_RANGE_BASE_LO[WORD_LSB+:PAGE_WORD_W]: rd_low = range_lo_image;
+      ADDR_RANGE_BASE_HI[WORD_LSB+:PAGE_WORD_W]: rd_low = range_hi_image;
+      ADDR_RANGE_CMD[WORD_LSB+:PAGE_WORD_W]: rd_low = range_cmd_image;
+      ADDR_ERR_STATUS[WORD_LSB+:PAGE_WORD_W]: rd_low = err_image;
+      ADDR_ERR_ADDR_LO[WORD_LSB+:PAGE_WORD_W]: rd_low = err_lo_image;
+      ADDR_ERR_ADDR_HI[WORD_LSB+:PAGE_WORD_W]: rd_low = err_hi_image;
+      ADDR_IRQ_EN[WORD_LSB+:PAGE_WORD_W]: rd_low = irq_en_image;
+      ADDR_IRQ_STATUS[WORD_LSB+:PAGE_WORD_W]: rd_low = irq_status_image;
+      [ADDR_HIT_P0[WORD_LSB+:PAGE_WORD_W] : ADDR_HIT_P3[WORD_LSB+:PAGE_WORD_W]]:
+      rd_low = hit_cnt[word[PORT_W-1:0]];
+      [ADDR_MISS_P0[WORD_LSB+:PAGE_WORD_W] : ADDR_MISS_P3[WORD_LSB+:PAGE_WORD_W]]:
+      rd_low = miss_cnt[word[PORT_W-1:0]];
+      ADDR_SQUASH[WORD_LSB+:PAGE_WORD_W]: rd_low = squash_cnt;
+      ADDR_RETRY[WORD_LSB+:PAGE_WORD_W]: rd_low = retry_cnt;
+      default: rd_low = '0;
     endcase
+
+    rd_data = '0;
+    if (i_apb_paddr[WORD_LSB-1:0] == '0) begin
+      if (page == '0) begin
+        rd_data = rd_low;
+      end else if ((i_apb_paddr >= ADDR_BIAS0) && (i_apb_paddr <= ADDR_BIAS15)) begin
+        rd_data = bias_image;
+      end
+    end
   end
 
   // Write control and shadow registers

@@ -35,5 +35,6 @@ rtl/rdc_snoop.sv
 rtl/rdc_own.sv
 rtl/rdc_regs_cnt.sv
 rtl/rdc_regs_commit.sv
+rtl/rdc_regs_bias.sv
 rtl/rdc_regs.sv
 rtl/rdc_top.sv
