@@ -360,6 +360,160 @@ test of the first version.
      - ``make synth``. Unit test ``rdc_port_tb`` (R beat rate of a
        single-ID burst). Top-level test ``measure_hit_throughput``.
 
+Review of the timing changes
+----------------------------
+
+The register block, the ownership unit and the speculation tracker were
+changed so that their inputs reach registers and their outputs leave
+registers. The commit is now decided in the cycle of the COMMIT write, the
+ownership unit decodes the command one cycle ahead of its start, and the
+speculation tracker takes the bank outcomes and the R beats one cycle late.
+The cases below were worked through for these changes. No fault was found,
+and the severity column gives the effect of the change where there is one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - A delivery takes spec ID i for MSHR m in cycle c and a SnpInv
+       poisons m in cycle c+1. The record in c+1 compares the epoch and
+       outcomes of c and leaves i recorded. The squash of c+1 reaches the
+       table in c+2 and marks i squashed, once.
+     - none
+     - None needed.
+     - Proof ``rdc_spec_port``. Unit test ``rdc_spec_tb``. Top-level tests
+       ``snpinv_before_go`` and ``spec_hit_poisoned``.
+   * - C2
+     - MSHR m is poisoned in cycle c-1 and a delivery decided under the old
+       attempt takes ID i in cycle c. The squash of c-1 reaches the table
+       in c, before i is recorded, so it is not applied to i. The record in
+       c+1 sees the new attempt in the epoch of c and squashes i at once.
+       With GO in c instead, the record takes the commit of c and commits
+       i. With GO in c+1, the commit reaches the recorded i in c+2.
+     - none
+     - None needed.
+     - Proof ``rdc_spec_port``. Unit test ``rdc_spec_tb``. Top-level tests
+       ``snpinv_same_cycle_go`` and ``snoop_around_go_data``.
+   * - C3
+     - The R beat of ID i is transferred in cycle b and its squash arrives
+       in b. Both reach the table in b+1, the squash is ready in b+2 and
+       leaves in b+3, after the beat. The entry is free in the cycle after
+       the event, and i is offered again no earlier than the cycle after
+       that, so a beat of the old use can never mark the new one.
+     - none
+     - None needed.
+     - Proof ``rdc_spec_port`` (event only after the beat, exactly once).
+       Unit test ``rdc_spec_tb``.
+   * - C4
+     - All 64 IDs of a port are in use and deliveries wait at the
+       dispatch. The event of ID i leaves in cycle e, i is free in e+1 and
+       its free flag is set in e+1, so it is offered in e+2 as before. A
+       waiting delivery whose attempt has GO still leaves without an ID.
+     - none
+     - None needed.
+     - Top-level test ``spec_ids_exhausted``.
+   * - C5
+     - A squash leaves one cycle later than before, so a squashed read is
+       replayed one cycle later.
+     - low
+     - Squash to replayed AR is 7 cycles, under the limit of 10.
+     - Top-level tests ``measure_squash_replay_hot`` and ``hit_pending_go``.
+   * - C6
+     - A COMMIT write completes in cycle t, the cycle of the done pulse of
+       the running operation. The commit was decided in t+1, where
+       ``i_busy`` is 0, and accepted. It is now decided in t, where
+       ``i_busy`` is still 1, and refused. Software sees ``BUSY`` at 0 only
+       in a read after the done pulse, and a commit written after that read
+       is accepted as before.
+     - low
+     - The refusal takes the conditions of the cycle in which the COMMIT
+       write completes (``microarchitecture.rst``, Register block and
+       commit).
+     - Unit test ``rdc_regs_tb`` (refused commits). Top-level tests
+       ``reconfig_random`` and ``reconf_random``.
+   * - C7
+     - A COMMIT write completes in the last cycle of the reset walk, one
+       cycle before ``i_init_done`` rises. It was accepted and is now
+       refused, for the reason of C6.
+     - low
+     - As C6.
+     - Unit test ``rdc_regs_tb`` (refused while the reset walk runs).
+   * - C8
+     - Two COMMIT writes back to back, in cycles t and t+2, the first
+       starting a flip. The second is decided in t+2, where the ``START``
+       bit is clear, the live copy is written and ``i_busy`` is 1, so it is
+       refused as busy. The registered live-table condition still shows the
+       table before the first commit, but the HDM base cannot differ after
+       a commit, so the condition is not used.
+     - none
+     - None needed.
+     - Unit test ``rdc_regs_tb`` (back-to-back transfers).
+   * - C9
+     - A flip to host ends with its table write in cycle t-1, making every
+       entry HOST, and a COMMIT write that changes ``HDM_BASE`` completes
+       in t. The registered live-table condition still shows the flipping
+       region, but ``i_busy`` is 1 in t, so the commit is refused as busy,
+       as C6.
+     - low
+     - As C6.
+     - Assertion ``a_commit_refusal_rules`` in every run.
+   * - C10
+     - ``FLIP_CMD`` is written in cycle t-2 and ``COMMIT`` in t. The shadow
+       registers change at the end of t-2, the command register of
+       ``rdc_regs`` in t-1, and neither changes in t, so the ownership
+       unit's decode of t is that of the commit cycle t+1. A flip is still
+       compared with the shadow entry that the same commit loads.
+     - none
+     - None needed.
+     - Assertion ``a_start_settled`` in every run. Proof ``rdc_own``. Unit
+       tests ``rdc_own_tb`` and ``rdc_regs_tb``.
+   * - C11
+     - A request to a flipping region is held while the flip starts. The
+       table write, the start and the snapshot phase keep their cycles
+       relative to the commit, so a bank still sees the region state and
+       the phase change together.
+     - none
+     - None needed.
+     - Top-level tests ``flip_to_device``, ``flip_to_host`` and
+       ``measure_flip_impact_to_host``.
+   * - C12
+     - A read of a ``BIAS`` word has its setup in the cycle after a commit,
+       or in the cycle of a flip's done pulse, while the copy of the live
+       table is one cycle old. The first is taken from the shadow entries
+       with the recorded transitional state, the second from the recorded
+       flip.
+     - none
+     - None needed.
+     - Assertion ``a_word_live`` in every run. Top-level tests
+       ``regs_all``, ``flip_to_device`` and ``flip_to_host``.
+   * - C13
+     - A counter's lower half wraps in cycle k and its carry reaches the
+       upper half in k+1. A read in k+1 takes the lower half of k, so it
+       shows one count and never a torn value. Counts show one cycle later
+       than before.
+     - none
+     - None needed.
+     - Unit test ``rdc_regs_tb`` (event counters). Assertion
+       ``a_count_step``.
+   * - C14
+     - Reset in the middle of a flip and of speculative traffic. The three
+       units reset together. The decode registers of the ownership unit
+       have no reset and follow the command, which the register block
+       holds at its reset value, and the first start comes at least three
+       cycles after reset. The registered outcomes and R beats are reset
+       with the ID tables.
+     - none
+     - None needed.
+     - Unit tests ``rdc_own_tb`` (reset during a flip) and ``rdc_spec_tb``
+       (reset with IDs in use). Top-level tests ``reset_mid_traffic``
+       (seeds 1 and 2).
+
 Faults found by the tests
 -------------------------
 

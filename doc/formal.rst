@@ -196,7 +196,9 @@ Each harness starts in reset and may reset again at any time.
      - Allocation only of the offered ID and only before GO, one R beat per
        allocated ID from the cycle after allocation, never a commit and a
        squash of the same MSHR in one cycle. The earlier-cycle outcomes and
-       epochs are delayed in the harness as ``rdc_spec`` does.
+       epochs are delayed in the harness as ``rdc_spec`` does, and the
+       reference takes the outcomes after the allocation cycle and the R
+       beats one cycle late, as the unit does.
    * - ``rdc_wbb_fv``
      - Victims only into entries that are not live, with a line no live
        entry holds. Victim data once for a dirty or device-memory entry, not
@@ -207,8 +209,9 @@ Each harness starts in reset and may reset again at any time.
        snoop of its line is between entry and data read. Write responses
        only for writes sent.
    * - ``rdc_own_fv``
-     - Commits only while the unit is idle, a start only with a commit, and
-       range sizes from one line to the whole address space. The bank
+     - Commits only while the unit is idle, a start only with a commit and
+       with the command and shadow table of the cycle before, and range
+       sizes from one line to the whole address space. The bank
        signals and write errors are free.
    * - ``rdc_snoop_fv``
      - A bank result only for an operation that bank has taken and not yet

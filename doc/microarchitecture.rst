@@ -41,7 +41,7 @@ Units
        device-memory requests, GO and data handling, poison, GO-Retry,
        walker misses, deliveries to the ports
    * - Speculation tracker
-     - ``rdc_spec``
+     - ``rdc_spec`` (``rdc_spec_port`` x4)
      - 64 spec IDs per port, epoch check, commit and squash sideband
    * - Snoop engine
      - ``rdc_snoop``
@@ -54,7 +54,8 @@ Units
      - ``rdc_own``
      - Region bias table, HDM window, flip and range-operation sequencer
    * - Register block
-     - ``rdc_regs``
+     - ``rdc_regs`` (``rdc_regs_commit``, ``rdc_regs_bias``,
+       ``rdc_regs_cnt``)
      - APB4, shadow and live registers, commit, errors, counters
    * - Common
      - ``rdc_pkg``, ``rdc_sram_sp``, ``rdc_sram_1r1w``, ``rdc_fifo``,
@@ -376,6 +377,22 @@ current epoch when it records the spec ID. If the attempt has moved on the
 ID is squashed at once, and if GO arrived in the meantime it is committed at
 once.
 
+``rdc_spec`` registers the commit and squash outcomes of every bank, the
+epochs and each port's R beat before its ID tables use them, so an outcome
+reaches the 64 entries of a table one cycle after the bank gives it. A
+delivery is recorded in the cycle after it takes its ID, against the epoch
+and the outcomes of the cycle in which it took it, and from then on the
+table applies the registered outcomes to it like to every other entry. Each
+outcome therefore reaches every delivery exactly once. An event leaves on
+the sideband in the third cycle after the outcome or the R beat, whichever
+is later.
+
+Each port picks its next event round-robin in two levels, a group of eight
+IDs and then an ID in the group, squashes ahead of commits. The pool keeps a
+free flag per ID in a register and offers the lowest free ID that is neither
+offered nor being recorded. The offered and the recorded ID are also kept
+one-hot, so that no ID register is decoded on the way to the table.
+
 A miss of a port request to a region in ``TO_DEVICE`` arrives with
 ``to_device`` set. It runs as a host miss, and its fill installs the line
 device-bias.
@@ -623,7 +640,10 @@ Ownership unit
 
 ``rdc_own`` keeps the 256-entry bias table in flops and looks up the region of
 every bank's C2 line and of the snoop being checked. It also runs flips and
-range operations. The operation is broadcast to every bank, miss tracker
+range operations. The lookups are the only paths from an input of
+``rdc_own`` to its outputs. A bank sends its C2 line from a register and
+takes the bias in the same cycle, so the table read and the window compare
+sit between two registers in other units. The operation is broadcast to every bank, miss tracker
 slice and writeback buffer as one registered ``walk_ctl_t``: the walk kind,
 the phase, the snapshot window, the walk start, and a base and a mask as line
 addresses (a mask bit of 1 is compared). A flip compares line bits [45:15]
@@ -657,24 +677,67 @@ flip is compared with the region's shadow entry, which is the bias that the
 commit gives it, and a flip to that same bias writes nothing. Such a flip, and
 a range operation 0 or 3, only pulses ``o_op_done`` in the next cycle.
 ``o_busy`` stays 1 through the cycle of the done pulse, so ``rdc_regs`` has
-set ``OP_DONE`` before ``STATUS.BUSY`` reads 0. ``o_op_fail`` is set at the
+set ``OP_DONE`` before ``STATUS.BUSY`` reads 0.
+
+``rdc_regs`` holds ``i_op_cmd`` and ``i_bias_shadow`` from the cycle of the
+COMMIT write into the commit cycle. ``rdc_own`` decodes the command in every
+cycle into registers: the walk kind, with a flip compared with its region's
+shadow entry, the walk base and mask, the region one-hot and the flip's
+transitional code. A start uses these registers, so the command never
+reaches the table write or the walk registers through its decode. The
+unit asserts that the command and the shadow table are unchanged in the
+cycle of a start. ``o_op_fail`` is set at the
 end when a device-memory write was dropped between the start and the end,
 and cleared at the next start.
 
 Register block and commit
 -------------------------
 
-``rdc_regs`` registers the COMMIT write. In the next cycle it decides the
-refusal from registers only, and when the commit is accepted it enables every
-live register and the bias table, and pulses ``o_op_start`` with the
-operation. The extra cycle keeps the APB inputs away from those several
-hundred enables. No other write can complete in that cycle, because an APB
-transfer takes two. A read captures its data in its setup phase, which can be
-that same cycle, so the read images of ``STATUS.BUSY``, ``STATUS.OP_FAIL``,
-``REFUSED``, the ``START`` bits and the bias words show the outcome of the
-commit there instead of the registers it has not yet written. A flip's
-command carries its region's first line under the shadow window base,
-because the live base changes at the same commit.
+``rdc_regs`` decides a commit in the cycle in which the COMMIT write
+completes, from the state of that cycle, and registers the outcome. In the
+next cycle, the commit cycle, ``o_commit``, ``o_op_start`` and ``o_op_cmd``
+leave from registers, the live registers and the bias table are written and
+``REFUSED`` is set for a refused commit. No other write can complete in the
+commit cycle, because an APB transfer takes two, so the shadow registers and
+the live copy are the same in both cycles. The live-table condition (any
+entry not HOST) is registered from ``i_bias_live`` and so is one cycle old
+when the commit is decided. The table can only have changed in that cycle
+by a commit, after which the HDM base cannot differ, or by the end of a
+flip, which keeps ``i_busy`` at 1 in the cycle of the COMMIT write.
+
+A read captures its data in its setup phase, which can be the commit cycle,
+so the read images of ``STATUS.BUSY``, ``STATUS.OP_FAIL``, ``REFUSED``, the
+``START`` bits and the bias words show the outcome of the commit there
+instead of the registers it has not yet written. A flip's command carries its
+region's first line under the shadow window base, because the live base
+changes at the same commit.
+
+Bias words are read from a copy of the live table that is one cycle old
+(``rdc_regs_bias``). Every entry is built as a read sees it before the
+address selects the word:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cycle of the read setup
+     - Entry shown
+   * - Commit cycle, and the cycle after
+     - Shadow entry, or the transitional code of the flip that starts and
+       changes its region
+   * - Done pulse of a flip
+     - The flip's final code for its region, the copy for the others
+   * - Any other
+     - The copy
+
+The read mux is indexed by the word address itself, with the page and the
+byte offset checked beside it, and the register decode only feeds
+``PSLVERR`` and the write enables.
+
+Each 32-bit counter (``rdc_regs_cnt``) adds the registered increment to its
+lower half and the registered carry to its upper half one cycle later. A read
+takes the lower half of the cycle before, so both halves show the same
+count, and counts show in reads three cycles after their events.
 
 Reset
 -----
