@@ -231,16 +231,18 @@ module rdc_spec_port
     end
   end
 
-  assign squash_grant     = kind_grant[KIND_SQUASH];
-  assign squash_grant_idx = kind_grant_idx[KIND_SQUASH];
-  assign commit_grant     = kind_grant[KIND_COMMIT];
-  assign commit_grant_idx = kind_grant_idx[KIND_COMMIT];
+  always_comb begin
+    squash_grant     = kind_grant[KIND_SQUASH];
+    squash_grant_idx = kind_grant_idx[KIND_SQUASH];
+    commit_grant     = kind_grant[KIND_COMMIT];
+    commit_grant_idx = kind_grant_idx[KIND_COMMIT];
+  end
 
-  assign emit_squash      = |squash_ready;
-  assign emit_commit      = !emit_squash && (|commit_ready);
-  assign emit             = emit_squash || emit_commit;
-  assign emit_id          = emit_squash ? squash_grant_idx : commit_grant_idx;
-  assign emit_vec         = emit_squash ? squash_grant : commit_grant;
+  assign emit_squash = |squash_ready;
+  assign emit_commit = !emit_squash && (|commit_ready);
+  assign emit        = emit_squash || emit_commit;
+  assign emit_id     = emit_squash ? squash_grant_idx : commit_grant_idx;
+  assign emit_vec    = emit_squash ? squash_grant : commit_grant;
 
   // Apply the outcomes of the cycle before, with the late record in place
   always_comb begin
