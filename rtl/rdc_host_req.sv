@@ -65,23 +65,30 @@ module rdc_host_req
   localparam int TAG_IDX_W = MSHR_W;
 
   // Read lane
+  logic     [ NUM_BANKS-1:0] rd_req_r;
   logic     [ NUM_BANKS-1:0] rd_grant;
   logic     [    BANK_W-1:0] rd_pick;
+  logic     [ NUM_BANKS-1:0] rd_snooped;
   logic                      rd_free;
   logic                      rd_block;
   logic                      rd_load;
+  logic     [ NUM_BANKS-1:0] rd_take_r;
   logic                      rd_valid_r;
   req_rd_t                   rd_r;
 
   // Evict lane: WBB sources first, then slices
-  logic     [   EV_SRCS-1:0] ev_req;
+  logic     [   EV_SRCS-1:0] ev_offer;
+  logic     [   EV_SRCS-1:0] ev_req_r;
   logic     [   EV_SRCS-1:0] ev_grant;
   logic     [  EV_SRC_W-1:0] ev_pick;
+  logic     [   EV_SRCS-1:0] ev_snooped;
   req_ev_t                   ev_cand;
   logic     [    DATA_W-1:0] ev_cand_data;
   logic                      ev_free;
   logic                      ev_block;
   logic                      ev_load;
+  logic     [   EV_SRCS-1:0] ev_take_r;
+  logic     [   EV_SRCS-1:0] ev_done_r;
   logic                      ev_valid_r;
   logic     [  EV_SRC_W-1:0] ev_src_r;
   req_ev_t                   ev_r;
@@ -112,35 +119,62 @@ module rdc_host_req
     return hit;
   endfunction
 
+  // Register the offers so that the arbiters start at a flop. An offer taken in this cycle or
+  // the last is still up at the input and is left out, and so is a blocked one for a cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_req_r <= '0;
+      ev_req_r <= '0;
+    end else begin
+      rd_req_r <= i_rd_valid & ~rd_take_r & ~(rd_free ? rd_grant : '0);
+      ev_req_r <= ev_offer & ~ev_take_r & ~(ev_free ? ev_grant : '0);
+    end
+  end
+
   // Round-robin over the slices
   rdc_rr_arb #(
       .N(NUM_BANKS)
   ) u_rd_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (i_rd_valid),
+      .i_req      (rd_req_r),
       .i_advance  (rd_free),
       .o_grant    (rd_grant),
       .o_grant_idx(rd_pick)
   );
 
   // Hold back a request whose line is being snooped; the pointer still moves on
-  assign rd_free = (!rd_valid_r || i_req_rd_ready) && (|i_rd_valid);
-  assign rd_block = snooped(
-      i_rd[rd_pick].line, i_snp_pend_valid, i_snp_pend_line, i_snp_new_valid, i_snp_new_line
-  );
-  assign rd_load = rd_free && !rd_block;
-  assign o_rd_take = rd_load ? rd_grant : '0;
+  assign rd_free = (!rd_valid_r || i_req_rd_ready) && (|rd_req_r);
+  // Compare every offer, not the picked one, to keep the pick's multiplexer off the check
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rd_snooped[b] =
+          snooped(i_rd[b].line, i_snp_pend_valid, i_snp_pend_line, i_snp_new_valid, i_snp_new_line);
+      ev_snooped[b] = snooped(i_wbb_ev[b].line, i_snp_pend_valid, i_snp_pend_line, i_snp_new_valid,
+                              i_snp_new_line);
+      ev_snooped[NUM_BANKS+b] = snooped(i_mshr_ev[b].line, i_snp_pend_valid, i_snp_pend_line,
+                                        i_snp_new_valid, i_snp_new_line);
+    end
+  end
+
+  assign rd_block = |(rd_grant & rd_snooped);
+  assign rd_load  = rd_free && (|(rd_grant & i_rd_valid)) && !rd_block;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_valid_r <= 1'b0;
-    end else if (rd_load) begin
-      rd_valid_r <= 1'b1;
-    end else if (i_req_rd_ready) begin
-      rd_valid_r <= 1'b0;
+      rd_take_r  <= '0;
+    end else begin
+      rd_take_r <= rd_load ? rd_grant : '0;
+      if (rd_load) begin
+        rd_valid_r <= 1'b1;
+      end else if (i_req_rd_ready) begin
+        rd_valid_r <= 1'b0;
+      end
     end
   end
+
+  assign o_rd_take = rd_take_r;
 
   // A blocked candidate may be copied too, since the valid stays low
   always_ff @(posedge i_clk) begin
@@ -155,14 +189,14 @@ module rdc_host_req
   assign o_req_rd_tag = rd_r.tag;
 
   // Round-robin over writeback buffers and slices
-  assign ev_req = {i_mshr_ev_valid, i_wbb_ev_valid};
+  assign ev_offer = {i_mshr_ev_valid, i_wbb_ev_valid};
 
   rdc_rr_arb #(
       .N(EV_SRCS)
   ) u_ev_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (ev_req),
+      .i_req      (ev_req_r),
       .i_advance  (ev_free),
       .o_grant    (ev_grant),
       .o_grant_idx(ev_pick)
@@ -178,22 +212,27 @@ module rdc_host_req
     end
   end
 
-  assign ev_done = ev_valid_r && i_req_ev_ready;
-  assign ev_free = (!ev_valid_r || i_req_ev_ready) && (|ev_req);
-  assign ev_block = snooped(
-      ev_cand.line, i_snp_pend_valid, i_snp_pend_line, i_snp_new_valid, i_snp_new_line
-  );
-  assign ev_load = ev_free && !ev_block;
+  // A slice withdraws an evict that a snoop cancels, so the offer is checked again at the load
+  assign ev_done  = ev_valid_r && i_req_ev_ready;
+  assign ev_free  = (!ev_valid_r || i_req_ev_ready) && (|ev_req_r);
+  assign ev_block = |(ev_grant & ev_snooped);
+  assign ev_load  = ev_free && (|(ev_grant & ev_offer)) && !ev_block;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ev_valid_r <= 1'b0;
       ev_src_r   <= '0;
-    end else if (ev_load) begin
-      ev_valid_r <= 1'b1;
-      ev_src_r   <= ev_pick;
-    end else if (i_req_ev_ready) begin
-      ev_valid_r <= 1'b0;
+      ev_take_r  <= '0;
+      ev_done_r  <= '0;
+    end else begin
+      ev_take_r <= ev_load ? ev_grant : '0;
+      ev_done_r <= ev_done ? (EV_SRCS'(1) << ev_src_r) : '0;
+      if (ev_load) begin
+        ev_valid_r <= 1'b1;
+        ev_src_r   <= ev_pick;
+      end else if (i_req_ev_ready) begin
+        ev_valid_r <= 1'b0;
+      end
     end
   end
 
@@ -204,23 +243,14 @@ module rdc_host_req
     end
   end
 
-  assign o_req_ev_valid  = ev_valid_r;
+  assign o_req_ev_valid = ev_valid_r;
   assign o_req_ev_opcode = ev_r.op;
-  assign o_req_ev_addr   = ev_r.line;
-  assign o_req_ev_data   = ev_data_r;
+  assign o_req_ev_addr = ev_r.line;
+  assign o_req_ev_data = ev_data_r;
 
-  always_comb begin
-    o_wbb_ev_take  = '0;
-    o_mshr_ev_take = '0;
-    o_wbb_ev_done  = '0;
-    o_mshr_ev_done = '0;
-    if (ev_load) begin
-      {o_mshr_ev_take, o_wbb_ev_take} = ev_grant;
-    end
-    if (ev_done) begin
-      {o_mshr_ev_done, o_wbb_ev_done} = EV_SRCS'(1) << ev_src_r;
-    end
-  end
+  // Takes and dones leave from registers, a cycle after the load and the handshake
+  assign {o_mshr_ev_take, o_wbb_ev_take} = ev_take_r;
+  assign {o_mshr_ev_done, o_wbb_ev_done} = ev_done_r;
 
   // Register the host responses once
   always_ff @(posedge i_clk) begin
@@ -299,7 +329,15 @@ module rdc_host_req
     !(rd_load && rd_block) && !(ev_load && ev_block));
   a_ev_take_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    ({o_mshr_ev_take, o_wbb_ev_take} & ~ev_req) == '0);
+    ({o_mshr_ev_take, o_wbb_ev_take} & ~ev_offer) == '0);
+
+  // An offer is loaded once, and not again in the cycle its take is seen
+  a_rd_load_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((rd_load ? rd_grant : '0) & rd_take_r) == '0);
+  a_ev_load_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((ev_load ? ev_grant : '0) & ev_take_r) == '0);
+  a_one_ev_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(ev_take_r));
 `endif
 
 endmodule
