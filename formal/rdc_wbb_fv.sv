@@ -396,16 +396,16 @@ module rdc_wbb_fv
   a_inv_ev_out :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (ev_out_r == (|u_dut.ev_sent)) && ((u_dut.ev_sent & (u_dut.ev_sent - 1'b1)) == '0));
-  a_inv_ev_hold :
+  a_inv_ev_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !u_dut.ev_hold_r || ((u_dut.state_r[u_dut.ev_hold_idx_r] == 2'd1)
-                         && u_dut.is_evict[u_dut.ev_hold_idx_r]
-                         && u_dut.data_ok_r[u_dut.ev_hold_idx_r]));
-  a_inv_dm_hold :
+    !u_dut.ev_offer_r || ((u_dut.state_r[u_dut.ev_idx_r] == 2'd1)
+                         && u_dut.is_evict[u_dut.ev_idx_r]
+                         && u_dut.data_ok_r[u_dut.ev_idx_r]));
+  a_inv_dm_offer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !u_dut.dm_hold_r || ((u_dut.state_r[u_dut.dm_hold_idx_r] == 2'd1)
-                         && !u_dut.is_evict[u_dut.dm_hold_idx_r]
-                         && u_dut.data_ok_r[u_dut.dm_hold_idx_r]));
+    !u_dut.dm_offer_r || ((u_dut.state_r[u_dut.dm_idx_r] == 2'd1)
+                         && !u_dut.is_evict[u_dut.dm_idx_r]
+                         && u_dut.data_ok_r[u_dut.dm_idx_r]));
 
   // Reach an evict taken, a snoop data read, a snoop cancel and a freed entry
   c_ev_taken :

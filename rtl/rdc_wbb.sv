@@ -90,10 +90,10 @@ module rdc_wbb
   logic         [       WBBS-1:0]                  guard_r;
   logic         [       WBBS-1:0]                  guard_nxt;
   logic                                            cam_snoop_r;
-  logic                                            ev_hold_r;
-  logic         [      WBB_W-1:0]                  ev_hold_idx_r;
-  logic                                            dm_hold_r;
-  logic         [      WBB_W-1:0]                  dm_hold_idx_r;
+  logic                                            ev_offer_r;
+  logic         [      WBB_W-1:0]                  ev_idx_r;
+  logic                                            dm_offer_r;
+  logic         [      WBB_W-1:0]                  dm_idx_r;
   logic         [      WBB_W-1:0]                  snp_idx_r;
   logic                                            free_avail_r;
   logic         [      WBB_W-1:0]                  free_idx_r;
@@ -107,11 +107,14 @@ module rdc_wbb
   logic         [       WBBS-1:0]                  ev_sent;
   logic         [       WBBS-1:0]                  ev_oldest;
   logic         [       WBBS-1:0]                  dm_oldest;
+  logic                                            ev_reload;
+  logic                                            dm_reload;
   logic         [       WBBS-1:0]                  done_oldest;
   logic         [      WBB_W-1:0]                  ev_idx;
   logic         [      WBB_W-1:0]                  dm_idx;
   logic         [      WBB_W-1:0]                  done_idx;
   logic         [       WBBS-1:0]                  offered;
+  logic         [       WBBS-1:0]                  dm_offered;
   logic         [       WBBS-1:0]                  snp_cancel;
   logic         [       WBBS-1:0]                  snp_clean;
   logic         [       WBBS-1:0]                  cam_hit;
@@ -156,6 +159,13 @@ module rdc_wbb
     return idx;
   endfunction
 
+  always_comb begin
+    dm_offered = '0;
+    if (dm_offer_r) begin
+      dm_offered[dm_idx_r] = 1'b1;
+    end
+  end
+
   // Entries ready for each lane
   always_comb begin
     for (int i = 0; i < WBBS; i++) begin
@@ -164,29 +174,32 @@ module rdc_wbb
       dm_ready[i] = (state_r[i] == ENTRY_HELD) && !is_evict[i] && data_ok_r[i];
       ev_sent[i]  = (state_r[i] == ENTRY_SENT) && is_evict[i];
     end
-    ev_oldest   = oldest(ev_ready, older_r);
-    dm_oldest   = oldest(dm_ready, older_r);
+    ev_oldest   = oldest(ev_ready & ~offered & ~snp_cancel, older_r);
+    dm_oldest   = oldest(dm_ready & ~dm_offered, older_r);
     done_oldest = oldest(ev_sent, older_r);
     done_idx    = encode(done_oldest);
   end
 
-  // Evict lane: an offer stays until it is taken
-  assign ev_idx     = ev_hold_r ? ev_hold_idx_r : encode(ev_oldest);
-  assign o_ev_valid = ev_hold_r || (|ev_ready);
+  // Evict lane: the offer comes from a register and stays until it is taken or cancelled. The
+  // next offer is chosen in the cycle the current one leaves, leaving out both.
+  assign ev_idx     = ev_idx_r;
+  assign o_ev_valid = ev_offer_r;
   assign o_ev.op    = (kind_r[ev_idx] == VICT_CLEAN_EVICT) ? REQ_CLEAN_EVICT : REQ_DIRTY_EVICT;
   assign o_ev.line  = {line_r[ev_idx], BANK};
   assign o_ev_data  = data_r[ev_idx];
+  assign ev_reload  = !ev_offer_r || i_ev_take || snp_cancel[ev_idx_r];
 
   always_comb begin
     offered = '0;
-    if (o_ev_valid) begin
-      offered[ev_idx] = 1'b1;
+    if (ev_offer_r) begin
+      offered[ev_idx_r] = 1'b1;
     end
   end
 
-  // Device-memory lane, also held until accepted
-  assign dm_idx        = dm_hold_r ? dm_hold_idx_r : encode(dm_oldest);
-  assign o_dm_wr_valid = dm_hold_r || (|dm_ready);
+  // Device-memory lane, likewise
+  assign dm_idx        = dm_idx_r;
+  assign o_dm_wr_valid = dm_offer_r;
+  assign dm_reload     = !dm_offer_r || i_dm_wr_ready;
   assign o_dm_wr.idx   = dm_idx;
   assign o_dm_wr.line  = {line_r[dm_idx], BANK};
   assign o_dm_wr_data  = data_r[dm_idx];
@@ -315,34 +328,38 @@ module rdc_wbb
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= {WBBS{ENTRY_FREE}};
-      kind_r        <= {WBBS{VICT_DIRTY_EVICT}};
-      data_ok_r     <= '0;
-      tries_r       <= '0;
-      older_r       <= '0;
-      guard_r       <= '0;
-      cam_snoop_r   <= 1'b0;
-      ev_hold_r     <= 1'b0;
-      ev_hold_idx_r <= '0;
-      dm_hold_r     <= 1'b0;
-      dm_hold_idx_r <= '0;
-      free_avail_r  <= 1'b0;
-      free_idx_r    <= '0;
-      wake_r        <= '0;
+      state_r      <= {WBBS{ENTRY_FREE}};
+      kind_r       <= {WBBS{VICT_DIRTY_EVICT}};
+      data_ok_r    <= '0;
+      tries_r      <= '0;
+      older_r      <= '0;
+      guard_r      <= '0;
+      cam_snoop_r  <= 1'b0;
+      ev_offer_r   <= 1'b0;
+      ev_idx_r     <= '0;
+      dm_offer_r   <= 1'b0;
+      dm_idx_r     <= '0;
+      free_avail_r <= 1'b0;
+      free_idx_r   <= '0;
+      wake_r       <= '0;
     end else begin
-      state_r       <= state_nxt;
-      kind_r        <= kind_nxt;
-      data_ok_r     <= data_ok_nxt;
-      tries_r       <= tries_nxt;
-      guard_r       <= guard_nxt;
-      cam_snoop_r   <= i_snp_op_valid && i_snp_op_ready;
-      ev_hold_r     <= o_ev_valid && !i_ev_take && !snp_cancel[ev_idx];
-      ev_hold_idx_r <= ev_idx;
-      dm_hold_r     <= o_dm_wr_valid && !i_dm_wr_ready;
-      dm_hold_idx_r <= dm_idx;
-      free_avail_r  <= |free_vec;
-      free_idx_r    <= encode(free_vec & (~free_vec + 1'b1));
-      wake_r        <= freeing;
+      state_r     <= state_nxt;
+      kind_r      <= kind_nxt;
+      data_ok_r   <= data_ok_nxt;
+      tries_r     <= tries_nxt;
+      guard_r     <= guard_nxt;
+      cam_snoop_r <= i_snp_op_valid && i_snp_op_ready;
+      if (ev_reload) begin
+        ev_offer_r <= |ev_oldest;
+        ev_idx_r   <= encode(ev_oldest);
+      end
+      if (dm_reload) begin
+        dm_offer_r <= |dm_oldest;
+        dm_idx_r   <= encode(dm_oldest);
+      end
+      free_avail_r <= |free_vec;
+      free_idx_r   <= encode(free_vec & (~free_vec + 1'b1));
+      wake_r       <= freeing;
       if (i_vict_valid) begin
         for (int j = 0; j < WBBS; j++) begin
           older_r[j][i_vict.idx] <= (state_r[j] != ENTRY_FREE) && !freeing[j];
