@@ -108,6 +108,7 @@ module rdc_snoop
   snp_op_e                                        bias_op_r;
   logic                                           bias_bad_op_r;
   logic                                           chk_valid_r;
+  logic                                           init_done_r;
   logic       [     SNOOP_W-1:0]                  chk_trk_r;
   logic       [ LINE_ADDR_W-1:0]                  chk_line_r;
   snp_op_e                                        chk_op_r;
@@ -195,7 +196,7 @@ module rdc_snoop
   end
 
   assign chk_filled = chk_fill_match[chk_bank];
-  assign chk_issue  = chk_valid_r && i_init_done && !chk_device_r && !chk_bad_op_r;
+  assign chk_issue  = chk_valid_r && init_done_r && !chk_device_r && !chk_bad_op_r;
   assign o_chk_op   = chk_op_r;
 
   always_comb begin
@@ -203,13 +204,18 @@ module rdc_snoop
     o_chk_valid[chk_bank] = chk_issue;
   end
 
+  // Register the end of the reset walk before it reaches the check valids. A snoop checked in
+  // the first cycle after the walk is answered RspI, which is right because no line can be
+  // valid yet.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      init_done_r <= 1'b0;
       chk_valid_r <= 1'b0;
       proto_err_r <= 1'b0;
     end else begin
+      init_done_r <= i_init_done;
       chk_valid_r <= bias_valid_r;
-      proto_err_r <= chk_valid_r && i_init_done && (chk_device_r || chk_bad_op_r);
+      proto_err_r <= chk_valid_r && init_done_r && (chk_device_r || chk_bad_op_r);
     end
   end
 
