@@ -61,6 +61,9 @@ module rdc_dmem_master
   localparam logic [DM_ID_W-WBB_W-BANK_W-1:0] WR_ID_TAG = 3'b100;
 
   // Read address lane
+  logic [  NUM_BANKS-1:0] ar_req_r;
+  logic [  NUM_BANKS-1:0] ar_take_r;
+  logic                   ar_free;
   logic [  NUM_BANKS-1:0] ar_grant;
   logic [     BANK_W-1:0] ar_pick;
   logic                   ar_load;
@@ -68,16 +71,24 @@ module rdc_dmem_master
   logic [    DM_ID_W-1:0] ar_id_r;
   logic [LINE_ADDR_W-1:0] ar_line_r;
 
-  // Read data register
+  // Read data register and its skid
   logic                   r_valid_r;
   logic [    DM_ID_W-1:0] r_id_r;
   logic [     DATA_W-1:0] r_data_r;
   logic                   r_err_r;
+  logic                   skid_valid_r;
+  logic [    DM_ID_W-1:0] skid_id_r;
+  logic [     DATA_W-1:0] skid_data_r;
+  logic                   skid_err_r;
   logic [     BANK_W-1:0] r_bank;
   logic                   r_pop;
+  logic                   r_take;
   logic                   r_open_r;
 
   // Write address and data lanes
+  logic [  NUM_BANKS-1:0] wr_req_r;
+  logic [  NUM_BANKS-1:0] wr_take_r;
+  logic                   wr_free;
   logic [  NUM_BANKS-1:0] wr_grant;
   logic [     BANK_W-1:0] wr_pick;
   logic                   wr_load;
@@ -95,33 +106,54 @@ module rdc_dmem_master
   logic [    DM_ID_W-1:0] b_id_r;
   logic                   b_err_r;
 
+  // Register the requests so that the arbiters start at a flop. A request taken in this cycle
+  // or the last is still up at the input and is left out.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_req_r <= '0;
+      wr_req_r <= '0;
+    end else begin
+      ar_req_r <= i_rd_valid & ~ar_take_r & ~(ar_free ? ar_grant : '0);
+      wr_req_r <= i_wr_valid & ~wr_take_r & ~(wr_free ? wr_grant : '0);
+    end
+  end
+
   // Round-robin over the banks' reads
   rdc_rr_arb #(
       .N(NUM_BANKS)
   ) u_ar_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (i_rd_valid),
-      .i_advance  (ar_load),
+      .i_req      (ar_req_r),
+      .i_advance  (ar_free),
       .o_grant    (ar_grant),
       .o_grant_idx(ar_pick)
   );
 
-  assign ar_load = (!ar_valid_r || i_dm_arready) && (|i_rd_valid);
-  assign o_rd_ready = ar_load ? ar_grant : '0;
+  // Load the request in this cycle and give the bank its ready in the next, while the request
+  // is still held
+  assign ar_free = (!ar_valid_r || i_dm_arready) && (|ar_req_r);
+  assign ar_load = ar_free && (|(ar_grant & i_rd_valid));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ar_valid_r <= 1'b0;
-    end else if (ar_load) begin
-      ar_valid_r <= 1'b1;
-    end else if (i_dm_arready) begin
-      ar_valid_r <= 1'b0;
+      ar_take_r  <= '0;
+    end else begin
+      ar_take_r <= ar_load ? ar_grant : '0;
+      if (ar_load) begin
+        ar_valid_r <= 1'b1;
+      end else if (i_dm_arready) begin
+        ar_valid_r <= 1'b0;
+      end
     end
   end
 
+  assign o_rd_ready = ar_take_r;
+
+  // A request that is not loaded may be copied too, since the valid stays low
   always_ff @(posedge i_clk) begin
-    if (ar_load) begin
+    if (!ar_valid_r || i_dm_arready) begin
       ar_id_r   <= {ar_pick, i_rd[ar_pick].idx};
       ar_line_r <= i_rd[ar_pick].line;
     end
@@ -134,10 +166,12 @@ module rdc_dmem_master
   assign o_dm_arsize = AXI_SIZE_LINE;
   assign o_dm_arburst = AXI_BURST_INCR;
 
-  // Take R into a register, held until the bank takes it
+  // Take R into a register, held until the bank takes it. A skid register behind it lets RREADY
+  // come from a flop.
   assign r_bank = r_id_r[DM_IDX_W+:BANK_W];
   assign r_pop = r_valid_r && i_rdata_ready[r_bank];
-  assign o_dm_rready = r_open_r && (!r_valid_r || r_pop);
+  assign r_take = i_dm_rvalid && o_dm_rready;
+  assign o_dm_rready = r_open_r && !skid_valid_r;
 
   // R stays closed while in reset
   always_ff @(posedge i_clk) begin
@@ -150,20 +184,35 @@ module rdc_dmem_master
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      r_valid_r <= 1'b0;
-    end else if (i_dm_rvalid && o_dm_rready) begin
-      r_valid_r <= 1'b1;
-    end else if (r_pop) begin
-      r_valid_r <= 1'b0;
+      r_valid_r    <= 1'b0;
+      skid_valid_r <= 1'b0;
+    end else begin
+      if (!r_valid_r || r_pop) begin
+        r_valid_r    <= skid_valid_r || r_take;
+        skid_valid_r <= 1'b0;
+      end else if (r_take) begin
+        skid_valid_r <= 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_dm_rvalid && o_dm_rready) begin
-      r_id_r   <= i_dm_rid;
-      r_data_r <= i_dm_rdata;
-      // SLVERR and DECERR are errors, OKAY and EXOKAY are not
-      r_err_r  <= i_dm_rresp[1];
+    if (!r_valid_r || r_pop) begin
+      if (skid_valid_r) begin
+        r_id_r   <= skid_id_r;
+        r_data_r <= skid_data_r;
+        r_err_r  <= skid_err_r;
+      end else if (r_take) begin
+        r_id_r   <= i_dm_rid;
+        r_data_r <= i_dm_rdata;
+        // SLVERR and DECERR are errors, OKAY and EXOKAY are not
+        r_err_r  <= i_dm_rresp[1];
+      end
+    end
+    if (r_take) begin
+      skid_id_r   <= i_dm_rid;
+      skid_data_r <= i_dm_rdata;
+      skid_err_r  <= i_dm_rresp[1];
     end
   end
 
@@ -182,16 +231,26 @@ module rdc_dmem_master
   ) u_wr_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (i_wr_valid),
-      .i_advance  (wr_load),
+      .i_req      (wr_req_r),
+      .i_advance  (wr_free),
       .o_grant    (wr_grant),
       .o_grant_idx(wr_pick)
   );
 
   assign aw_free = !aw_valid_r || i_dm_awready;
-  assign w_free = !w_valid_r || i_dm_wready;
-  assign wr_load = aw_free && w_free && (|i_wr_valid);
-  assign o_wr_ready = wr_load ? wr_grant : '0;
+  assign w_free  = !w_valid_r || i_dm_wready;
+  assign wr_free = aw_free && w_free && (|wr_req_r);
+  assign wr_load = wr_free && (|(wr_grant & i_wr_valid));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_take_r <= '0;
+    end else begin
+      wr_take_r <= wr_load ? wr_grant : '0;
+    end
+  end
+
+  assign o_wr_ready = wr_take_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -212,7 +271,7 @@ module rdc_dmem_master
   end
 
   always_ff @(posedge i_clk) begin
-    if (wr_load) begin
+    if (aw_free && w_free) begin
       aw_id_r   <= {WR_ID_TAG, wr_pick, i_wr[wr_pick].idx};
       aw_line_r <= i_wr[wr_pick].line;
       w_data_r  <= i_wr_data[wr_pick];
@@ -281,6 +340,12 @@ module rdc_dmem_master
   a_write_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dm_bvalid && o_dm_bready |-> i_dm_bid[DM_ID_W-1-:3] == WR_ID_TAG);
+  a_rd_ready_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_rd_ready & ~i_rd_valid) == '0);
+  a_wr_ready_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_wr_ready & ~i_wr_valid) == '0);
+  a_r_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) r_take |-> !skid_valid_r);
   a_one_rd_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_ready));
   a_one_wr_ready :
