@@ -360,6 +360,140 @@ test of the first version.
      - ``make synth``. Unit test ``rdc_port_tb`` (R beat rate of a
        single-ID burst). Top-level test ``measure_hit_throughput``.
 
+Review of the timing changes
+----------------------------
+
+The host request lanes, the device-memory master, the writeback buffer's
+lane offers and the snoop engine's check valid were changed so that every
+signal between two units starts and ends at a flop. The takes of the host
+request lanes and the readies of the device-memory master now follow the
+load by one cycle, and the evict done follows the host's handshake by one
+cycle. The cases below were worked through for these changes, with t the
+cycle in which ``rdc_host_req`` loads a request into its output register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - E1
+     - A snoop of a line is accepted in cycle t, while an evict of the line
+       is loaded, or in t + 1, when the evict is presented but its source
+       has not yet seen the take. In t + 1 the writeback entry is still
+       held and the slice still shows its CleanEvict as not presented, so a
+       snoop acting on them then would cancel an evict that the host
+       already sees.
+     - high
+     - The load in t compares every offer with the pending snoops and the
+       snoop being accepted, so a snoop in t blocks the load. A snoop in
+       t + 1 is checked by the slice in t + 2 at the earliest and reaches
+       the writeback buffer later still, when both sources have seen the
+       take in t + 1 and mark the evict presented. The evict counts as sent
+       before that snoop, as the interface allows.
+     - Assertions ``a_take_not_snooped`` in ``rdc_host_req`` and
+       ``a_snp_held`` in ``rdc_wbb``. Top-level tests ``snoop_evict_race``,
+       ``snoop_interlock``, ``race_random``.
+   * - E2
+     - The host holds the evict lane not ready with a DirtyEvict presented.
+       A snoop of the line waits for the acceptance. When the host accepts
+       in cycle u, the next evict of the same writeback buffer can be
+       loaded in u, so its take and the done of the first evict arrive
+       together in u + 1.
+     - medium
+     - The buffer marks the new entry sent and frees the oldest sent
+       entry, which is the first evict, in the same cycle. The waiting
+       snoop sees the acceptance one cycle later than before and answers
+       RspI.
+     - Formal proof ``rdc_wbb`` (take together with done). Top-level test
+       ``snoop_wbb_stalled``.
+   * - E3
+     - A read-type request and an evict of one line are ready in one cycle.
+     - high
+     - A miss of a line in the writeback buffer stays parked until the
+       entry frees on the done, and the resend after a poisoned GO-E or
+       GO-M waits for the slice's done. With the done a cycle after the
+       handshake, the read is loaded at least one cycle after the evict is
+       accepted and is presented in the cycle after that.
+     - Top-level tests ``evictions``, ``write_miss_poison``,
+       ``race_random``.
+   * - E4
+     - An offer is registered in cycle t - 1 and withdrawn before the load,
+       because a snoop cancels the slice's CleanEvict or the writeback
+       entry. The buffer may then offer another entry in the same lane
+       without a gap.
+     - high
+     - The load also requires the live valid of the picked source and
+       compares the line that is offered in the load cycle. A withdrawn
+       evict's line is being snooped, so it is never loaded, and a
+       replacement offer is checked like any other.
+     - Assertions ``a_ev_take_requested``, ``a_ev_stable`` in ``rdc_wbb``
+       and ``a_ev_cancel_unpresented`` in the slice. Top-level test
+       ``snoop_table``.
+   * - E5
+     - The source loaded in cycle t still shows the same request in t + 1,
+       before it has seen its take, and would be loaded a second time.
+     - high
+     - The registered offers leave out the source that was loaded in this
+       cycle and the one whose take is being sent, so a source is next
+       loaded in t + 3 at the earliest. The done is sent once, from the
+       source of the handshake.
+     - Assertions ``a_rd_load_once``, ``a_ev_load_once``, ``a_one_ev_take``
+       in ``rdc_host_req`` and ``a_ev_once`` in the ``rdc_wbb`` proof.
+   * - E6
+     - All four writeback entries of a bank are in use during dirty misses,
+       and each evict entry now frees one cycle later.
+     - low
+     - None. The buffer has room for the victims of the measured miss
+       rate, and misses wait for a free entry as before.
+     - Top-level test ``measure_miss_bw_dirty``.
+   * - E7
+     - A device-memory write fails and is written again. With the ready a
+       cycle after the load, the entry goes sent one cycle after AW and W
+       were loaded, and a write response must not arrive before that.
+     - medium
+     - AW is presented in the cycle after the load at the earliest, and B
+       passes the master's response register, so it reaches the buffer no
+       earlier than the cycle after the entry went sent. A failed write goes back to held
+       and is offered again once the offer register chooses it.
+     - Unit test ``rdc_wbb_tb``. Top-level tests ``dmem_errors``,
+       ``flip_dm_write_error``.
+   * - E8
+     - Reset arrives while an evict is loaded but its take not yet sent,
+       or while a device-memory read sits in the skid register.
+     - medium
+     - Takes, dones, registered offers, offer registers and the skid
+       register are reset together with the sources. The request in the
+       output register is dropped with its source entry, as before.
+     - Top-level test ``reset_mid_traffic`` (seeds 1 and 2).
+   * - E9
+     - A snoop is checked in the first cycle after the reset walk ends.
+       The snoop engine sees the end of the walk one cycle late and answers
+       RspI without a lookup.
+     - low
+     - None needed. No line can be valid one cycle after the walk, because
+       the ports accept nothing before the walk ends.
+     - Unit test ``rdc_snoop_tb``. Formal proof ``rdc_snoop``.
+   * - E10
+     - The device-memory master's read data register is full and not taken
+       by the bank when an R beat arrives.
+     - high
+     - The beat goes into the skid register, and RREADY drops in the next
+       cycle. The data register is refilled from the skid register first.
+     - Assertion ``a_r_no_overflow``. Top-level tests ``device_bias``,
+       ``dmem_errors``.
+   * - E11
+     - The read lane needs one more cycle from the slice's register to the
+       host port, which lengthens the loop from the end of an attempt to
+       the next request with its host tag.
+     - low
+     - None. The loop has about 30 cycles of slack at the miss bandwidth
+       target.
+     - Top-level tests ``measure_miss_bw_clean``, ``measure_miss_bw_dirty``.
+
 Faults found by the tests
 -------------------------
 

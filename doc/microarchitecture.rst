@@ -330,7 +330,7 @@ for the lane.
 
 With these steps the MSHR of a read miss whose GO and data arrive together
 frees 6 cycles after the attempt ends, and its host tag can be on the read
-lane again 4 cycles later when a miss for the bank is waiting in C3. The
+lane again 5 cycles later when a miss for the bank is waiting in C3. The
 cycles below count from the host's GO and data handshake.
 
 .. list-table::
@@ -357,8 +357,10 @@ cycles below count from the host's GO and data handshake.
      - Allocation reaches the slice, which loads the request into its
        read-lane register
    * - 9
-     - ``rdc_host_req`` loads the request into its output register
+     - ``rdc_host_req`` registers the slice's offer
    * - 10
+     - ``rdc_host_req`` loads the request into its output register
+   * - 11
      - Request handshake on the host port, with the same host tag
 
 In the miss bandwidth runs (see Miss bandwidth in the interface
@@ -614,9 +616,69 @@ held, and a later snoop before its GO is answered RspI.
 
 While a snoop is pending, ``rdc_host_req`` takes no read-type request and no
 evict of the same line into its output registers. ``rdc_snoop`` exports the
-lines of its busy trackers and of the snoop being accepted for this compare,
-and only the request that the round-robin pick offers is compared, so the
-check costs eight line compares per lane.
+lines of its busy trackers and of the snoop being accepted for this compare.
+Every offer is compared in the cycle it is loaded, not only the picked one,
+so that the pick's multiplexer stays off the compare. This costs nine line
+compares for each of the twelve offers. See `Host request lanes`_ for how
+the take follows the load.
+
+Host request lanes
+------------------
+
+``rdc_host_req`` drives the read lane and the evict lane of the host request
+channel from one output register each. The read lane takes requests from the
+four slices. The evict lane takes DirtyEvict and CleanEvict from the four
+writeback buffers and CleanEvict after a poisoned GO-E or GO-M from the four
+slices. Each source presents its request from a register and holds it until
+it sees its take. A slice may withdraw a CleanEvict that a snoop cancels, and
+a writeback buffer may replace an offer whose entry a snoop cancels.
+
+Both lanes arbitrate round-robin over the offers registered in the cycle
+before, so that the pick starts at a flop. In the load cycle the unit checks
+that the picked offer is still up and that its line matches no pending snoop
+and not the snoop being accepted, and then loads the request into the output
+register. The take follows in the next cycle from a register, while the
+source still holds its request. The source that was loaded is left out of
+the registered offers for that cycle and the next, so one request is never
+loaded twice. A blocked offer is left out for one cycle and the pointer moves
+on. A source can therefore be taken at most once every three cycles, and a
+lane can still load one request in every cycle from different sources.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Signal
+     - Cycle
+     - Meaning
+   * - ``o_rd_take``
+     - load + 1
+     - The slice's read-lane request was loaded in the cycle before. It is
+       presented on the host port from this cycle on.
+   * - ``o_wbb_ev_take``, ``o_mshr_ev_take``
+     - load + 1
+     - The evict was loaded in the cycle before and is presented from this
+       cycle on.
+   * - ``o_wbb_ev_done``, ``o_mshr_ev_done``
+     - handshake + 1
+     - The host accepted the evict in the cycle before. A take for the next
+       evict of the same source can arrive in the same cycle.
+
+A source learns of a presentation one cycle after it starts and of an
+acceptance one cycle after it happens. This is safe because a snoop of the
+line that is accepted in the load cycle or before blocks the load, and a
+snoop accepted later is checked by the slice no earlier than the cycle after
+its acceptance, when the take has been seen. A read of a line in the
+writeback buffer, and the resend after a poisoned GO-E or GO-M, wait for the
+done, so they follow the accepted evict by at least two cycles.
+
+The device-memory master takes reads and writes the same way. It
+arbitrates on the requests registered in the cycle before, loads the AR or
+the AW and W registers, and asserts the bank's ready in the next cycle while
+the bank still holds its request. Read data passes a data register with a
+skid register behind it, so RREADY comes from a flop. The writeback buffer
+presents its evict and its device-memory write from offer registers, which
+choose the oldest ready entry in the cycle the current offer leaves.
 
 Ownership unit
 --------------
@@ -681,4 +743,6 @@ Reset
 
 After reset each tag bank writes 256 invalid rows. Until every bank has
 finished, the ports are not ready and snoops are answered RspI without a
-lookup.
+lookup. ``rdc_snoop`` registers the end of the walk, so a snoop checked in
+the first cycle after it is also answered RspI. No line can be valid by
+then.
