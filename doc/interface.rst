@@ -623,7 +623,10 @@ A flip changes one region's bias with traffic running. It is started by a
 commit with ``FLIP_CMD.START`` set, which puts the region in its transitional
 state. A flip to the bias the region already has ends at once. Host software
 should not access a region while it flips. The block keeps every request to
-it correct, but such requests can wait until the flip ends. A request whose
+it correct, but such requests can wait until the flip ends. During a
+device-to-host flip they wait in their ports' response slots until their set
+has been walked, so they also hold back the port's requests to other
+regions. A request whose
 AR or AW handshake is in the cycle after the COMMIT write or later is looked up
 in the new state. Earlier requests can still be looked up in the old state, and
 their misses are the ones that phase 1 drains. A GO-M to a walk request
@@ -703,7 +706,9 @@ One operation runs at a time. ``STATUS.BUSY`` reads 1 from the first access
 after the COMMIT write that starts it until it ends. ``IRQ_STATUS.OP_DONE``
 is set when it ends, so it is already set when you first read ``BUSY`` as 0.
 An operation with nothing to do (a flip to the bias the region already has,
-or ``RANGE_CMD.OP`` 0 or 3) ends at once and still sets ``OP_DONE``. A
+or ``RANGE_CMD.OP`` 0 or 3) ends at once and still sets ``OP_DONE``.
+``STATUS.BUSY`` reads 1 on the first access after its COMMIT write, and by
+the next access the operation has ended with ``OP_DONE`` set. A
 device-memory write that is dropped after its last try while an operation
 runs sets ``STATUS.OP_FAIL`` when the operation ends.
 
