@@ -84,7 +84,13 @@ module rdc_tag_bank
     input  logic      i_walk_mshr_avail,
     input  logic      i_walk_wbb_avail,
     output logic      o_walk_done,
-    output logic      o_wake_hold
+    output logic      o_wake_hold,
+
+    // Lines of snoops not yet answered, and of the snoop being accepted
+    input logic [     SNOOPS-1:0]                  i_snp_pend_valid,
+    input logic [     SNOOPS-1:0][LINE_ADDR_W-1:0] i_snp_pend_line,
+    input logic                                    i_snp_new_valid,
+    input logic [LINE_ADDR_W-1:0]                  i_snp_new_line
 );
 
   // Issue and tag read (C1, C2)
@@ -115,6 +121,7 @@ module rdc_tag_bank
   logic       [   NUM_WAYS-1:0] c2_walk_next;
   logic                         c3_line_match_r;
   logic                         walk_hold_done;
+  logic                         walk_snooped;
 
   // Data-array way (C2)
   logic       [   NUM_WAYS-1:0] c2_eligible;
@@ -254,6 +261,11 @@ module rdc_tag_bank
       .o_hold_done      (walk_hold_done),
       .i_urgent_valid   (c3_valid_r && (c3_op_r.kind == OP_PORT) && c3_urgent_r),
       .i_urgent_set     (c3_op_r.line[SET_W-1:0]),
+      .i_snp_pend_valid (i_snp_pend_valid),
+      .i_snp_pend_line  (i_snp_pend_line),
+      .i_snp_new_valid  (i_snp_new_valid),
+      .i_snp_new_line   (i_snp_new_line),
+      .o_snooped        (walk_snooped),
       .o_walk_done      (o_walk_done),
       .o_wake_hold      (o_wake_hold)
   );
@@ -363,6 +375,7 @@ module rdc_tag_bank
       .i_walk_op        (walk_op),
       .i_walk_mshr_avail(i_walk_mshr_avail),
       .i_walk_wbb_avail (i_walk_wbb_avail),
+      .i_walk_snooped   (walk_snooped),
       .i_line_match     (c3_line_match_r),
       .o_c4_walk        (c4_walk_r),
       .o_c4_walk_advance(c4_walk_advance_r),

@@ -59,6 +59,7 @@ module rdc_tag_bank_decide
     input logic                 i_walk_mshr_ok,
     input logic                 i_walk_wbb_ok,
     input logic                 i_walk_blocked,
+    input logic                 i_walk_snooped,
 
     // Port result
     output logic      o_res_valid,
@@ -301,7 +302,9 @@ module rdc_tag_bank_decide
       o_cmd.slot      = '0;
       o_cmd.write     = 1'b0;
       o_cmd.strb      = '0;
-      if (i_hit && hit_entry.state != LINE_S) begin
+      if (i_walk_snooped) begin
+        o_walk_advance = 1'b0;
+      end else if (i_hit && hit_entry.state != LINE_S) begin
         o_walk_advance     = 1'b1;
         o_tag_we           = !hit_entry.device;
         o_tag_entry.device = 1'b1;

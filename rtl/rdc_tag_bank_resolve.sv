@@ -56,6 +56,7 @@ module rdc_tag_bank_resolve
     input  walk_op_e                      i_walk_op,
     input  logic                          i_walk_mshr_avail,
     input  logic                          i_walk_wbb_avail,
+    input  logic                          i_walk_snooped,
     input  logic                          i_line_match,
     output logic                          o_c4_walk,
     output logic                          o_c4_walk_advance,
@@ -501,6 +502,7 @@ module rdc_tag_bank_resolve
       .i_walk_found   (i_walk_found),
       .i_walk_way     (i_walk_way),
       .i_walk_blocked (walk_blocked),
+      .i_walk_snooped (i_walk_snooped),
       .i_walk_mshr_ok (walk_mshr_ok),
       .i_walk_wbb_ok  (walk_wbb_ok),
       .i_mshr_free    (mshr_free),
@@ -767,6 +769,10 @@ module rdc_tag_bank_resolve
   a_no_walk_merge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dec_cmd_valid && (dec_cmd.op == MCMD_MERGE) |-> !c3_mshr_walk_r);
+  a_walk_snooped_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_walk_op && !i_walk_set && i_walk_snooped |->
+      !dec_tag_we && !dec_cmd_valid && !dec_vict_valid && !dec_walk_advance);
   a_walk_no_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) c3_walk_op |-> !dec_res_valid);
 

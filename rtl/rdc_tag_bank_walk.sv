@@ -37,6 +37,13 @@ module rdc_tag_bank_walk
     input  logic             i_urgent_valid,
     input  logic [SET_W-1:0] i_urgent_set,
 
+    // Lines of snoops not yet answered, and of the snoop being accepted
+    input  logic [     SNOOPS-1:0]                  i_snp_pend_valid,
+    input  logic [     SNOOPS-1:0][LINE_ADDR_W-1:0] i_snp_pend_line,
+    input  logic                                    i_snp_new_valid,
+    input  logic [LINE_ADDR_W-1:0]                  i_snp_new_line,
+    output logic                                    o_snooped,
+
     output logic o_walk_done,
     output logic o_wake_hold
 );
@@ -78,6 +85,9 @@ module rdc_tag_bank_walk
   logic                                      finish;
   logic        [       SET_W-1:0]            set_nxt;
   logic        [    NUM_WAYS-1:0]            cand;
+  logic                                      line_snooped;
+  logic                                      snooped_r;
+  logic                                      line_step;
 
   assign set_walk = op_r != WALK_TO_DEVICE;
   assign seq_end = seq_r[SET_W];
@@ -103,9 +113,9 @@ module rdc_tag_bank_walk
   end
 
   assign set_done_evt = i_outcome_valid && i_outcome_advance && set_walk;
+  assign line_step = i_outcome_valid && i_outcome_advance && !set_walk && !snooped_r;
   assign finish = active_r && (set_walk ? (!cur_valid_r && !busy_r && !urgent_valid_r[0] && seq_end) :
-                                          (i_outcome_valid && i_outcome_advance &&
-                                           (idx_r == LINE_IDX_W'(LINES - 1))));
+                                          (line_step && (idx_r == LINE_IDX_W'(LINES - 1))));
 
   // Sets already listed or being walked are not listed again
   always_comb begin
@@ -208,7 +218,7 @@ module rdc_tag_bank_walk
       end
 
       // Line walk
-      if (!set_walk && i_outcome_valid && i_outcome_advance) begin
+      if (line_step) begin
         idx_r <= idx_r + 1'b1;
       end
 
@@ -245,6 +255,34 @@ module rdc_tag_bank_walk
   assign o_op = op_r;
   assign o_walk_done = walk_done_r;
   assign o_hold_done = done_r[i_hold_set] && !i_walk.start;
+
+  // ---------------------------------------------------------------------------
+  // Snoops pending on the walked line
+  // ---------------------------------------------------------------------------
+
+  // The line holds still from the outcome of one op to the outcome of the next,
+  // so the compare is made a cycle ahead and registered. In C3 the flag covers
+  // snoops accepted up to C2, and the op then leaves the line. A snoop accepted
+  // in C3 is ordered after the op, but the flag seen with the outcome in C4
+  // also covers it and keeps the walker on the line until its response.
+  always_comb begin
+    logic [LINE_ADDR_W-1:0] line;
+    line = {o_line, BANK};
+    line_snooped = i_snp_new_valid && (i_snp_new_line == line);
+    for (int i = 0; i < SNOOPS; i++) begin
+      line_snooped |= i_snp_pend_valid[i] && (i_snp_pend_line[i] == line);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snooped_r <= 1'b0;
+    end else begin
+      snooped_r <= active_r && !set_walk && line_snooped;
+    end
+  end
+
+  assign o_snooped = snooped_r;
 
   // ---------------------------------------------------------------------------
   // C2: ways in range that the set walk acts on
@@ -312,6 +350,10 @@ module rdc_tag_bank_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       active_r |-> (range_base_r == i_walk.base[SET_W+BANK_W-1:0]) &&
       (range_mask_r == i_walk.mask[SET_W+BANK_W-1:0]));
+  a_snooped_stays :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) snooped_r && !i_walk.start |=> $stable(
+      idx_r
+  ));
   a_urgent_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       urgent_valid_r

@@ -448,7 +448,11 @@ module rdc_top
         .i_walk_mshr_avail(walk_mshr_avail[b]),
         .i_walk_wbb_avail (walk_wbb_avail[b]),
         .o_walk_done      (walk_done[b]),
-        .o_wake_hold      (wake[b].hold)
+        .o_wake_hold      (wake[b].hold),
+        .i_snp_pend_valid (snp_pend_valid),
+        .i_snp_pend_line  (snp_pend_line),
+        .i_snp_new_valid  (snp_new_valid),
+        .i_snp_new_line   (snp_new_line)
     );
 
     rdc_data_bank u_data_bank (

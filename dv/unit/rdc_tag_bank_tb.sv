@@ -69,6 +69,13 @@ module rdc_tag_bank_tb;
   logic                                        walk_done;
   logic                                        wake_hold;
 
+  // Snoop engine exports
+  typedef logic [SNOOPS-1:0][LINE_ADDR_W-1:0] snp_lines_t;
+  logic       [     SNOOPS-1:0] snp_pend_valid;
+  snp_lines_t                   snp_pend_line;
+  logic                         snp_new_valid;
+  logic       [LINE_ADDR_W-1:0] snp_new_line;
+
   rdc_tag_bank #(
       .BANK(2'd0)
   ) u_dut (
@@ -130,7 +137,11 @@ module rdc_tag_bank_tb;
       .i_walk_mshr_avail(walk_mshr_avail),
       .i_walk_wbb_avail (walk_wbb_avail),
       .o_walk_done      (walk_done),
-      .o_wake_hold      (wake_hold)
+      .o_wake_hold      (wake_hold),
+      .i_snp_pend_valid (snp_pend_valid),
+      .i_snp_pend_line  (snp_pend_line),
+      .i_snp_new_valid  (snp_new_valid),
+      .i_snp_new_line   (snp_new_line)
   );
 
   rdc_data_bank u_data (
@@ -1649,6 +1660,145 @@ module rdc_tag_bank_tb;
     walk_stale = 1'b0;
   endtask
 
+  // Accept a snoop of a line, then keep its tracker busy as the snoop engine does
+  task automatic snoop_accept(input int tracker, input logic [LINE_ADDR_W-1:0] line);
+    snp_new_valid = 1'b1;
+    snp_new_line  = line;
+    step();
+    snp_new_valid           = 1'b0;
+    snp_pend_valid[tracker] = 1'b1;
+    snp_pend_line[tracker]  = line;
+  endtask
+
+  // Evict a line of region 150 through a miss of region 151 confined to its way
+  task automatic evict_way(input int slot, input logic [LINE_ADDR_W-1:0] line, input int way,
+                           output int found);
+    int n;
+    n = vlog.size();
+    way_mask[6] = 16'(1 << way);
+    send(3, slot, mk_line(151 * 32 + 31, line_set(line)), 1'b0, 6);
+    settle();
+    way_mask[6] = '1;
+    found = -1;
+    for (int i = n; i < vlog.size(); i++) begin
+      if (vlog[i].line == bank_line(line)) found = i;
+    end
+  endtask
+
+  // Wait for a number of walker misses or a cycle limit
+  task automatic walk_cmds_wait(input int count, input int limit);
+    int n;
+    n = 0;
+    while (walk_cmds.size() < count && n < limit) begin
+      step();
+      n++;
+    end
+  endtask
+
+  function automatic int walk_idx(input mshr_cmd_t c);
+    return int'(c.line[SET_W+5-1:0]);
+  endfunction
+
+  // A host-to-device walk leaves a line with a pending snoop until the
+  // snoop's response has been accepted, then takes it again
+  task automatic t_walk_snoop_pending();
+    int way_x;
+    int found;
+    int n;
+    int last;
+    int way_r[3];
+    logic [LINE_ADDR_W-1:0] lx;
+    logic [LINE_ADDR_W-1:0] lr[3];
+    $display("[%0d] walk: host-to-device flip and pending snoops", cycle);
+    walk_reset();
+    flip_on     = 1'b1;
+    flip_region = (LINE_ADDR_W - REGION_LINE_LSB)'(150);
+    flip_bias   = BIAS_HOST;
+    walk_q      = 4;
+    walk_stale  = 1'b0;
+    srv_lat     = 2;
+    lx          = rline(150, 0, 3);
+    install_as(0, 0, lx, LINE_M, 1'b0, pattern(400), way_x);
+    for (int k = 0; k < 3; k++) begin
+      lr[k] = rline(150, 0, 20 + 8 * k);
+      install_as(0, 1 + k, lr[k], LINE_E, 1'b0, pattern(401 + k), way_r[k]);
+    end
+
+    // Two SnpCur of the M line before the flip, both answered and held by the host
+    snoop_accept(1, lx);
+    send_snp(1, lx, SNP_CUR);
+    settle();
+    check(snp_log[1].rsp == RSP_FWD_M && snp_data_log[1] == pattern(400),
+          "pending snoop: SnpCur on M answered RspFwdM");
+    snoop_accept(5, lx);
+    send_snp(5, lx, SNP_CUR);
+    settle();
+    check(snp_log[5].rsp == RSP_S, "pending snoop: second SnpCur answered RspS");
+
+    // Walk: lines 0 to 2 get walker misses and the snooped line stops the walk
+    srv_on    = 1'b1;
+    flip_bias = BIAS_TO_DEVICE;
+    walk_begin(WALK_TO_DEVICE, rline(150, 0, 0), REGION_MASK);
+    walk_cmds_wait(4, 300);
+    check(walk_cmds.size() == 3 && walk_idx(walk_cmds[$]) == 2, $sformatf(
+          "pending snoop: walk stops ahead of the snooped line after %0d walker misses",
+          walk_cmds.size()
+          ));
+    evict_way(10, lx, way_x, found);
+    check(found >= 0 && vlog[found].kind == VICT_CLEAN_EVICT,
+          "pending snoop: line left host-bias E, leaves by CleanEvict");
+    snp_pend_valid[1] = 1'b0;
+    step(60);
+    check(walk_cmds.size() == 3, "pending snoop: walk waits for the second response");
+    snp_pend_valid[5] = 1'b0;
+    walk_cmds_wait(5, 300);
+    check(walk_cmds.size() >= 5 && walk_idx(walk_cmds[3]) == 3 && walk_idx(walk_cmds[4]) == 4,
+          "pending snoop: snooped line walked again after the responses");
+
+    // Snoop accepted in the cycle the walk op issues (C1), in C2 and in C3
+    for (int k = 0; k < 3; k++) begin
+      n = 0;
+      while (!(u_dut.take_walk && u_dut.walk_line == bank_line(
+          lr[k]
+      )) && n < 2000) begin
+        step();
+        n++;
+      end
+      check(n < 2000, $sformatf("race %0d: walk op issued", k));
+      step(k);
+      snoop_accept(2, lr[k]);
+      n = walk_cmds.size();
+      step(60);
+      check(walk_cmds.size() == n, $sformatf("race %0d: walk waits at the snooped line", k));
+      evict_way(11 + k, lr[k], way_r[k], found);
+      if (k < 2) begin
+        check(found >= 0 && vlog[found].kind == VICT_CLEAN_EVICT, $sformatf(
+              "race %0d: line left host-bias E, leaves by CleanEvict", k));
+      end else begin
+        check(found < 0, "race 2: op ahead of the snoop made the line device-bias, dropped");
+      end
+      check(walk_cmds.size() == n, $sformatf("race %0d: walk still waits", k));
+      snp_pend_valid[2] = 1'b0;
+      walk_cmds_wait(n + 2, 300);
+      check(walk_cmds.size() >= n + 2 && walk_cmds[n].line == bank_line(lr[k]) && walk_idx(
+            walk_cmds[n+1]) == walk_idx(walk_cmds[n]) + 1, $sformatf(
+            "race %0d: line walked again after the response", k));
+    end
+
+    // The walk ends with every line once and in order
+    walk_wait(400000, n);
+    check(walk_cmds.size() == REGION_LINES, $sformatf(
+          "pending snoop: %0d walker misses, expected %0d", walk_cmds.size(), REGION_LINES));
+    last = -1;
+    foreach (walk_cmds[k]) begin
+      check(walk_idx(walk_cmds[k]) > last, "pending snoop: walker misses in order");
+      last = walk_idx(walk_cmds[k]);
+    end
+    walk_end();
+    flip_on   = 1'b0;
+    flip_bias = BIAS_HOST;
+    srv_on    = 1'b0;
+  endtask
 
   // Wait until the walker holds the given set and wants a slot. The walker's
   // own state is read only to time the stimulus.
@@ -2284,6 +2434,10 @@ module rdc_tag_bank_tb;
       hits[p]   = 0;
       misses[p] = 0;
     end
+    snp_pend_valid = '0;
+    snp_pend_line  = '0;
+    snp_new_valid  = 1'b0;
+    snp_new_line   = '0;
     step(3);
     rst_n = 1'b1;
     t_reset_walk();
@@ -2305,6 +2459,7 @@ module rdc_tag_bank_tb;
     t_walk_quota();
     t_walk_to_host();
     t_walk_to_device();
+    t_walk_snoop_pending();
     t_walk_rate();
     t_walk_bypass();
     t_victim_behind();
