@@ -665,6 +665,21 @@ reviews are listed here in the same form.
      - high
      - The walk leaves a line for which a snoop is pending, from the
        snoop's acceptance until its response has been accepted, and takes
-       it again afterwards (interface specification, Flips).
+       it again afterwards (interface specification, Flips). Each bank
+       walker compares its line with the snoop engine's pending and newly
+       accepted lines a cycle ahead and registers the result. An op that
+       sees the flag in C3 changes nothing, which covers snoops accepted up
+       to its C2. A snoop accepted in its C3 sees the op's tag write, and the
+       flag taken with the outcome in C4 keeps the walker on the line until
+       the response. A response accepted while the op is in flight, or
+       several snoops to the line, only cost further ops of the line. Set
+       walks need no check, because their lines leave by their own bias and
+       host-bias evicts and reads wait for the response in the host request
+       unit (see Bank walker, Line walk and Set walk in the
+       microarchitecture).
      - Protocol model (message model, bias-flip configuration, weakened
-       rule M16). No directed top-level test yet.
+       rule M16). Unit test ``rdc_tag_bank_tb`` (host-to-device flip and
+       pending snoops: two SnpCur held over the walk, and a snoop accepted
+       in C1, C2 and C3 of the op, each checked by the line's evict and the
+       walker misses that follow), assertion ``a_walk_snooped_left``. No
+       directed top-level test yet.

@@ -568,6 +568,13 @@ without a walk op. The index and bank are compared with the base and mask
 that the walker takes at the start pulse, which the ownership unit holds
 still until the operation ends.
 
+A set walk does not check pending snoops. A host-bias line that it takes
+leaves through ``rdc_host_req``, which holds the evict, and any later read of
+the line, until the snoop's response has been accepted. A device-bias line is
+taken only in a DEVICE region, which the host never snoops, or in a TO_HOST
+region, where the host snoops only for a device read-type request, which is
+made only in a set that is already done.
+
 Line walk
 ~~~~~~~~~
 
@@ -580,6 +587,9 @@ bank bits equal to the bank.
    * - Lookup
      - Action
      - Next
+   * - Snoop pending for the line
+     - None
+     - Same line again
    * - Tag hit, E or M
      - Set the entry's device bit (tag write) if clear
      - Next line
@@ -598,6 +608,60 @@ bank bits equal to the bank.
 
 A walker miss needs a free MSHR within the walk quota. If there is none, the
 same line is walked again.
+
+A snoop is pending from the cycle in which ``rdc_snoop`` accepts it until the
+cycle in which its response is accepted. Its response can carry the line's
+only current data (RspFwdM), so the walk must not make the line device-bias
+under it. The walker compares its line with the busy trackers' lines
+(``o_pend_line``) and with the line of the snoop being accepted
+(``o_new_line``) in every cycle and registers the result. The line holds
+still from the outcome of one op to the outcome of the next, so the flag seen
+by an op in C3 covers every snoop accepted up to the op's C2. The flag
+registered in C3 is also taken with the outcome in C4, and the walker does not
+step while it is set. The cases are as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 16 34
+
+   * - Event on the walked line
+     - Flag in C3
+     - Flag in C4
+     - Result
+   * - Snoop accepted before the op's C1 and still pending
+     - set
+     - set
+     - The op changes nothing, same line again
+   * - Snoop accepted in C1 or C2
+     - set
+     - set
+     - The op changes nothing, same line again
+   * - Snoop accepted in C3
+     - clear
+     - set
+     - The op acts and the snoop sees its tag write. Same line again until
+       the response has been accepted.
+   * - Snoop accepted in C4 or later
+     - clear
+     - clear
+     - The snoop is ordered after the op, and the walk goes on
+   * - Response accepted in C1 or earlier
+     - clear
+     - clear
+     - The op acts
+   * - Response accepted in C2 or later
+     - set
+     - set or clear
+     - Same line again, one extra op
+   * - Several snoops to the line
+     - set
+     - set
+     - Same line again until the last response has been accepted
+
+A snoop accepted in C3 of the op is legal only for a device read-type request
+of the line, which the op has already found and left alone. The check in C4
+covers any other such snoop all the same, because the region must not become
+DEVICE before its response has been accepted.
 
 Quota
 ~~~~~
@@ -672,7 +736,8 @@ While a snoop is pending, ``rdc_host_req`` takes no read-type request and no
 evict of the same line into its output registers. ``rdc_snoop`` exports the
 lines of its busy trackers and of the snoop being accepted for this compare,
 and only the request that the round-robin pick offers is compared, so the
-check costs eight line compares per lane.
+check costs eight line compares per lane. Each bank walker compares the same
+lines with the line it walks (see Line walk).
 
 Ownership unit
 --------------
