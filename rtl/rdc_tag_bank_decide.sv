@@ -302,9 +302,7 @@ module rdc_tag_bank_decide
       o_cmd.slot      = '0;
       o_cmd.write     = 1'b0;
       o_cmd.strb      = '0;
-      if (i_walk_snooped) begin
-        o_walk_advance = 1'b0;
-      end else if (i_hit && hit_entry.state != LINE_S) begin
+      if (i_hit && hit_entry.state != LINE_S) begin
         o_walk_advance     = 1'b1;
         o_tag_we           = !hit_entry.device;
         o_tag_entry.device = 1'b1;
@@ -317,6 +315,13 @@ module rdc_tag_bank_decide
         o_cmd_valid    = 1'b1;
         o_cmd.upgrade  = i_hit;
         o_cmd.way      = i_hit ? i_hit_way : '0;
+      end
+
+      // Leave a line with a pending snoop as it is
+      if (i_walk_snooped) begin
+        o_walk_advance = 1'b0;
+        o_tag_we       = 1'b0;
+        o_cmd_valid    = 1'b0;
       end
     end
 

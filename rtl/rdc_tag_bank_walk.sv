@@ -267,7 +267,7 @@ module rdc_tag_bank_walk
   // also covers it and keeps the walker on the line until its response.
   always_comb begin
     logic [LINE_ADDR_W-1:0] line;
-    line = {o_line, BANK};
+    line = {i_walk.base[LINE_ADDR_W-1:REGION_LINE_LSB], idx_r, BANK};
     line_snooped = i_snp_new_valid && (i_snp_new_line == line);
     for (int i = 0; i < SNOOPS; i++) begin
       line_snooped |= i_snp_pend_valid[i] && (i_snp_pend_line[i] == line);
