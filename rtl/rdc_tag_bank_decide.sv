@@ -59,6 +59,7 @@ module rdc_tag_bank_decide
     input logic                 i_walk_mshr_ok,
     input logic                 i_walk_wbb_ok,
     input logic                 i_walk_blocked,
+    input logic                 i_walk_snooped,
 
     // Port result
     output logic      o_res_valid,
@@ -314,6 +315,13 @@ module rdc_tag_bank_decide
         o_cmd_valid    = 1'b1;
         o_cmd.upgrade  = i_hit;
         o_cmd.way      = i_hit ? i_hit_way : '0;
+      end
+
+      // Leave a line with a pending snoop as it is
+      if (i_walk_snooped) begin
+        o_walk_advance = 1'b0;
+        o_tag_we       = 1'b0;
+        o_cmd_valid    = 1'b0;
       end
     end
 
