@@ -2119,6 +2119,10 @@ task automatic run_test(string name);
     fork
       test_flip_dm_write_error();
     join
+    "flip_snoop_held":
+    fork
+      test_flip_snoop_held();
+    join
     "range_flush":
     fork
       test_range_op(1'b0);

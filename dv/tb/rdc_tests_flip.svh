@@ -690,6 +690,159 @@ task automatic test_flip_dm_write_error();
   wait_quiet();
 endtask
 
+// Host-to-device flips while the RspFwdM of a line of the region is held
+
+// One round: a line written in M is snooped before the flip and its response
+// is held while the walk runs past it
+task automatic flip_snoop_round(int round, int region, int index, logic [1:0] opcode,
+                                bit hold_to_end);
+  tb_addr_t line;
+  tb_laddr_t next_line;
+  tb_line_t data;
+  logic [31:0] status;
+  int handle;
+  int responses_before;
+  int polls;
+  longint snoops_before;
+  longint hold_start;
+  longint walk_change;
+  int walk_count;
+  longint flip_cycles;
+  bit seen;
+  bit ended;
+  line = region_addr(region, index);
+  next_line = line_of(region_addr(region, index + 4));
+  $display("%0d: round %0d, snoop %0d of line 0x%0h, response held %s", cycle, round, opcode,
+           line_of(line), pick(hold_to_end, "past the whole walk", "1000 cycles past the line"));
+
+  // Install the line in M with a full-line write
+  handle = write_req(0, 1, line, value_pattern(5200 + round));
+  txn_expect(0, handle, EXPECT_OKAY);
+  wait_txn(0, handle);
+  expect_count("RdOwnNoData of the written line", count_requests(line, int'(REQ_RD_OWN_NO_DATA)),
+               1);
+  expect_count("requests of the written line", count_requests(line), 1);
+
+  // Snoop it and hold the response
+  host.snprsp_ready_percent = 0;
+  snoops_before = host.snoop_count;
+  responses_before = count_snoop_responses(line);
+  if (!host.send_snoop(opcode, line_of(line))) tb_error("snoop of the written line not queued");
+  wait_snoop_accepted(snoops_before, 200, seen);
+  if (!seen) tb_error("snoop of the written line never accepted");
+  for (int waited = 0; waited < 200 && !snprsp_valid; waited++) @(posedge clk);
+  if (snprsp_valid !== 1'b1 || snprsp_opcode !== RSP_FWD_M) begin
+    tb_error($sformatf("snoop %0d of an M line not answered RspFwdM", opcode));
+  end
+
+  // Flip the region and wait for the walk to pass the line or to stop short of it
+  flip_start(region, 1'b1);
+  walk_count  = 0;
+  walk_change = cycle;
+  while (!walk_request.exists(
+      next_line
+  ) && cycle - walk_change < 1000) begin
+    @(posedge clk);
+    if (walk_request.size() != walk_count) begin
+      walk_count  = walk_request.size();
+      walk_change = cycle;
+    end
+  end
+  $display("%0d: walk %s the snooped line after %0d requests", cycle, pick(
+           walk_request.exists(next_line), "past", "stopped short of"), walk_request.size());
+
+  // Push the line out of its set
+  for (int way = 0; way < 24; way++) begin
+    void'(read_req(
+        1,
+        way % 8,
+        make_addr(
+            4000 + 32 * round + way, set_of(line_of(line)), bank_of(line_of(line)))
+    ));
+  end
+
+  // Poll STATUS while the response is held. The long rounds hold it until the
+  // walk has sent no request for 1,000 cycles, because a flip that ignores the
+  // pending snoop ends soon after its last walk request.
+  ended = 1'b0;
+  polls = 0;
+  hold_start = cycle;
+  while (!ended) begin
+    if (walk_request.size() != walk_count) begin
+      walk_count  = walk_request.size();
+      walk_change = cycle;
+    end
+    if (hold_to_end && cycle - hold_start >= 1000 && cycle - walk_change >= 1000) break;
+    if (!hold_to_end && cycle - hold_start >= 1000) break;
+    if (cycle - hold_start >= FLIP_TIMEOUT) begin
+      tb_error("the walk did not settle with the snoop response held");
+      break;
+    end
+    reg_read(REG_STATUS, status);
+    polls++;
+    ended = !status[STATUS_BUSY];
+    repeat (8) @(posedge clk);
+  end
+  $display("%0d: STATUS read %0d times over %0d cycles with the response held, %0d walk requests",
+           cycle, polls, cycle - hold_start, walk_request.size());
+
+  // A flip that ends here leaves the line's only current data in the held response
+  if (ended) begin
+    tb_error($sformatf(
+             "flip of region %0d ended %0d cycles into the hold, with the RspFwdM of line 0x%0h held",
+             region,
+             cycle - hold_start,
+             line_of(
+                 line
+             )
+             ));
+    read_line(2, line, data);
+    if (data !== sb_value(line_of(line))) begin
+      tb_error($sformatf(
+               "line 0x%0h read stale data after the flip: %0h, expected %0h",
+               line_of(
+                   line
+               ),
+               data,
+               sb_value(
+                   line_of(line)
+               )
+               ));
+    end
+  end
+
+  // Release the response; the host writes its data to device memory
+  host.snprsp_ready_percent = 100;
+  wait_snoop_answered(line, responses_before, 1000, seen);
+  if (!seen) tb_error("held snoop response never accepted");
+  if (last_snoop_response(line) != int'(RSP_FWD_M)) begin
+    tb_error($sformatf("held snoop answered %0d, expected RspFwdM", last_snoop_response(line)));
+  end
+  if (device_mem_read(line_of(line)) !== sb_value(line_of(line))) begin
+    tb_error("device memory does not hold the RspFwdM data after the response");
+  end
+
+  // The flip ends and the line reads its written value
+  op_wait(flip_cycles);
+  reg_read(REG_IRQ_STATUS, status);
+  if (!status[IRQ_OP_DONE]) tb_error("IRQ_STATUS.OP_DONE clear after the flip");
+  reg_write(REG_IRQ_STATUS, 32'h10);
+  wait_quiet();
+  expect_line(2, line, sb_value(line_of(line)), "snooped line after the flip");
+  wait_quiet();
+endtask
+
+task automatic test_flip_snoop_held();
+  start(600000);
+  op_setup(4);
+  set_host_latency(2, 4, 1, 50);
+  u_dmem.min_latency = 4;
+  u_dmem.max_latency = 12;
+  flip_snoop_round(0, 20, 97, SNP_CUR, 1'b1);
+  flip_snoop_round(1, 21, 242, SNP_DATA, 1'b1);
+  flip_snoop_round(2, 22, 51, SNP_CUR, 1'b0);
+endtask
+
 // Range flush and invalidate of one line, 4 KiB, 2 MiB and the whole space
 
 // Wait for the round's own traffic; other ports may still be running
