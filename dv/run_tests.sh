@@ -20,7 +20,8 @@ tests=(
   reconfig_random:2 reconfig_random:1 reconf_random:3 reconf_random:4 flip_to_device:1
   reconf_random:5 reconf_random:1 reconf_random:6 reconf_random:2 flip_region_traffic:1
   measure_flip_impact_to_device:1 measure_miss_bw_clean:1 measure_flip_impact_to_host:1
-  reconf_case_1:1 measure_miss_bw_dirty:1 flip_to_host:1 random:1 random:2 measure_hit_throughput:1
+  reconf_case_1:1 measure_miss_bw_dirty:1 flip_snoop_held:1 flip_to_host:1
+  random:1 random:2 measure_hit_throughput:1
   reset_mid_traffic:1 reset_mid_traffic:2 race_random_long:1 random:4 snpinv_same_cycle_data:1
   range_invalidate:1 random:3 way_mask_change:1 race_random_long:2 range_flush:1 reset_operation:1
   race_random:8 race_random:4 evictions:1 race_random:6 reset_during_walk:1 race_random:1
@@ -38,6 +39,8 @@ tests=(
 # Failing tests listed as known issues in the README: they run, and their
 # failure is reported without failing the run
 known=(
+  # Fails until the walker leaves lines with a pending snoop
+  flip_snoop_held:1
 )
 
 if [ $# -gt 0 ]; then
