@@ -667,4 +667,5 @@ reviews are listed here in the same form.
        snoop's acceptance until its response has been accepted, and takes
        it again afterwards (interface specification, Flips).
      - Protocol model (message model, bias-flip configuration, weakened
-       rule M16). No directed top-level test yet.
+       rule M16). Top-level test ``flip_snoop_held`` (SnpCur and SnpData,
+       response held past the walk or 1,000 cycles past the line).

@@ -302,6 +302,13 @@ Bias flips
        port, through flips in both directions)
      - ``cp_flip_region_traffic``, ``cp_flip_other_traffic``
      - Safe reconfiguration (bias flips)
+   * - A snoop response held through a host-to-device flip. The flip must
+       not end before the host has accepted the RspFwdM of a line of the
+       region, and the line then reads its written value.
+     - ``flip_snoop_held`` (SnpCur and SnpData held until the walk has gone
+       quiet, SnpCur held 1,000 cycles past the line)
+     - ``cp_snpcur_rspfwdm``, ``cp_snpdata_rspfwdm``, ``cp_snprsp_stalled``
+     - Safe reconfiguration (bias flips)
    * - Evict lane stalled during a flip
      - ``flip_to_device``
      - ``cp_flip_evict_stalled``
@@ -581,6 +588,13 @@ device-to-host flip misses the 10 % target.
    * - During it
      - 1.36 lines/cycle (58.7 % drop)
      - 1.55 lines/cycle (53.0 % drop)
+
+``flip_snoop_held`` fails on the current RTL and is listed as a known issue
+in ``dv/run_tests.sh``. In its first round the flip ends about 32,800 cycles
+into the hold, while the RspFwdM of the written line is still held, and a
+read of the line returns the old device-memory value. The SnpData round
+passes, because the walk of the line's bank stops at the line until the
+response is accepted.
 
 ``cp_dm_b_stalled`` was dropped. The block keeps ``o_dm_bready`` at 1 from the
 second cycle after reset on, as the interface specification now states, and
