@@ -1119,5 +1119,6 @@ reviews are listed here in the same form.
        rule M16). Unit test ``rdc_tag_bank_tb`` (host-to-device flip and
        pending snoops: two SnpCur held over the walk, and a snoop accepted
        in C1, C2 and C3 of the op, each checked by the line's evict and the
-       walker misses that follow), assertion ``a_walk_snooped_left``. No
-       directed top-level test yet.
+       walker misses that follow), assertion ``a_walk_snooped_left``.
+       Top-level test ``flip_snoop_held`` (SnpCur and SnpData, response
+       held past the walk or 1,000 cycles past the line).
