@@ -39,8 +39,6 @@ tests=(
 # Failing tests listed as known issues in the README: they run, and their
 # failure is reported without failing the run
 known=(
-  # Fails until the walker leaves lines with a pending snoop
-  flip_snoop_held:1
 )
 
 if [ $# -gt 0 ]; then
