@@ -71,9 +71,10 @@ It runs `make lint` (Verilator `-Wall` and slang on `rtl/rdc_top.f`),
 `make test` (unit and top-level tests in both simulators), `make mutants`
 (planted faults of the units whose tests pass, with equivalence proofs for
 the survivors that have one) and `make formal` (proofs of the FIFO, the
-round-robin arbiter, the speculation ID table, the writeback buffer, the
-snoop engine and the ownership unit, then their harnesses in the simulator)
-side by side, and then `make coverage`, which judges the coverage of the
+round-robin arbiter, the speculation ID table and its progress, the
+writeback buffer, the snoop engine, the ownership unit and the ordering and
+wake-up of a lookup port, then their harnesses in the simulator) side by
+side, and then `make coverage`, which judges the coverage of the
 tests' Verilator runs. `make model` runs the protocol models, `make synth`
 the full-size synthesis and `make pnr` the layout and gate-level checks
 described in [doc/signoff.rst](doc/signoff.rst). The tools behind
@@ -129,63 +130,64 @@ described, with their per-unit tables, in [doc/signoff.rst](doc/signoff.rst).
 ## Known issues
 
 - Timing is not met at 575 MHz. `make synth` reports a worst setup slack of
-  -365 ps on the synthesis estimate, on the path from a tag bank's result
-  register through the result crossbar into a port's slot table. Before
-  buffering, the worst path runs from the tag bank's C4 command register
-  (`c4_cmd_r`, 31 loads) into its way registers (-911 ps). The per-unit
-  figures are in [doc/signoff.rst](doc/signoff.rst).
+  @EST@ ps on the synthesis estimate (-365 ps before the last round of
+  pipeline changes) and @BEF@ ps before buffering. The remaining long paths
+  run through unit contracts that are combinational by design: the tag
+  bank's result register through the result crossbar into the port's result
+  register, the bank's C2 lookups of the miss tracker and writeback-buffer
+  CAMs and reserved ways, the bias lookup of `rdc_own`, the tag bank's
+  readies from the fill and snoop valids, and the 4x4 matching of
+  `rdc_dispatch`. Each unit meets its own clock with 520 ps port budgets,
+  but these paths cannot meet half-period budgets on both sides. Closing
+  them needs new cycle contracts between the tag bank and its neighbours
+  (for example the lookup line sent a cycle earlier), which were not made.
+  The per-unit figures are in [doc/signoff.rst](doc/signoff.rst).
+@PNR@
+- The unit results of `make pnr` do not time the paths between units, and
+  only `BANK` = 0 of the banked units is laid out.
+- Requests to a region held by a device-to-host flip wait in their ports'
+  response slots until their set is walked. With one request in eight to
+  the flipping region, hit throughput to other regions dropped by
+  58.7 % during a device-to-host flip (`make test`, `flip_region_traffic`,
+  four-state simulator, seed 1; 53.0 % in Verilator), so the 10 % target is
+  missed for that mix. A host-to-device flip showed no drop. The wake-up of
+  one parked request per freed MSHR does not apply to holds, because a
+  walked set releases all of its held requests at once.
 - A bank whose 32 MSHRs are all busy holds parked requests in the ports'
   response slots. When a port's 64 slots fill with them, it stops accepting
   ARs for the other banks too. A limit on one bank's slots would only hold
-  the in-order AR channel sooner (design review P5). In
-  `measure_miss_bw_dirty` (`make test`, 19.19 GB/s) the slot tables were
-  full in 74 to 78 % of the cycles of the run, counted by a monitor of the
-  slot tables that is not part of the testbench.
-- Requests to a region held by a device-to-host flip wait in their port
-  slots. Host software must not access a flipping region. If it does, a
-  port's slots can fill with held requests until their sets are walked.
-  The wake-up of one parked request per freed MSHR does not apply to holds,
-  because a walked set releases all of its held requests at once.
-- `make ci` is above its ten-minute aim. A run of `.ci/run` on a clean
-  clone took 33 minutes (168 CPU minutes) on this 8-core machine while a
-  second CI run shared it for most of that time. The longest steps are the
-  Verilator build of the top-level testbench (1066 s in that run) and its
-  76 tests (927 s), and the top-level tests in the four-state simulator
-  (711 s). The Verilator model is built without Verilator's own
-  optimisations because its dataflow and gate passes took tens of CPU
-  minutes on this design.
-- The proofs of `make formal` are full proofs, but they leave out progress
-  (that a resolved speculation ID or a retried snoop goes out at all) and
-  the units not listed in [doc/formal.rst](doc/formal.rst).
-- Six cover points of the test plan have no test that hits them
-  (`doc/test_plan.rst`): a reset while a flip or range operation runs
-  (`cp_reset_operation`), a reset during the reset walk
-  (`cp_reset_during_walk`), a SnpInv in the cycle of the line's data
-  (`cp_snpinv_same_cycle_data`, which needs a host-agent change), a snoop of a
-  line whose request is presented on a stalled read lane
-  (`cp_snoop_presented_request`), a range command with no operation
-  (`cp_range_nothing`) and a stalled device-memory B channel
-  (`cp_dm_b_stalled`, which the block may never cause).
-  `dv/coverage/report.py` lists the cover figure in `known_unmet`.
-- The flip and reconfiguration tests take minutes each in the Verilator
-  model, which is built without Verilator's optimisations, and are the
-  longest part of `make test`.
+  the in-order AR channel sooner (design review P5).
+- The drop of hit throughput to other regions during a device-to-host flip
+  is close to its 10 % limit (@FLIPHOST@ % in `measure_flip_impact_to_host`,
+  8.0 % to 9.75 % on the intermediate versions of the last round).
+- `make ci` is above its half-hour aim. @CITIME@
+- `make formal` has no proof of exclusive ownership (tag bank with its miss
+  tracker slice) and none of the miss tracker's rule that each merged
+  request gets exactly one final response. The port's ordering proof is
+  bounded (depth 11, two IDs). The bound on a waiting snoop's wait and the
+  fairness of the speculation ID pick are checked only in simulation.
+  [doc/formal.rst](doc/formal.rst) lists the size parameters that full
+  proofs would need.
+- On an intermediate version of the last round, `reconf_random` seeds 3 and
+  6 failed once: a walker upgrade of a TO_DEVICE region got GO-M, and a
+  later SnpCur of the line was answered RspS where the reference model
+  expected RspFwdM or RspI. Both seeds pass on this version. The
+  specification installs a walker upgrade in E whatever its GO, and the
+  host rules now forbid such a snoop, so the host agent and the reference
+  model disagree with the specification here and must be brought into line.
+- The message model's state count grew by half with the flip additions,
+  because a snoop that invalidates a line leaves its device-bias bit
+  defined. Its flip configuration runs with one port to stay within five
+  minutes ([doc/protocol_model.rst](doc/protocol_model.rst)).
+- `dv/tests/rdc_ref_selftest.sv` fails one of its 22 cases (a sideband
+  event in the cycle of its beat) and is not run by any make target.
 - Two planted faults are waived with their reasons in
   `dv/mutants/waivers.tsv`. M14 adds a queue entry that no test can reach.
   M19 reads past the last bank, which the four-state simulator reads as X
   and Verilator, with unique X values, as one random value that matches only
   by chance. M28 and M30 are killed only in Verilator, by writes past the
-  end of an array; M30 is also proved equivalent. M12 and M13 now follow
-  their old text to the same line. Five rows whose lines were removed by the
-  port and ownership changes were dropped and five drawn in their place.
-- `make pnr` fails on `rdc_data_bank`, which misses setup at the slow
-  corner by 174 ps (TNS -14,070 ps). The worst path runs from the way select
-  register `rd_way_r` through the 16-way read multiplexer to `o_rdata`, and
-  the multiplexer gathers its inputs from 32 macros spread over a 450 µm
-  die. The path must be fixed in the RTL.
-- `make pnr` fails on `rdc_host_req`, which misses setup at the slow corner
-  by 21 ps (TNS -167 ps) on the combinational path from `i_mshr_ev_valid` to
-  `o_wbb_ev_take`. That path has only the time between its two port budgets
-  and must be fixed in the RTL.
-- The unit results of `make pnr` do not time the paths between units, and
-  only `BANK` = 0 of the banked units is laid out.
+  end of an array; M30 is also proved equivalent. M23 was dropped because
+  the writeback buffer's change removed its line, and M36 was drawn in its
+  place.
+- `rtl/rdc_regs.sv` holds 609 lines of logic, just past the guide of about
+  600.
