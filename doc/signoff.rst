@@ -69,96 +69,107 @@ worst slack before buffering at registers and at macro pins. It comes from
      - Slack at registers (ps)
      - Slack at macros (ps)
    * - top-level glue
-     - 41,688
+     - 36,116
      - 0
      - 0
-     - 2,964
+     - 2,640
      - none
      - none
    * - ``rdc_data_bank`` x4
-     - 2,368
-     - 16
+     - 2,653
+     - 176
      - 128
-     - 352,346
-     - 1221
-     - -72
+     - 352,402
+     - -1740
+     - -85
    * - ``rdc_mshr_slice`` x4
-     - 226,789
-     - 51,853
+     - 222,305
+     - 51,547
      - 8
-     - 41,867
-     - -530
-     - 289
+     - 41,468
+     - -647
+     - 177
    * - ``rdc_tag_bank`` x4
-     - 175,824
-     - 38,606
+     - 184,605
+     - 39,074
      - 12
-     - 55,997
-     - -911
-     - -393
+     - 56,327
+     - -406
+     - -217
    * - ``rdc_wbb`` x4
-     - 21,062
-     - 9,348
+     - 21,279
+     - 9,360
      - 0
-     - 3,771
-     - -191
+     - 3,789
+     - -353
      - none
    * - ``rdc_port`` x4
-     - 215,756
-     - 40,244
+     - 246,664
+     - 42,956
      - 88
-     - 46,187
-     - -685
-     - -370
+     - 49,069
+     - -500
+     - -135
    * - ``rdc_dispatch``
-     - 438
+     - 432
      - 50
      - 0
      - 48
-     - 58
+     - 212
      - none
    * - ``rdc_dmem_master``
-     - 8,424
-     - 1,149
+     - 9,084
+     - 1,686
      - 0
-     - 981
-     - 140
+     - 1,199
+     - -100
      - none
    * - ``rdc_host_req``
-     - 8,045
-     - 1,674
+     - 14,656
+     - 1,706
      - 0
-     - 1,044
-     - 215
+     - 1,666
+     - -222
      - none
    * - ``rdc_own``
-     - 3,084
-     - 624
+     - 3,635
+     - 1,225
      - 0
-     - 376
-     - -267
+     - 566
+     - 85
      - none
    * - ``rdc_regs``
-     - 9,359
-     - 1,105
+     - 13,307
+     - 1,867
      - 0
-     - 1,012
-     - -519
+     - 1,456
+     - -478
      - none
    * - ``rdc_snoop``
-     - 21,814
-     - 4,848
+     - 18,755
+     - 4,841
      - 0
-     - 2,889
-     - -308
+     - 2,773
+     - -281
      - none
    * - ``rdc_spec``
-     - 37,021
-     - 4,144
+     - 38,039
+     - 4,980
      - 0
-     - 3,847
-     - -435
+     - 4,100
+     - -434
      - none
+
+The whole design has 811,530 cells, 159,468 of them registers, and an area
+of 517,503 µm² with its macros (140 ``fakeram7_256x256``, 8
+``fakeram7_64x256`` and 88 ``fakeregfile_64x64``). The synthesis estimate
+misses the clock by 270 ps, on the path from ``i_axi_arvalid`` into the
+burst split register of a port. The figures before buffering are dominated
+by single gates that drive large unbuffered nets. The worst of them, in
+``rdc_data_bank``, is the inverter of the write enable, which drives the
+load enables of the 128 read-select registers (1698 ps for 176 fF).
+Buffering removes such delays, which is why the estimate is the figure that
+counts.
 
 Layout
 ------
@@ -199,6 +210,11 @@ corner, and the equivalence checker proves the routed netlist equal to the
 RTL. Cells and area count the placed cells with the buffers of layout and
 the macros, without fill and tap cells. Slacks are in ps, as WNS / TNS.
 
+The units below were laid out by the layout script on their RTL of this
+version, one unit at a time. The other six units changed in the last round
+of timing work and were not laid out again in time. Their earlier results
+no longer apply, so the table gives none.
+
 .. list-table::
    :header-rows: 1
 
@@ -214,136 +230,136 @@ the macros, without fill and tap cells. Slacks are in ps, as WNS / TNS.
      - Hold BC
      - Equivalence
    * - ``rdc_port``
-     - 69,105
+     - 78,815
      - 22
-     - 13,437
+     - 14,973
      - yes
      - 0
-     - 16 / 0
-     - 27 / 0
-     - 264 / 0
-     - 11 / 0
-     - proved
-   * - ``rdc_dispatch``
-     - 29,869
-     - 0
-     - 3,142
-     - yes
-     - 0
-     - 31 / 0
-     - 58 / 0
-     - 312 / 0
-     - 31 / 0
-     - proved
-   * - ``rdc_tag_bank``
-     - 64,965
-     - 3
-     - 16,054
-     - yes
-     - 0
-     - 156 / 0
-     - 44 / 0
-     - 399 / 0
-     - 6 / 0
-     - proved
-   * - ``rdc_data_bank``
-     - 21,187
-     - 32
-     - 91,540
-     - yes
-     - 0
-     - -174 / -14070
-     - 28 / 0
-     - 401 / 0
-     - 41 / 0
-     - proved
-   * - ``rdc_mshr_slice``
-     - 90,452
-     - 2
-     - 14,393
-     - yes
-     - 0
-     - 26 / 0
-     - 33 / 0
-     - 302 / 0
-     - 12 / 0
-     - proved
-   * - ``rdc_wbb``
-     - 16,379
-     - 0
-     - 2,015
-     - yes
-     - 0
-     - 36 / 0
-     - 27 / 0
-     - 347 / 0
-     - 14 / 0
-     - proved
-   * - ``rdc_host_req``
-     - 14,864
-     - 0
-     - 1,681
-     - yes
-     - 0
-     - -21 / -167
-     - 18 / 0
-     - 300 / 0
-     - 14 / 0
-     - proved
-   * - ``rdc_dmem_master``
-     - 11,962
-     - 0
-     - 1,284
-     - yes
-     - 0
-     - 270 / 0
-     - 17 / 0
-     - 451 / 0
-     - 9 / 0
-     - proved
-   * - ``rdc_spec``
-     - 40,214
-     - 0
-     - 4,800
-     - yes
-     - 0
-     - 392 / 0
-     - 36 / 0
-     - 766 / 0
-     - 12 / 0
-     - proved
-   * - ``rdc_snoop``
-     - 31,277
-     - 0
-     - 4,268
-     - yes
-     - 0
-     - 485 / 0
-     - 13 / 0
-     - 551 / 0
-     - 9 / 0
-     - proved
-   * - ``rdc_own``
-     - 6,859
-     - 0
-     - 842
-     - yes
-     - 0
-     - 92 / 0
-     - 24 / 0
-     - 377 / 0
+     - 178 / 0
+     - 42 / 0
+     - 383 / 0
      - 10 / 0
      - proved
-   * - ``rdc_regs``
-     - 8,233
-     - 0
-     - 971
+   * - ``rdc_dispatch``
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``rdc_tag_bank``
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``rdc_data_bank``
+     - 18,463
+     - 32
+     - 91,165
      - yes
      - 0
-     - 85 / 0
-     - 34 / 0
-     - 383 / 0
+     - 104 / 0
+     - 26 / 0
+     - 453 / 0
+     - 46 / 0
+     - proved
+   * - ``rdc_mshr_slice``
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``rdc_wbb``
+     - 15,077
+     - 0
+     - 1,903
+     - yes
+     - 0
+     - 47 / 0
+     - 14 / 0
+     - 357 / 0
+     - 10 / 0
+     - proved
+   * - ``rdc_host_req``
+     - 21,031
+     - 0
+     - 2,273
+     - yes
+     - 0
+     - 504 / 0
+     - 22 / 0
+     - 819 / 0
      - 11 / 0
+     - proved
+   * - ``rdc_dmem_master``
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``rdc_spec``
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``rdc_snoop``
+     - not laid out
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+     -
+   * - ``rdc_own``
+     - 7,925
+     - 0
+     - 1,074
+     - yes
+     - 0
+     - 107 / 0
+     - 22 / 0
+     - 376 / 0
+     - 9 / 0
+     - proved
+   * - ``rdc_regs``
+     - 12,166
+     - 0
+     - 1,464
+     - yes
+     - 0
+     - 626 / 0
+     - 10 / 0
+     - 876 / 0
+     - 9 / 0
      - proved
 
 Gate-level checks
@@ -360,7 +376,9 @@ channel valids and readies, ``o_apb_pready``, ``o_apb_pslverr`` and
 walk of the tag banks. The second check runs the top-level test
 ``read_hit_miss`` (seed 1) on the netlist in place of the RTL. The synthesis
 for these checks turns register bits that no reset sets and that never
-change into constants.
+change into constants. The results below come from the version before the
+last round of timing work. The gate-level checks were not run on this
+version.
 
 .. list-table::
    :header-rows: 1

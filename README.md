@@ -103,35 +103,31 @@ four-state simulator (seed 1), at 575 MHz for the conversion to GB/s.
 | Hit latency, AR handshake to RVALID | at most 6 cycles | 6 cycles | `make test` (`measure_hit_latency`) |
 | Miss first beat, host data handshake to RVALID | at most 4 cycles | 4 cycles | `make test` (`measure_miss_first_beat`) |
 | First beat of the n-th merged read | at most 7 + n cycles | 7 + n cycles | `make test` (`measure_merged_first_beat`) |
-| Hit throughput, uniform random hits, 4 ports | at least 2.6 lines/cycle | 3.79 lines/cycle | `make test` (`measure_hit_throughput`) |
-| Miss bandwidth, 400 ns request-to-GO, clean victims | at least 18 GB/s | 19.15 GB/s | `make test` (`measure_miss_bw_clean`) |
-| Miss bandwidth, 400 ns request-to-GO, dirty victims | at least 18 GB/s | 19.19 GB/s | `make test` (`measure_miss_bw_dirty`) |
-| Squash to replayed AR, ordinary line | under 10 cycles | 6 cycles | `make test` (`hit_pending_go`) |
-| Squash to replayed AR, hot line, 4 ports merged | under 10 cycles | 6 cycles | `make test` (`measure_squash_replay_hot`) |
-| Hit throughput to other regions, drop during a host-to-device flip | at most 10 % | 3.4 % | `make test` (`measure_flip_impact_to_device`) |
-| Hit throughput to other regions, drop during a device-to-host flip | at most 10 % | 8.8 % | `make test` (`measure_flip_impact_to_host`) |
-| Line and branch coverage of `rtl/` in the Verilator runs | at least 90 % each | 99.6 % of lines, 99.0 % of branches | `make coverage` |
+| Hit throughput, uniform random hits, 4 ports | at least 2.6 lines/cycle | 3.78 lines/cycle | `make test` (`measure_hit_throughput`) |
+| Miss bandwidth, 400 ns request-to-GO, clean victims | at least 18 GB/s | 19.07 GB/s | `make test` (`measure_miss_bw_clean`) |
+| Miss bandwidth, 400 ns request-to-GO, dirty victims | at least 18 GB/s | 19.12 GB/s | `make test` (`measure_miss_bw_dirty`) |
+| Squash to replayed AR, ordinary line | under 10 cycles | 7 cycles | `make test` (`hit_pending_go`) |
+| Squash to replayed AR, hot line, 4 ports merged | under 10 cycles | 7 cycles | `make test` (`measure_squash_replay_hot`) |
+| Hit throughput to other regions, drop during a host-to-device flip | at most 10 % | 2.7 % | `make test` (`measure_flip_impact_to_device`) |
+| Hit throughput to other regions, drop during a device-to-host flip | at most 10 % | 11.2 % (missed) | `make test` (`measure_flip_impact_to_host`) |
+| The same during a host-to-device flip, one request in eight to the flipping region | at most 10 % | no drop (3.3 % rise) | `make test` (`flip_region_traffic`) |
+| The same during a device-to-host flip, one request in eight to the flipping region | at most 10 % | 68.5 % (missed) | `make test` (`flip_region_traffic`) |
+| Line and branch coverage of `rtl/` in the Verilator runs | at least 90 % each | @COV@ | `make coverage` |
+| Worst setup slack at 575 MHz, synthesis estimate after layout | at least 0 ps | -270 ps (missed) | `make synth` |
+| Units laid out with no negative setup or hold slack at both corners, routed netlist proved equal | 12 of 12 | @PNRN@ | `make pnr` |
 
 The miss bandwidth is the rate between the 10th and the 90th percentile
-completion of 10,000 misses, as `interface.rst` describes. Over the whole
-run, with the ramp at the start and the drain at the end, the same runs give
-18.74 GB/s (clean) and 18.75 GB/s (dirty).
-
-The coverage figures were measured by `make coverage` after a clean-clone
-run of `make ci`. Synthesis at 575 MHz (`make synth`, slow corner, synthesis
-estimate of the placed timing) and the layout of each unit (`make pnr`) are
-described, with their per-unit tables, in [doc/signoff.rst](doc/signoff.rst).
-
-| Figure | Target | Measured | Make target |
-| --- | --- | --- | --- |
-| Worst setup slack, estimate after layout | at least 0 ps at 575 MHz | -365 ps | `make synth` |
-| Units laid out with no negative slack at both corners, equivalence proved | 12 of 12 | 10 of 12 | `make pnr` |
+completion of 10,000 misses, as `interface.rst` describes. The coverage
+figures were measured by `make coverage` after a run of `make ci` on a clean
+clone. The synthesis and layout methods and their per-unit tables are in
+[doc/signoff.rst](doc/signoff.rst).
 
 ## Known issues
 
 - Timing is not met at 575 MHz. `make synth` reports a worst setup slack of
-  @EST@ ps on the synthesis estimate (-365 ps before the last round of
-  pipeline changes) and @BEF@ ps before buffering. The remaining long paths
+  -270 ps on the synthesis estimate, on the path from `i_axi_arvalid` into
+  a port's burst split register (-365 ps before the last round of pipeline
+  changes, which each unit's owner made in two rounds). The remaining long paths
   run through unit contracts that are combinational by design: the tag
   bank's result register through the result crossbar into the port's result
   register, the bank's C2 lookups of the miss tracker and writeback-buffer
@@ -157,9 +153,13 @@ described, with their per-unit tables, in [doc/signoff.rst](doc/signoff.rst).
   response slots. When a port's 64 slots fill with them, it stops accepting
   ARs for the other banks too. A limit on one bank's slots would only hold
   the in-order AR channel sooner (design review P5).
-- The drop of hit throughput to other regions during a device-to-host flip
-  is close to its 10 % limit (@FLIPHOST@ % in `measure_flip_impact_to_host`,
-  8.0 % to 9.75 % on the intermediate versions of the last round).
+- Hit throughput to other regions drops by 11.2 % during a device-to-host
+  flip (`make test`, `measure_flip_impact_to_host`), so the 10 % target is
+  missed. It was 8.8 % before the last round of timing changes. The change
+  that costs it is the host request unit's registered takes: the same test
+  on this tree with the earlier `rtl/rdc_host_req.sv` gives 7.0 %, and with
+  the earlier writeback buffer, snoop engine or device-memory master alone
+  it stays at 11.2 %. The mechanism has not been traced.
 - `make ci` is above its half-hour aim. @CITIME@
 - `make formal` has no proof of exclusive ownership (tag bank with its miss
   tracker slice) and none of the miss tracker's rule that each merged
