@@ -70,6 +70,8 @@ module rdc_spec_port_progress_fv
   logic                                 w_waited_r;
   logic                                 w_pass;
   logic     [ SPEC_IDS-1:0]             w_passed_r;
+  logic                                 beat_late_valid_r;
+  logic     [SPEC_ID_W-1:0]             beat_late_id_r;
 
   rdc_spec_port u_dut (
       .i_clk              (i_clk),
@@ -81,10 +83,6 @@ module rdc_spec_port_progress_fv
       .i_alloc_epoch      (i_alloc_epoch),
       .i_rbeat_valid      (i_rbeat_valid),
       .i_rbeat_id         (i_rbeat_id),
-      .i_commit_valid     (i_commit_valid),
-      .i_commit_idx       (i_commit_idx),
-      .i_squash_valid     (i_squash_valid),
-      .i_squash_idx       (i_squash_idx),
       .i_commit_prev_valid(commit_prev_valid_r),
       .i_commit_prev_idx  (commit_prev_idx_r),
       .i_squash_prev_valid(squash_prev_valid_r),
@@ -94,6 +92,16 @@ module rdc_spec_port_progress_fv
       .o_spec_squash      (spec_squash),
       .o_spec_id          (spec_id)
   );
+
+  // Delay the R beat as the unit does
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_late_valid_r <= 1'b0;
+    end else begin
+      beat_late_valid_r <= i_rbeat_valid;
+    end
+    beat_late_id_r <= i_rbeat_id;
+  end
 
   // Delay the outcomes and epochs as the speculation tracker does
   always_ff @(posedge i_clk) begin
@@ -164,7 +172,9 @@ module rdc_spec_port_progress_fv
   end
 
   // Resolve the watched ID at once: its MSHR's epoch and outcomes in the
-  // allocation cycle, then the first outcome of that MSHR, squash ahead of commit
+  // allocation cycle, then the first outcome of that MSHR, squash ahead of
+  // commit. After the allocation the unit sees the outcomes and the R beat
+  // one cycle late, and so does this reference.
   assign w_alloc = i_alloc_valid && (id == watch_r);
   assign w_emit = spec_valid && (spec_id == watch_r);
   assign w_mshr_now = w_alloc ? i_alloc_mshr : w_mshr_r;
@@ -174,10 +184,12 @@ module rdc_spec_port_progress_fv
     w_sweep_squash = 1'b0;
     w_sweep_commit = 1'b0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (i_squash_valid[b] && ({BANK_W'(b), i_squash_idx[b]} == w_mshr_now)) begin
+      if (w_alloc ? (i_squash_valid[b] && ({BANK_W'(b), i_squash_idx[b]} == w_mshr_now))
+          : (squash_prev_valid_r[b] && ({BANK_W'(b), squash_prev_idx_r[b]} == w_mshr_now))) begin
         w_sweep_squash = 1'b1;
       end
-      if (i_commit_valid[b] && ({BANK_W'(b), i_commit_idx[b]} == w_mshr_now)) begin
+      if (w_alloc ? (i_commit_valid[b] && ({BANK_W'(b), i_commit_idx[b]} == w_mshr_now))
+          : (commit_prev_valid_r[b] && ({BANK_W'(b), commit_prev_idx_r[b]} == w_mshr_now))) begin
         w_sweep_commit = 1'b1;
       end
     end
@@ -206,7 +218,7 @@ module rdc_spec_port_progress_fv
       w_squash_ready_d <= 1'b0;
     end else begin
       w_busy_r <= w_alloc || (w_busy_r && !w_emit);
-      w_beat_r <= !w_alloc && !w_emit && (w_beat_r || (i_rbeat_valid && (i_rbeat_id == watch_r)));
+      w_beat_r <= !w_alloc && !w_emit && (w_beat_r || (beat_late_valid_r && (beat_late_id_r == watch_r)));
       w_out_r <= w_emit ? OUT_NONE : w_out_nxt;
       w_busy_d <= w_busy_r;
       w_beat_d <= w_beat_r;
@@ -253,15 +265,24 @@ module rdc_spec_port_progress_fv
   for (genvar i = 0; i < SPEC_IDS; i++) begin : g_inv
     logic rec_here;
     logic sent_here;
+    logic beat_here;
     assign rec_here  = u_dut.rec_valid_r && (u_dut.rec_id_r == SPEC_ID_W'(i));
     assign sent_here = spec_valid && (spec_id == SPEC_ID_W'(i));
+    assign beat_here = beat_late_valid_r && (beat_late_id_r == SPEC_ID_W'(i));
 
     a_inv_busy :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       busy_r[i] == ((u_dut.state_r[i] != 2'd0) || rec_here || sent_here));
     a_inv_beat :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      beat_r[i] == (u_dut.rbeat_r[i] || sent_here));
+      beat_r[i] == (u_dut.rbeat_r[i] || sent_here || beat_here));
+    a_inv_beat_late :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !beat_here || (!u_dut.rbeat_r[i] && !sent_here && ((u_dut.state_r[i] != 2'd0) || rec_here)
+                     && u_dut.rbeat_valid_r && (u_dut.rbeat_id_r == SPEC_ID_W'(i))));
+    a_inv_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      u_dut.free_r[i] == (u_dut.state_r[i] == 2'd0));
     a_inv_rbeat_state :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !u_dut.rbeat_r[i] || (u_dut.state_r[i] != 2'd0));
@@ -278,6 +299,10 @@ module rdc_spec_port_progress_fv
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !id_avail || ((u_dut.state_r[id] == 2'd0) && !(u_dut.rec_valid_r && (u_dut.rec_id_r == id))
                   && !(spec_valid && (spec_id == id))));
+  a_inv_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (!id_avail || (u_dut.id_onehot_r == (SPEC_IDS'(1) << id)))
+    && (!u_dut.rec_valid_r || (u_dut.rec_onehot_r == (SPEC_IDS'(1) << u_dut.rec_id_r))));
   a_inv_rec_mshr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !u_dut.rec_valid_r || (u_dut.rec_mshr_r == u_dut.mshr_r[u_dut.rec_id_r]));
@@ -285,7 +310,8 @@ module rdc_spec_port_progress_fv
   // Tie the watched ID's outcome to its entry
   a_inv_watch_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (w_busy_r == busy_r[watch_r]) && (w_beat_r == beat_r[watch_r]));
+    (w_busy_r == busy_r[watch_r])
+    && (beat_r[watch_r] == (w_beat_r || (beat_late_valid_r && (beat_late_id_r == watch_r)))));
   a_inv_watch_mshr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !w_busy_r || (w_mshr_r == u_dut.mshr_r[watch_r]));
