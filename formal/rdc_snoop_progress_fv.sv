@@ -81,6 +81,7 @@ module rdc_snoop_progress_fv
   logic                                        bias_r;
   logic     [    SNOOP_W-1:0]                  bias_slot_r;
   logic                                        chk_r;
+  logic                                        init_done_r;
   logic     [    SNOOP_W-1:0]                  chk_slot_r;
   logic                                        chk_device_r;
   logic                                        err_r;
@@ -189,7 +190,8 @@ module rdc_snoop_progress_fv
   assign rsp_take  = snprsp_valid && i_snprsp_ready;
   assign chk_bank  = line_bank(line_r[chk_slot_r]);
   assign chk_now   = i_chk[chk_bank];
-  assign chk_issue = chk_r && i_init_done && !chk_device_r && (opcode_r[chk_slot_r] != 2'd3);
+  // The unit sees the end of the reset walk one cycle late
+  assign chk_issue = chk_r && init_done_r && !chk_device_r && (opcode_r[chk_slot_r] != 2'd3);
 
   // Mark the live snoops that are older than a given one and share its line
   function automatic logic [SNOOPS-1:0] older_of(input logic [SNOOP_W-1:0] slot);
@@ -215,14 +217,16 @@ module rdc_snoop_progress_fv
       ev_wait_r   <= '0;
       inv_only_r  <= '0;
       bias_r      <= 1'b0;
+      init_done_r <= 1'b0;
       chk_r       <= 1'b0;
       err_r       <= 1'b0;
     end else begin
-      bias_r  <= accept;
-      chk_r   <= bias_r;
-      err_r   <= chk_r && i_init_done && (chk_device_r || (opcode_r[chk_slot_r] == 2'd3));
-      head_r  <= head_r + SNOOP_W'(rsp_take);
-      tail_r  <= tail_r + SNOOP_W'(accept);
+      bias_r <= accept;
+      init_done_r <= i_init_done;
+      chk_r <= bias_r;
+      err_r <= chk_r && init_done_r && (chk_device_r || (opcode_r[chk_slot_r] == 2'd3));
+      head_r <= head_r + SNOOP_W'(rsp_take);
+      tail_r <= tail_r + SNOOP_W'(accept);
       count_r <= count_r + COUNT_W'(accept) - COUNT_W'(rsp_take);
 
       for (int i = 0; i < SNOOPS; i++) begin
