@@ -263,7 +263,8 @@ module rdc_port_fv
   end
   assign grant_any = |i_grant;
 
-  // Return a pipeline result four cycles after the grant, unless the
+  // Return a pipeline result four cycles after the grant (C1 to C5), with
+  // the bank that sent it as rdc_dispatch adds it, unless the
   // request went to the miss tracker, which delivers it later
   assign pipe_res  = pipe_valid_r[LATENCY-1] && !pipe_mshr_r[LATENCY-1];
   assign pipe_slot = pipe_slot_r[LATENCY-1];
@@ -277,6 +278,7 @@ module rdc_port_fv
 
   always_comb begin
     res           = '0;
+    res.bank      = slot_bank_r[res_slot];
     res.slot      = res_slot;
     res.resp      = AXI_RESP_OKAY;
     res.wait_kind = i_wait_kind;
