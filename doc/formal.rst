@@ -148,7 +148,7 @@ Proofs
    * - ``rdc_port`` (``reads``, ``writes``: full size, 64 slots;
        ``AXI_ID_W`` of 1, so two AXI IDs; INCR bursts of 1 or 2 lines
        starting at lines 0 to 3, at most 2 bursts per ID outstanding)
-     - Bounded (BMC, depth 11)
+     - Bounded (BMC, depth 12 for reads, 13 for writes)
      - Every R beat is the next beat of the oldest unfinished read of its
        ID, with that beat's line and ``RLAST``, and with the data and
        ``RRESP`` of a result that arrived for its slot and has not been
@@ -159,7 +159,7 @@ Proofs
        again within 4 cycles, not counting cycles in which the bank is
        offered a request and does not take it.
      - Reads and writes in one run, which only the simulation mixes.
-       Cycles after 11. FIXED, WRAP and unsupported bursts, speculative
+       Cycles after 12 (reads) and 13 (writes). FIXED, WRAP and unsupported bursts, speculative
        beats, and wake conditions other than ``WAIT_NOW``. Write results
        are counted per line, so two writes of one line in flight are told
        apart only by their order.
@@ -167,19 +167,54 @@ Proofs
 Every proof of a unit other than the FIFO and the arbiter also has a
 ``cover`` task that fails unless every listed event is reached, so that the
 assumptions are seen not to rule them out. The watched ID is committed and
-squashed by step 6, and a second ID is emitted ahead of a resolved one by
-step 8 with at most 3 IDs in use. An evict is taken by step 3, a snoop
+squashed by step 7, and a second ID is emitted ahead of a resolved one by
+step 9 with at most 3 IDs in use. An evict is taken by step 3, a snoop
 cancels an entry by step 4, and a DirtyEvict snoop reads its data and an
 entry frees by step 5. A bank operation waits behind an older snoop of its
 line by step 8, an RspFwdM leaves by step 9, and a snoop has waited 9
 cycles in a row without an offer to its bank by step 20. A flip and a range
 operation end by step 11. In the port (reads only), an R beat leaves while
-two reads of its ID and one of the other ID are outstanding by step 9, and
-an R beat leaves while the result of another read waits in the response
-buffer and a request parked with ``WAIT_NOW`` is offered again by step 10.
+two reads of its ID and one of the other ID are outstanding by step 9, an
+R beat leaves while the result of another read waits in the response
+buffer by step 10, and a request parked with ``WAIT_NOW`` is offered again
+by step 11.
 A full snoop queue and a device-memory write dropped after its fifth failed
 try need more cycles than these runs, so they are reached only in
 simulation.
+
+Timing changes for 575 MHz
+--------------------------
+
+Three units moved a contract by a cycle, and their harnesses follow them.
+No property was dropped or widened beyond the cycle that its contract
+moved.
+
+* ``rdc_spec_port`` takes registered outcomes and a registered R beat, so
+  its events leave one cycle later, and its current-cycle outcome ports are
+  gone. ``rdc_spec_port_fv`` and ``rdc_spec_port_progress_fv`` take the
+  outcomes after the allocation cycle and the R beats one cycle late in
+  their reference. The checks are unchanged against that reference, so the
+  cycle from which ``a_no_idle`` requires an event in every cycle is one
+  cycle later after the R beat or outcome. The progress cover task runs to
+  depth 10 instead of 9.
+* ``rdc_snoop`` registers the end of the reset walk before it drives the
+  check valids (design review, E9). ``rdc_snoop_fv`` and
+  ``rdc_snoop_progress_fv`` take the initialization flag through a register
+  as well, so ``a_chk`` and ``a_proto_err`` expect no check and no protocol
+  error, and the response check expects RspI, for a snoop checked in the
+  first cycle after the walk.
+* ``rdc_port`` registers every result before the slot table, takes the
+  bank of a result (a park included) from the result, and registers the
+  end of the initialization. The port harness left the new bank field of
+  ``port_res_t`` at 0, which ``rdc_dispatch`` never does, and the port's
+  own ``a_res_bank`` failed in simulation on every result from banks 1 to
+  3. The harness now sends the bank the slot was granted to. Results still
+  come 4 cycles after the grant, from C1 to C5, as before. The new port
+  timing moves the wake-up of a parked request in the cover task from step
+  10 to step 11, out of reach of depth 11, so the port read proof now runs
+  to depth 12 and the write proof and the cover task to depth 13. A read
+  proof to depth 13 was still at its last step after 16 minutes on the
+  loaded machine and was stopped undecided.
 
 Induction
 ---------
@@ -219,8 +254,9 @@ Bounded proofs
 --------------
 
 The port proofs are bounded model checks. They hold for every run of up to
-11 cycles from reset and say nothing about later cycles. Eleven cycles are
-the fewest in which the cases listed for the port cover task are reached. The
+12 cycles (reads) or 13 cycles (writes) from reset and say nothing about
+later cycles. Twelve cycles are the fewest in which the cases listed for
+the port cover task are reached. The
 units keep their full sizes, because these come from ``rdc_pkg`` and not
 from module parameters, so the smallest size at which requests collide is
 reached by narrowing the inputs in the harness instead. A full proof of the
@@ -259,7 +295,10 @@ and the FIFO proof of depth 3 take about 20 s each, the other cover tasks up
 to 15 s, and every other task a few seconds. With two proofs at a time the
 whole run took 17 minutes on a shared 8-core machine with a load
 of about 115, where each proof took two to three times its CPU time, and
-the port read proof 669 s. The time limit is therefore 1200 s.
+the port read proof 669 s. The time limit is therefore 1200 s. At the
+deeper port bounds, with one other proof beside it, the read proof to depth
+12 took 570 s, the write proof to depth 13 157 s and the port cover task
+175 s.
 
 Contracts assumed
 -----------------
@@ -303,11 +342,15 @@ Each harness starts in reset and may reset again at any time.
        input, the initialization flag, the region bias, the check answers,
        fills and wake events included, is free.
    * - ``rdc_spec_port_progress_fv``
-     - As ``rdc_spec_port_fv``. In ``cover``, an allocation only while
+     - As ``rdc_spec_port_fv``, with the outcomes and R beats taken one
+       cycle late in the same way. In ``cover``, an allocation only while
        fewer than 3 IDs are in use.
    * - ``rdc_snoop_progress_fv``
      - As ``rdc_snoop_fv``, and in ``cover`` only snoops to lines 0 and 4
-       while fewer than 2 are in flight, ID 0 and result data 0.
+       while fewer than 2 are in flight, ID 0 and result data 0. Both
+       references take the initialization flag one cycle late, as the unit
+       registers it, so a snoop checked in the first cycle after the walk
+       is expected to be answered RspI without a check.
    * - ``rdc_port_fv``
      - AR, AW and W held until taken, with stable payloads. Size 6, INCR,
        one or two beats, first line 0 to 3, at most 2 bursts per ID and
@@ -315,10 +358,13 @@ Each harness starts in reset and may reset again at any time.
        with ``WLAST`` on the last beat. At most one bank granted in a cycle,
        and only one that is offered a request. A pipeline result (read
        data, write done or a park with any wait condition and key) comes
-       exactly 4 cycles after the grant, unless the request went to the
-       miss tracker, whose delivery then comes in any later cycle without
-       a pipeline result. Partition 0, initialization done, wake events
-       free. The result data carries the slot, the line and the response in
+       exactly 4 cycles after the grant, from C1 to C5 as ``rdc_dispatch``
+       delivers it, unless the request went to the miss tracker, whose
+       delivery then comes in any later cycle without a pipeline result.
+       Every result carries the number of the bank the slot was granted
+       to, as ``rdc_dispatch`` adds it. Partition 0, initialization done
+       from reset (the port registers it, so AR, AW and W become ready
+       one cycle after reset), wake events free. The result data carries the slot, the line and the response in
        its low 11 bits and is zero above.
 
 Concurrent assertions

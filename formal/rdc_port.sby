@@ -5,11 +5,11 @@ cover
 
 [options]
 reads: mode bmc
-reads: depth 11
+reads: depth 12
 writes: mode bmc
-writes: depth 11
+writes: depth 13
 cover: mode cover
-cover: depth 11
+cover: depth 13
 
 [engines]
 reads: smtbmc yices
