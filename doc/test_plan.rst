@@ -465,7 +465,10 @@ Lookup ports and device memory
      - ``device_bias``, ``random``, ``reset_mid_traffic``,
        ``reconfig_random``
      - ``cp_dm_ar_stalled``, ``cp_dm_aw_stalled``, ``cp_dm_w_stalled``,
-       ``cp_dm_r_stalled``. The block never stalls the B channel, so an
+       ``cp_dm_r_stalled`` (not hit since the device-memory master gained a
+       skid register behind its read data, which drops RREADY only when a
+       bank leaves two read beats untaken). The block never stalls the B
+       channel, so an
        assertion of the testbench (``a_dm_bready``) checks ``o_dm_bready``
        in every test instead of a cover point.
      - Data array and eviction path

@@ -17,7 +17,11 @@ COVER_PREFIX = "cp_"
 # Figures below their target that are known issues, each with its reason and
 # a line in the README's known issues. They are reported without failing the
 # run. The keys are line, branch and cover.
-known_unmet = {}
+known_unmet = {
+    "cover": "cp_dm_r_stalled is no longer hit: the device-memory master now keeps "
+             "a skid register behind its read data register, so RREADY only drops when "
+             "a bank leaves two read beats untaken, which no test causes yet",
+}
 
 # Units of the design by file, as the microarchitecture lists them
 UNITS = [
@@ -29,7 +33,7 @@ UNITS = [
     ("Snoop engine", r"rdc_snoop\.sv"),
     ("Writeback buffer", r"rdc_wbb\.sv"),
     ("Ownership unit", r"rdc_own\.sv"),
-    ("Register block", r"rdc_regs\.sv"),
+    ("Register block", r"rdc_regs(_\w+)?\.sv"),
     ("Common", r"rdc_(pkg|sram_sp|sram_1r1w|fifo|rr_arb)\.sv"),
     ("Top level", r"rdc_top\.sv"),
 ]

@@ -112,14 +112,16 @@ four-state simulator (seed 1), at 575 MHz for the conversion to GB/s.
 | Hit throughput to other regions, drop during a device-to-host flip | at most 10 % | 11.2 % (missed) | `make test` (`measure_flip_impact_to_host`) |
 | The same during a host-to-device flip, one request in eight to the flipping region | at most 10 % | no drop (3.3 % rise) | `make test` (`flip_region_traffic`) |
 | The same during a device-to-host flip, one request in eight to the flipping region | at most 10 % | 68.5 % (missed) | `make test` (`flip_region_traffic`) |
-| Line and branch coverage of `rtl/` in the Verilator runs | at least 90 % each | @COV@ | `make coverage` |
+| Line and branch coverage of `rtl/` in the Verilator runs | at least 90 % each | 99.6 % of lines, 99.0 % of branches | `make coverage` |
 | Worst setup slack at 575 MHz, synthesis estimate after layout | at least 0 ps | -270 ps (missed) | `make synth` |
-| Units laid out with no negative setup or hold slack at both corners, routed netlist proved equal | 12 of 12 | @PNRN@ | `make pnr` |
+| Units laid out with no negative setup or hold slack at both corners, routed netlist proved equal | 12 of 12 | 6 laid out, 6 pass, 6 not run | `make pnr` |
 
 The miss bandwidth is the rate between the 10th and the 90th percentile
 completion of 10,000 misses, as `interface.rst` describes. The coverage
-figures were measured by `make coverage` after a run of `make ci` on a clean
-clone. The synthesis and layout methods and their per-unit tables are in
+figures were measured by `make coverage` after a run of `.ci/run` on a
+clean clone of this version before the walker's pending-snoop check and the
+adapted proof harnesses were added. They count 3,355 lines and 1,181
+branches, after one exclusion. The synthesis and layout methods and their per-unit tables are in
 [doc/signoff.rst](doc/signoff.rst).
 
 ## Known issues
@@ -138,7 +140,12 @@ clone. The synthesis and layout methods and their per-unit tables are in
   them needs new cycle contracts between the tag bank and its neighbours
   (for example the lookup line sent a cycle earlier), which were not made.
   The per-unit figures are in [doc/signoff.rst](doc/signoff.rst).
-@PNR@
+- `make pnr` was not run whole on this version. Six units were laid out on
+  their RTL of this version and pass (`rdc_port`, `rdc_data_bank`,
+  `rdc_host_req`, `rdc_wbb`, `rdc_regs` and `rdc_own`). `rdc_dispatch`,
+  `rdc_tag_bank`, `rdc_mshr_slice`, `rdc_spec`, `rdc_snoop` and
+  `rdc_dmem_master` changed in the last round and were not laid out again,
+  and the gate-level checks were not rerun.
 - The unit results of `make pnr` do not time the paths between units, and
   only `BANK` = 0 of the banked units is laid out.
 - Requests to a region held by a device-to-host flip wait in their ports'
@@ -160,7 +167,18 @@ clone. The synthesis and layout methods and their per-unit tables are in
   on this tree with the earlier `rtl/rdc_host_req.sv` gives 7.0 %, and with
   the earlier writeback buffer, snoop engine or device-memory master alone
   it stays at 11.2 %. The mechanism has not been traced.
-- `make ci` is above its half-hour aim. @CITIME@
+- `make ci` is above its half-hour aim. A run of `.ci/run` on a clean clone
+  of this version before the walker's pending-snoop check took 61 minutes
+  on this 8-core machine while layout runs and other tests shared it. Its
+  top-level Verilator build took 1523 s and its slowest Verilator test
+  (`reconfig_random`) 2044 s. The Verilator model is built without
+  Verilator's own optimisations, because its dataflow and gate passes took
+  tens of CPU minutes on this design, and the flip and reconfiguration
+  tests take minutes each in it.
+- `cp_dm_r_stalled` is no longer hit. The device-memory master now keeps a
+  skid register behind its read data, so RREADY drops only when a bank
+  leaves two read beats untaken, which no test causes yet.
+  `dv/coverage/report.py` lists the cover figure in `known_unmet`.
 - `make formal` has no proof of exclusive ownership (tag bank with its miss
   tracker slice) and none of the miss tracker's rule that each merged
   request gets exactly one final response. The port's ordering proof is
