@@ -129,14 +129,15 @@ branches, after one exclusion. The synthesis and layout methods and their per-un
 - Timing is not met at 575 MHz. `make synth` reports a worst setup slack of
   -270 ps on the synthesis estimate, on the path from `i_axi_arvalid` into
   a port's burst split register (-365 ps before the last round of pipeline
-  changes, which each unit's owner made in two rounds). The remaining long paths
+  changes, which were made in two rounds per unit). The remaining long paths
   run through unit contracts that are combinational by design: the tag
   bank's result register through the result crossbar into the port's result
   register, the bank's C2 lookups of the miss tracker and writeback-buffer
   CAMs and reserved ways, the bias lookup of `rdc_own`, the tag bank's
   readies from the fill and snoop valids, and the 4x4 matching of
-  `rdc_dispatch`. Each unit meets its own clock with 520 ps port budgets,
-  but these paths cannot meet half-period budgets on both sides. Closing
+  `rdc_dispatch`. In unit synthesis with 520 ps port budgets each unit
+  meets the clock on the estimate, but these paths cannot meet half-period
+  budgets on both sides. Closing
   them needs new cycle contracts between the tag bank and its neighbours
   (for example the lookup line sent a cycle earlier), which were not made.
   The per-unit figures are in [doc/signoff.rst](doc/signoff.rst).
@@ -151,9 +152,9 @@ branches, after one exclusion. The synthesis and layout methods and their per-un
 - Requests to a region held by a device-to-host flip wait in their ports'
   response slots until their set is walked. With one request in eight to
   the flipping region, hit throughput to other regions dropped by
-  58.7 % during a device-to-host flip (`make test`, `flip_region_traffic`,
-  four-state simulator, seed 1; 53.0 % in Verilator), so the 10 % target is
-  missed for that mix. A host-to-device flip showed no drop. The wake-up of
+  68.5 % during a device-to-host flip (`make test`, `flip_region_traffic`,
+  four-state simulator, seed 1; 58.7 % before the last round of timing
+  changes), so the 10 % target is missed for that mix. A host-to-device flip showed no drop. The wake-up of
   one parked request per freed MSHR does not apply to holds, because a
   walked set releases all of its held requests at once.
 - A bank whose 32 MSHRs are all busy holds parked requests in the ports'
@@ -182,7 +183,7 @@ branches, after one exclusion. The synthesis and layout methods and their per-un
 - `make formal` has no proof of exclusive ownership (tag bank with its miss
   tracker slice) and none of the miss tracker's rule that each merged
   request gets exactly one final response. The port's ordering proof is
-  bounded (depth 11, two IDs). The bound on a waiting snoop's wait and the
+  bounded (depth 12 for reads and 13 for writes, two IDs). The bound on a waiting snoop's wait and the
   fairness of the speculation ID pick are checked only in simulation.
   [doc/formal.rst](doc/formal.rst) lists the size parameters that full
   proofs would need.
