@@ -321,11 +321,11 @@ below were measured by ``make test`` in the four-state simulator, seed 1.
 ===============================================  ============  ============
 Figure                                           Clean         Dirty
 ===============================================  ============  ============
-Sustained miss bandwidth (target 18 GB/s)        19.07 GB/s    19.00 GB/s
-Whole run, ramp and drain included               18.55 GB/s    18.57 GB/s
-Mean open read-lane requests                     119.7         119.6
-Attempt end to reuse of its tag, mean            16.0 cycles   16.6 cycles
-Attempt end to reuse of its tag, least           10 cycles     10 cycles
+Sustained miss bandwidth (target 18 GB/s)        19.07 GB/s    19.12 GB/s
+Whole run, ramp and drain included               18.53 GB/s    18.40 GB/s
+Mean open read-lane requests                     119.8         120.1
+Attempt end to reuse of its tag, mean            16.0 cycles   15.1 cycles
+Attempt end to reuse of its tag, least           11 cycles     11 cycles
 ===============================================  ============  ============
 
 Host coherence port
