@@ -211,9 +211,10 @@ RTL. Cells and area count the placed cells with the buffers of layout and
 the macros, without fill and tap cells. Slacks are in ps, as WNS / TNS.
 
 The units below were laid out by the layout script on their RTL of this
-version, one unit at a time. The other six units changed in the last round
-of timing work and were not laid out again in time. Their earlier results
-no longer apply, so the table gives none.
+version, one unit at a time, several side by side on a shared machine.
+``rdc_mshr_slice`` changed in the last round of timing work and its layout
+had not finished when these figures were taken. Its earlier result no
+longer applies, so the table gives none.
 
 .. list-table::
    :header-rows: 1
@@ -241,27 +242,27 @@ no longer apply, so the table gives none.
      - 10 / 0
      - proved
    * - ``rdc_dispatch``
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 29,531
+     - 0
+     - 3,065
+     - yes
+     - 0
+     - 29 / 0
+     - 51 / 0
+     - 296 / 0
+     - 15 / 0
+     - proved
    * - ``rdc_tag_bank``
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 64,984
+     - 3
+     - 16,126
+     - yes
+     - 0
+     - 268 / 0
+     - 34 / 0
+     - 432 / 0
+     - 16 / 0
+     - proved
    * - ``rdc_data_bank``
      - 18,463
      - 32
@@ -307,38 +308,38 @@ no longer apply, so the table gives none.
      - 11 / 0
      - proved
    * - ``rdc_dmem_master``
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 12,892
+     - 0
+     - 1,469
+     - yes
+     - 0
+     - 797 / 0
+     - 13 / 0
+     - 938 / 0
+     - 5 / 0
+     - proved
    * - ``rdc_spec``
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 41,351
+     - 0
+     - 5,101
+     - yes
+     - 0
+     - 653 / 0
+     - 30 / 0
+     - 888 / 0
+     - 15 / 0
+     - proved
    * - ``rdc_snoop``
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 31,548
+     - 0
+     - 4,299
+     - yes
+     - 0
+     - 483 / 0
+     - 19 / 0
+     - 563 / 0
+     - 7 / 0
+     - proved
    * - ``rdc_own``
      - 7,925
      - 0
