@@ -211,10 +211,8 @@ RTL. Cells and area count the placed cells with the buffers of layout and
 the macros, without fill and tap cells. Slacks are in ps, as WNS / TNS.
 
 The units below were laid out by the layout script on their RTL of this
-version, one unit at a time, several side by side on a shared machine.
-``rdc_mshr_slice`` changed in the last round of timing work and its layout
-had not finished when these figures were taken. Its earlier result no
-longer applies, so the table gives none.
+version, one unit at a time, several side by side on a shared machine,
+rather than in one run of ``make pnr``.
 
 .. list-table::
    :header-rows: 1
@@ -275,16 +273,16 @@ longer applies, so the table gives none.
      - 46 / 0
      - proved
    * - ``rdc_mshr_slice``
-     - not laid out
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
+     - 90,407
+     - 2
+     - 14,296
+     - yes
+     - 0
+     - 32 / 0
+     - 32 / 0
+     - 304 / 0
+     - 15 / 0
+     - proved
    * - ``rdc_wbb``
      - 15,077
      - 0

@@ -114,7 +114,7 @@ four-state simulator (seed 1), at 575 MHz for the conversion to GB/s.
 | The same during a device-to-host flip, one request in eight to the flipping region | at most 10 % | 68.5 % (missed) | `make test` (`flip_region_traffic`) |
 | Line and branch coverage of `rtl/` in the Verilator runs | at least 90 % each | 99.6 % of lines, 99.0 % of branches | `make coverage` |
 | Worst setup slack at 575 MHz, synthesis estimate after layout | at least 0 ps | -270 ps (missed) | `make synth` |
-| Units laid out with no negative setup or hold slack at both corners, routed netlist proved equal | 12 of 12 | 11 pass, 1 not finished | `make pnr` |
+| Units laid out with no negative setup or hold slack at both corners, routed netlist proved equal | 12 of 12 | 12 (gate-level checks not rerun) | `make pnr` |
 
 The miss bandwidth is the rate between the 10th and the 90th percentile
 completion of 10,000 misses, as `interface.rst` describes. The coverage
@@ -141,10 +141,9 @@ branches, after one exclusion. The synthesis and layout methods and their per-un
   them needs new cycle contracts between the tag bank and its neighbours
   (for example the lookup line sent a cycle earlier), which were not made.
   The per-unit figures are in [doc/signoff.rst](doc/signoff.rst).
-- `make pnr` was not run whole on this version. Eleven units were laid out
-  one by one on their RTL of this version and pass. The layout of
-  `rdc_mshr_slice`, which changed in the last round, had not finished, and
-  the gate-level checks were not rerun.
+- `make pnr` was not run as one run on this version. Its layout script
+  laid out every unit on its RTL of this version, and all twelve pass, but
+  the gate-level checks of the whole netlist were not rerun.
 - The unit results of `make pnr` do not time the paths between units, and
   only `BANK` = 0 of the banked units is laid out.
 - Requests to a region held by a device-to-host flip wait in their ports'
