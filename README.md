@@ -118,10 +118,9 @@ four-state simulator (seed 1), at 575 MHz for the conversion to GB/s.
 
 The miss bandwidth is the rate between the 10th and the 90th percentile
 completion of 10,000 misses, as `interface.rst` describes. The coverage
-figures were measured by `make coverage` after a run of `.ci/run` on a
-clean clone of this version before the walker's pending-snoop check and the
-adapted proof harnesses were added. They count 3,355 lines and 1,181
-branches, after one exclusion. The synthesis and layout methods and their per-unit tables are in
+figures were measured by `make coverage` in a run of `.ci/run` on a clean
+clone of this version. They count 3,370 lines and 1,185 branches, after one
+exclusion. The synthesis and layout methods and their per-unit tables are in
 [doc/signoff.rst](doc/signoff.rst).
 
 ## Known issues
@@ -166,13 +165,12 @@ branches, after one exclusion. The synthesis and layout methods and their per-un
   the earlier writeback buffer, snoop engine or device-memory master alone
   it stays at 11.2 %. The mechanism has not been traced.
 - `make ci` is above its half-hour aim. A run of `.ci/run` on a clean clone
-  of this version before the walker's pending-snoop check took 61 minutes
-  on this 8-core machine while layout runs and other tests shared it. Its
-  top-level Verilator build took 1523 s and its slowest Verilator test
-  (`reconfig_random`) 2044 s. The Verilator model is built without
-  Verilator's own optimisations, because its dataflow and gate passes took
-  tens of CPU minutes on this design, and the flip and reconfiguration
-  tests take minutes each in it.
+  of this version took 37.6 minutes on this 8-core machine while a layout
+  run shared it. Its top-level Verilator build took 1206 s and its
+  Verilator tests 1038 s. The Verilator model is built without Verilator's
+  own optimisations, because its dataflow and gate passes took tens of CPU
+  minutes on this design, and the flip and reconfiguration tests take
+  minutes each in it.
 - `cp_dm_r_stalled` is no longer hit. The device-memory master now keeps a
   skid register behind its read data, so RREADY drops only when a bank
   leaves two read beats untaken, which no test causes yet.
