@@ -1,11 +1,17 @@
 #!/usr/bin/env bash
 # Layout, routed equivalence and timing of each unit
 #
-# tools/pnr.sh [unit ..]   with no unit, all units in turn
+# tools/pnr.sh [--synth] [unit ..]   with no unit, all units in turn;
+# --synth stops after synthesis and the timing of the unit's ports
 set -uo pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
 : "${FLOW_HOME:?FLOW_HOME must point to the layout flow}"
+synth_only=0
+if [ "${1:-}" = --synth ]; then
+  synth_only=1
+  shift
+fi
 
 units_all="rdc_regs rdc_own rdc_dispatch rdc_spec rdc_dmem_master rdc_host_req rdc_wbb rdc_snoop
   rdc_data_bank rdc_tag_bank rdc_port rdc_mshr_slice"
@@ -39,17 +45,21 @@ synth_libs() {
   done
 }
 
-# Synthesize one unit for layout, with the stages that guide the checker
+# Synthesize one unit for layout, with the stages that guide the checker and
+# the timing of its ports against the unit constraints
 synth_unit() {
   local unit=$1 dir=$2
   mkdir -p "$dir/eq/in"
   echo "pnr: $unit: synthesis"
-  # shellcheck disable=SC2046
-  TMPDIR=/tmp nice -n 10 gatesyn --top "$unit" $(synth_libs) \
-    --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-    --sdc syn/pnr/rdc_unit.sdc --reset i_rst_n --same-polarity --ignore-assertions --threads "$cores" \
-    --stages "$dir/eq/in/stages" --stat "$dir/synth_stat.txt" -o "$dir/$unit.v" \
-    -f rtl/rdc_top.f >"$dir/synth.log" 2>&1 || return 1
+  DESIGN_NAME=$unit TMPDIR=/tmp nice -n 10 gatesyn tools/synth_unit.tcl "$unit" "$dir" "$cores" \
+    rtl/rdc_top.f >"$dir/synth.log" 2>&1 || return 1
+  # A constraint that did not apply leaves the unit timed against the wrong budget
+  if grep -q 'SDC-00[0-9]' "$dir/synth.log"; then
+    grep 'SDC-00[0-9]' "$dir/synth.log" | sed 's/^/pnr:   /'
+    return 1
+  fi
+  grep '\[FLOW-040\]' "$dir/synth.log" | tail -1 | sed 's/^/pnr:   /'
+  [ "$synth_only" = 1 ] && return 0
   # shellcheck disable=SC2046
   TMPDIR=/tmp nice -n 10 gatesyn ref --top "$unit" $(synth_libs) --ignore-assertions \
     -o "$dir/eq/in/ref.v" -f rtl/rdc_top.f >"$dir/ref.log" 2>&1 || return 1
@@ -165,6 +175,35 @@ judge_unit() {
   done
   [ "$(cat "$dir/equivalence.txt" 2>/dev/null)" = pass ] || return 1
 }
+
+# Print the port signals of a unit that miss their budgets, worst first
+port_misses() {
+  local dir=$1
+  awk 'NR > 1 && $7 != "none" && $7 < 0 {printf "pnr:   %s %s, %d bits, slack %s ps, %s %s %s\n", $1, $2, $3, $7, $8, $9, $10}' \
+    "$dir/ports.txt"
+}
+
+# Synthesis and port timing alone, for the interface budgets
+if [ "$synth_only" = 1 ]; then
+  status=0
+  for unit in $units; do
+    dir=$out_root/$unit
+    rm -rf "$dir"
+    mkdir -p "$dir"
+    start=$(date +%s)
+    if synth_unit "$unit" "$dir"; then
+      misses=$(port_misses "$dir")
+      echo "pnr: $unit: synthesis ok, $(($(date +%s) - start)) s," \
+        "$(printf '%s' "$misses" | grep -c .) port signals miss their budgets"
+      [ -n "$misses" ] && echo "$misses"
+      [ -z "$misses" ] || status=1
+    else
+      echo "pnr: $unit: synthesis FAILED, log $dir/synth.log"
+      status=1
+    fi
+  done
+  exit $status
+fi
 
 status=0
 for unit in $units; do
