@@ -67,15 +67,141 @@ if {[llength $block_outputs] > 0} {
   set_output_delay -max $block_delay -clock core_clk_ports $block_outputs
 }
 
-# Set a named budget on ports of this unit: an input arrives, or an output
-# must be valid, at the given time after the clock edge
-proc input_arrival {budget_unit ports arrival} {
-  if {$budget_unit eq $::unit} {
-    set_input_delay -max $arrival -clock core_clk_ports [get_ports $ports]
-  }
+# Named budgets. Each line gives the time after the clock edge at which an
+# input arrives or by which an output must be valid, for the signals that
+# cannot keep the default. Every budget leaves at least 100 ps of the period
+# unused between its sender and its receiver.
+#
+# The request valid and ready of the 4x4 match and the reserved ways keep the
+# default budgets, which they miss. No split of the period fits these paths
+# until the RTL registers them, and a looser budget would let each unit pass
+# while the block misses its clock.
+proc arrival_at {ports arrival} {
+  set_input_delay -max $arrival -clock core_clk_ports [get_ports $ports]
 }
-proc output_valid {budget_unit ports valid} {
-  if {$budget_unit eq $::unit} {
-    set_output_delay -max [expr {$::clock_period - $valid}] -clock core_clk_ports [get_ports $ports]
-  }
+proc valid_by {ports valid period} {
+  set_output_delay -max [expr {$period - $valid}] -clock core_clk_ports [get_ports $ports]
+}
+
+if {$unit eq "rdc_tag_bank"} {
+  # bias_lookup: region bias of the C2 line from the ownership unit
+  arrival_at i_bias 1260
+  # mshr_cam: MSHR CAM result for the C2 line
+  arrival_at i_cam 1360
+  # wbb_cam: writeback-buffer CAM result, and the snoop op that changes it
+  valid_by o_wbb_snp_valid 480 $clock_period
+  arrival_at i_wbb_cam 1320
+  # wbb_data: writeback-buffer entry data for a snoop response
+  arrival_at i_wbb_snp_data 780
+  # victim_valid: victim handed to the writeback buffer
+  valid_by o_vict_valid 250 $clock_period
+  # bank_request: request fields from the 4x4 match
+  arrival_at i_req 1300
+  # bank_write_data: write data through the dispatch crossbar
+  arrival_at i_wdata 1080
+  # snoop_ready: tag slot free for a snoop, from the fill valid
+  valid_by o_snp_ready 700 $clock_period
+  # snoop_new_line: host snoop address passed through the snoop engine
+  arrival_at {i_snp_new_valid i_snp_new_line} 920
+  # data_read: way read from the data bank macros
+  arrival_at i_data_rdata 820
+}
+
+if {$unit eq "rdc_data_bank"} {
+  # data_read: way read from the data bank macros
+  valid_by o_rdata 600 $clock_period
+}
+
+if {$unit eq "rdc_own"} {
+  # bias_lookup: region bias of the C2 line and of a snoop line
+  valid_by {o_bank_bias o_snp_bias} 1040 $clock_period
+}
+
+if {$unit eq "rdc_snoop"} {
+  # bias_lookup: region bias of a snoop line
+  arrival_at i_bias 1260
+  # mshr_snoop_check: MSHR check of a new snoop
+  arrival_at i_chk 1180
+  # snoop_ready: tag slot free for a snoop, from the fill valid
+  arrival_at i_op_ready 920
+  # snoop_new_line: host snoop address passed through the snoop engine
+  valid_by {o_new_valid o_new_line} 700 $clock_period
+}
+
+if {$unit eq "rdc_mshr_slice"} {
+  # mshr_cam: MSHR CAM result for the C2 line
+  valid_by o_cam 1140 $clock_period
+  # mshr_snoop_check: MSHR check of a new snoop
+  valid_by o_snp_chk 960 $clock_period
+  # read_error_line: line of a device-memory read error, to the error register
+  valid_by o_dm_rd_err_line 760 $clock_period
+  # delivery_ready: delivery taken by the result crossbar
+  arrival_at i_dlv_ready 1100
+}
+
+if {$unit eq "rdc_wbb"} {
+  # wbb_cam: writeback-buffer CAM result, and the snoop op that changes it
+  arrival_at i_snp_valid 600
+  valid_by o_cam 1100 $clock_period
+  # wbb_data: entry data and fields chosen from the four entries
+  valid_by {o_snp_data o_dm_wr o_dm_wr_data} 560 $clock_period
+  valid_by {o_ev o_ev_data} 520 $clock_period
+  # victim_valid: victim handed to the writeback buffer
+  arrival_at i_vict_valid 470
+}
+
+if {$unit eq "rdc_dmem_master"} {
+  # wbb_data: entry data and fields chosen from the four entries
+  arrival_at {i_wr i_wr_data} 780
+}
+
+if {$unit eq "rdc_host_req"} {
+  # wbb_data: entry data and fields chosen from the four entries
+  arrival_at {i_wbb_ev i_wbb_ev_data} 740
+  # snoop_new_line: host snoop address passed through the snoop engine
+  arrival_at {i_snp_new_valid i_snp_new_line} 920
+}
+
+if {$unit eq "rdc_dispatch"} {
+  # result_crossbar: bank and fill results through the crossbar to the ports
+  valid_by {o_port_res_valid o_port_res o_port_res_data} 1160 $clock_period
+  # spec_alloc: speculation ID taken for a delivery
+  valid_by {o_spec_alloc_valid o_spec_alloc_mshr o_spec_alloc_epoch} 900 $clock_period
+  # delivery_ready: delivery taken by the result crossbar
+  valid_by o_dlv_ready 880 $clock_period
+  # port_grant: 4x4 match result back to the ports
+  valid_by o_port_grant 880 $clock_period
+  # port_request: request fields offered by the ports
+  arrival_at i_port_req 820
+  # bank_request: request fields from the 4x4 match
+  valid_by o_bank_req 1080 $clock_period
+  # bank_write_data: write data through the dispatch crossbar
+  valid_by o_bank_wdata 860 $clock_period
+}
+
+if {$unit eq "rdc_port"} {
+  # result_crossbar: bank and fill results through the crossbar to the ports
+  arrival_at {i_res_valid i_res i_res_data} 1380
+  # port_grant: 4x4 match result back to the ports
+  arrival_at i_req_grant 1100
+  # port_request: request fields offered by the ports
+  valid_by o_req 600 $clock_period
+  # read_beat: R beat transfer, to the speculation tracker
+  valid_by o_rbeat_valid 1000 $clock_period
+  # partition_id: the port's partition register into the request fields
+  arrival_at i_part 340
+}
+
+if {$unit eq "rdc_spec"} {
+  # read_beat: R beat transfer, to the speculation tracker
+  arrival_at i_rbeat_valid 1220
+  # spec_alloc: speculation ID taken for a delivery
+  arrival_at {i_alloc_valid i_alloc_mshr i_alloc_epoch} 1120
+}
+
+if {$unit eq "rdc_regs"} {
+  # read_error_line: line of a device-memory read error, to the error register
+  arrival_at i_dm_rd_err_line 980
+  # partition_id: the port's partition register into the request fields
+  valid_by o_cfg 220 $clock_period
 }
