@@ -2,7 +2,8 @@
 # Layout, routed equivalence and timing of each unit
 #
 # tools/pnr.sh [--synth] [unit ..]   with no unit, all units in turn;
-# --synth stops after synthesis and the timing of the unit's ports
+# --synth stops after synthesis and the timing of the unit's ports, and there
+# UNIT_UNTIMED_PORTS may name port signals to leave untimed
 set -uo pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
@@ -11,6 +12,10 @@ synth_only=0
 if [ "${1:-}" = --synth ]; then
   synth_only=1
   shift
+fi
+if [ "$synth_only" = 0 ] && [ -n "${UNIT_UNTIMED_PORTS:-}" ]; then
+  echo "pnr: UNIT_UNTIMED_PORTS is for --synth alone, since a layout must time every port"
+  exit 1
 fi
 
 units_all="rdc_regs rdc_own rdc_dispatch rdc_spec rdc_dmem_master rdc_host_req rdc_wbb rdc_snoop
@@ -214,6 +219,7 @@ for unit in $units; do
   synth=fail layout=fail report=fail equiv=fail
   if synth_unit "$unit" "$dir"; then
     synth=ok
+    port_misses "$dir"
     if layout_unit "$unit" "$dir"; then
       layout=ok
     fi

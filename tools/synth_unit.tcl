@@ -45,6 +45,20 @@ set_reset_inputs i_rst_n
 set_design_rules -same_polarity
 
 read_sdc $sdc_file
+
+# Leave the named port signals untimed, so that paths known to miss do not
+# let synthesis relax the rest of the unit while the rest is measured
+if {[info exists env(UNIT_UNTIMED_PORTS)]} {
+  foreach name $env(UNIT_UNTIMED_PORTS) {
+    set ports [get_ports $name]
+    if {[get_property [lindex $ports 0] direction] eq "input"} {
+      set_false_path -from $ports
+    } else {
+      set_false_path -to $ports
+    }
+    puts "synth_unit: $name left untimed"
+  }
+}
 synthesize -stages $out_dir/eq/in/stages
 write_netlist $out_dir/$unit.v
 report_cell_usage > $out_dir/synth_stat.txt
@@ -81,6 +95,8 @@ proc worst_path {direction ports clock scratch} {
 # Gather the bits of each signal
 array set signal_bits {}
 array set direction {}
+array set through_inputs {}
+array set through_outputs {}
 foreach port [concat [all_inputs -no_clocks] [all_outputs]] {
   set signal [signal_of [get_full_name $port]]
   lappend signal_bits($signal) $port
@@ -121,6 +137,11 @@ foreach signal [lsort [array names signal_bits]] {
   if {[llength $port_path] > 0} {
     lassign $port_path start end port_delay arrival required path_slack
     set through [format %.0f [expr {$arrival - $port_delay}]]
+    if {$direction($signal) eq "input"} {
+      set through_inputs($signal) 1
+    } else {
+      set through_outputs($signal) 1
+    }
     if {$path_slack < $slack} {
       set slack $path_slack
       set where "$start -> $end"
@@ -140,6 +161,25 @@ foreach signal [lsort [array names signal_bits]] {
         report_checks -from [get_clocks $clock] -to $ports >> $out_dir/port_paths.txt
       }
     }
+  }
+}
+close $channel
+
+# Time through the unit from each input signal to each output signal, where
+# both have paths from port to port
+set channel [open $out_dir/through.txt w]
+puts $channel [format "%-22s %-22s %9s %9s" input output through slack]
+foreach input [lsort [array names through_inputs]] {
+  foreach output [lsort [array names through_outputs]] {
+    report_checks -from $signal_bits($input) -to $signal_bits($output) > $scratch
+    set text [read [set file [open $scratch r]]]
+    close $file
+    if {![regexp {(\S+)\s+\S+\s+input delay} $text -> input_delay]} {
+      continue
+    }
+    regexp {(\S+)\s+arrival at} $text -> arrival
+    regexp {Endpoint \S+, slack (\S+)} $text -> slack
+    puts $channel [format "%-22s %-22s %9.0f %9.1f" $input $output [expr {$arrival - $input_delay}] $slack]
   }
 }
 close $channel
