@@ -171,14 +171,331 @@ load enables of the 128 read-select registers (1698 ps for 176 fF).
 Buffering removes such delays, which is why the estimate is the figure that
 counts.
 
+Interface budgets
+-----------------
+
+The units are laid out one at a time, so the port delays of each unit stand
+in for its neighbours. ``syn/pnr/rdc_unit.sdc`` gives every signal between
+two units a budget that adds up across the border, so that a set of units
+that all pass ``make pnr`` also meets the 1739 ps clock between units. By
+default the sender must have the signal valid 400 ps after the clock edge
+(an output delay of 1339 ps), and the receiver gets it at 520 ps, which
+leaves 120 ps for the wire and the few gates of the top level between units
+(the error collection and ``init_done``). The block's own ports, the reset
+included, keep 520 ps outside the block on each side. The unit is named by
+``DESIGN_NAME``, which the layout flow and the synthesis script both set, and
+the constraints list the block ports of each unit by name.
+
+A signal that cannot keep the default has a named budget, given in the
+constraints as the time at which the input arrives or the output must be
+valid, with a comment that names the budget. The shares of sender and
+receiver, the wire and, where the path runs through a third unit, the time
+through that unit leave at least 100 ps of the period unused. That reserve
+covers the port buffers and the clock tree of layout, which the synthesis
+estimate puts at 30 to 100 ps on a port path.
+
+The figures below were measured by unit synthesis at the slow corner on this
+version, with ``tools/pnr.sh --synth``, which stops after synthesis and
+writes the timing of each port signal to ``build/pnr/<unit>/ports.txt`` and
+the time through the unit between port signals to ``through.txt``. A sender
+share is the time from the clock edge to the output pin, a receiver share the
+time from the input pin to the latest register or macro pin, setup included.
+Both come from the synthesized netlist with an ideal clock and wires
+estimated by fan-out. The left column is what remains of the 1739 ps period
+once every share and wire of the path is counted. Synthesis relaxes the whole
+unit around a path that it cannot meet, so ``rdc_dispatch``,
+``rdc_mshr_slice`` and ``rdc_tag_bank``, which hold the misses, were
+synthesized a second time with the missing signals left untimed
+(``UNIT_UNTIMED_PORTS``), and the figures of their budgets come from that
+run. The figures of the misses come from the runs with every port timed,
+because a unit builds a path no faster than its constraint asks. Each row
+gives the worst path of its budget.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Budget
+     - Sender
+     - Receiver
+     - Sender share (ps)
+     - Wire (ps)
+     - Through (ps)
+     - Receiver share (ps)
+     - Left (ps)
+     - Constraint (ps after the edge)
+     - Status
+   * - ``bias_lookup``
+     - ``rdc_tag_bank`` (``o_bias_line``)
+     - ``rdc_tag_bank`` (``i_bias``)
+     - 263
+     - 240
+     - 404 in ``rdc_own``
+     - 242
+     - 590
+     - bias valid 1040, arrives 1260 in the bank and the snoop engine
+     - met
+   * - ``mshr_cam``
+     - ``rdc_tag_bank`` (``o_cam_line``)
+     - ``rdc_tag_bank`` (``i_cam``)
+     - 320
+     - 240
+     - 522 in ``rdc_mshr_slice``
+     - 169
+     - 488
+     - result valid 1140, arrives 1360
+     - met
+   * - ``wbb_cam``
+     - ``rdc_tag_bank`` (``o_wbb_cam_line``)
+     - ``rdc_tag_bank`` (``i_wbb_cam``)
+     - 320
+     - 240
+     - 492 in ``rdc_wbb``
+     - 25
+     - 662
+     - snoop op valid 480, arrives 600, result valid 1100, arrives 1320
+     - met
+   * - ``wbb_data``
+     - ``rdc_wbb`` (``o_ev``)
+     - ``rdc_host_req`` (``i_wbb_ev``)
+     - 440
+     - 120
+     -
+     - 762
+     - 417
+     - evict valid 520, arrives 740; snoop and device-memory data valid 560, arrive 780
+     - met
+   * - ``victim_valid``
+     - ``rdc_tag_bank`` (``o_vict_valid``)
+     - ``rdc_wbb`` (``i_vict_valid``)
+     - 109
+     - 120
+     -
+     - 1047
+     - 463
+     - valid 250, arrives 470
+     - met
+   * - ``port_request``, ``bank_request``
+     - ``rdc_port`` (``o_req``)
+     - ``rdc_tag_bank`` (``i_req``)
+     - 547
+     - 240
+     - 88 in ``rdc_dispatch``
+     - 335
+     - 529
+     - valid 600, arrives 820, valid 1080, arrives 1300
+     - met
+   * - ``bank_write_data``
+     - ``rdc_dispatch`` (``o_bank_wdata``)
+     - ``rdc_tag_bank`` (``i_wdata``)
+     - 693
+     - 120
+     -
+     - 330
+     - 596
+     - valid 860, arrives 1080
+     - met
+   * - ``snoop_ready``
+     - ``rdc_mshr_slice`` (``o_fill_valid``)
+     - ``rdc_snoop`` (``i_op_ready``)
+     - 113
+     - 240
+     - 44 in ``rdc_tag_bank``
+     - 509
+     - 833
+     - valid 700, arrives 920
+     - met
+   * - ``snoop_new_line``
+     - block input (``i_snp_addr``)
+     - ``rdc_host_req`` (``i_snp_new_line``)
+     - 520 outside the block
+     - 120
+     - 22 in ``rdc_snoop``
+     - 663
+     - 414
+     - valid 700, arrives 920
+     - met
+   * - ``data_read``
+     - ``rdc_data_bank`` (``o_rdata``)
+     - ``rdc_tag_bank`` (``i_data_rdata``)
+     - 511
+     - 120
+     -
+     - 63
+     - 1045
+     - valid 600, arrives 820
+     - met
+   * - ``mshr_snoop_check``
+     - ``rdc_mshr_slice`` (``o_snp_chk``)
+     - ``rdc_snoop`` (``i_chk``)
+     - 859
+     - 120
+     -
+     - 449
+     - 311
+     - valid 960, arrives 1180
+     - met
+   * - ``read_error_line``
+     - ``rdc_mshr_slice`` (``o_dm_rd_err_line``)
+     - ``rdc_regs`` (``i_dm_rd_err_line``)
+     - 653
+     - 120
+     -
+     - 73
+     - 893
+     - valid 760, arrives 980
+     - met
+   * - ``delivery_ready``
+     - ``rdc_spec`` (``o_id_avail``)
+     - ``rdc_mshr_slice`` (``i_dlv_ready``)
+     - 318
+     - 240
+     - 241 in ``rdc_dispatch``
+     - 564
+     - 376
+     - valid 880, arrives 1100
+     - met
+   * - ``result_crossbar``
+     - ``rdc_spec`` (``o_id_avail``)
+     - ``rdc_port`` (``i_res_data``)
+     - 318
+     - 240
+     - 504 in ``rdc_dispatch``
+     - 88
+     - 589
+     - valid 1160, arrives 1380
+     - met
+   * - ``spec_alloc``
+     - ``rdc_spec`` (``o_id_avail``)
+     - ``rdc_spec`` (``i_alloc_valid``)
+     - 318
+     - 240
+     - 263 in ``rdc_dispatch``
+     - 498
+     - 420
+     - valid 900, arrives 1120
+     - met
+   * - ``port_grant``
+     - ``rdc_port`` (``o_req_valid``)
+     - ``rdc_port`` (``i_req_grant``)
+     - 515
+     - 240
+     - 273 in ``rdc_dispatch``
+     - 538
+     - 173
+     - valid 880, arrives 1100
+     - met, though the sender misses its default (``request_valid``)
+   * - ``read_beat``
+     - ``rdc_port`` (``o_rbeat_valid``)
+     - ``rdc_spec`` (``i_rbeat_valid``)
+     - 783
+     - 120
+     -
+     - 52
+     - 784
+     - valid 1000, arrives 1220
+     - met
+   * - ``partition_id``
+     - ``rdc_regs`` (``o_cfg``)
+     - ``rdc_tag_bank`` (``i_req``)
+     - 105
+     - 360
+     - 58 in ``rdc_port``, 88 in ``rdc_dispatch``
+     - 335
+     - 793
+     - valid 220, arrives 340, then as ``port_request``
+     - met
+   * - ``reserved_ways``
+     - ``rdc_tag_bank`` (``o_rsv_set``)
+     - ``rdc_tag_bank`` (``i_rsv_ways``)
+     - 306
+     - 240
+     - 391 in ``rdc_mshr_slice``
+     - 810
+     - -8
+     - default
+     - miss
+   * - ``request_valid``
+     - ``rdc_port`` (``o_req_valid``)
+     - ``rdc_tag_bank`` (``i_req_valid``)
+     - 515
+     - 240
+     - 221 in ``rdc_dispatch``
+     - 849
+     - -86
+     - default
+     - miss
+   * - ``request_ready``
+     - ``rdc_snoop`` (``o_op_valid``)
+     - ``rdc_tag_bank`` (``i_req_valid``)
+     - 209
+     - 360
+     - 51 in ``rdc_tag_bank``, 234 in ``rdc_dispatch``
+     - 849
+     - 36
+     - default
+     - miss
+   * - AR handshake
+     - block input (``i_axi_arvalid``)
+     - ``rdc_port`` (burst split register)
+     - 520 outside the block
+     - 0
+     -
+     - 1247
+     - -28
+     - block port
+     - miss
+
+Four borders miss, and no split of the period fits them. Their ports keep the
+default budgets, so the units that hold them fail layout until the RTL
+changes:
+
+- ``reserved_ways``: the tag bank sends the C2 set to the miss tracker, which
+  looks up the reserved ways and returns them to the C2 way choice. The path
+  misses the period by 8 ps, and from the miss tracker's registers alone
+  (737 ps to the pin) only 72 ps remain. The bank must keep the reserved
+  ways itself.
+- ``request_valid``: the valid of the 4x4 match needs 849 ps in the bank to
+  its C2 registers. From the match registers of ``rdc_dispatch`` (653 ps to
+  the pin) 117 ps remain, but the ports' offers (515 ps in ``rdc_port``,
+  which misses its own default of 400 ps) run through the match in the same
+  cycle and miss by 86 ps.
+- ``request_ready``: the bank's readiness comes from its fill and snoop
+  valids and runs through the match into the request valid, back into the
+  bank. From the snoop engine's op valid 36 ps remain, and from the bank's
+  own registers (341 ps to the pin) 75 ps.
+- AR handshake: ``i_axi_arvalid`` needs 1247 ps into the burst split
+  register, 28 ps more than the 1219 ps that a block input has. The same
+  input also reaches ``o_axi_arready`` and ``o_axi_awready`` without a
+  register (115 ps and 386 ps), against the rule that no path runs from a
+  block input to a block output.
+
+``rdc_wbb`` also missed in the first pass, which had only the default
+budgets, on the victim fields from the tag bank (1395 ps in the buffer). That
+figure came from a unit that synthesis had relaxed around its CAM path. With
+the ``wbb_cam`` budget in place it is 1075 ps, and the victim fields keep the
+default with 237 ps left.
+
+With these constraints, eight units meet every budget in synthesis:
+``rdc_data_bank``, ``rdc_dmem_master``, ``rdc_host_req``, ``rdc_own``,
+``rdc_regs``, ``rdc_snoop``, ``rdc_spec`` and ``rdc_wbb``. ``rdc_port`` misses
+on ``o_req_valid`` and the AR handshake, ``rdc_dispatch`` on the request
+valid, ``rdc_tag_bank`` on its request ready and ``rdc_mshr_slice`` on the
+reserved ways. With those signals untimed, the last three meet all their
+other budgets, also by the synthesis estimate of the layout (2 ps, 10 ps and
+19 ps to spare). The layouts were not rerun with these constraints, so the
+layout results below still stand for the earlier constraints.
+
 Layout
 ------
 
 ``make pnr`` takes the design through synthesis and layout unit by unit,
 proves each routed netlist equal to its RTL, and then runs the gate-level
-checks of the whole netlist. It runs outside CI. ``PNR_UNITS="rdc_regs
-rdc_own"`` limits it to some units, and ``NUM_CORES`` sets the cores of the
-layout flow (2 by default).
+checks of the whole netlist, in one run that goes on past a unit that
+fails. It runs outside CI. ``PNR_UNITS="rdc_regs rdc_own"`` limits it to
+some units, and ``NUM_CORES`` sets the cores of the layout flow (2 by
+default). The script prints the port signals of each unit that miss their
+budgets in synthesis before it starts the layout, and ``tools/pnr.sh
+--synth`` stops every unit there.
 
 The whole design is about 770,000 cells, far past the 40,000 cells up to
 which a block is laid out whole, so every leaf unit that ``rdc_top``
@@ -192,17 +509,17 @@ macros, as in ``make synth``. A unit whose pins do not fit along the edges of
 a die at 45 % utilization is placed on a square die sized by its pin count
 (``rdc_dispatch``, ``rdc_host_req`` and ``rdc_dmem_master``).
 
-The constraints give a 1739 ps clock (575 MHz) on ``i_clk`` and, on every
-other port, the reset included, a maximum delay of 520 ps (30 % of the
-period) and a minimum delay of 50 ps on inputs and 0 ps on outputs. The port
-delays count from a virtual clock of the same period, which the router
-aligns with the clock at the unit's registers, because a neighbouring unit
-launches and captures these signals on the same balanced tree. Timing is
-read at the slow (WC) and fast (BC) corners of the platform, from the
-parasitics extracted after routing. Note that the port budgets stand in for
-the neighbouring units, so the unit results do not time the paths between
-units. The estimate of ``make synth``, which does, remains the figure for the
-whole design.
+The constraints give a 1739 ps clock (575 MHz) on ``i_clk`` and the port
+budgets of the section above as maximum delays, with a minimum delay of
+50 ps on inputs and 0 ps on outputs. The port delays count from a virtual
+clock of the same period, which the router aligns with the clock at the
+unit's registers, because a neighbouring unit launches and captures these
+signals on the same balanced tree. Timing is read at the slow (WC) and fast
+(BC) corners of the platform, from the parasitics extracted after routing.
+Because the budgets add up across every border, a set of units that all pass
+also meets the clock on the paths between units, within the 100 ps reserve
+of each named budget. The estimate of ``make synth`` times those paths in
+one netlist and remains the figure for the whole design.
 
 A unit passes when its flow finishes, every net is routed, the router
 reports no DRC violation, no setup or hold slack is negative at either
@@ -212,7 +529,11 @@ the macros, without fill and tap cells. Slacks are in ps, as WNS / TNS.
 
 The units below were laid out by the layout script on their RTL of this
 version, one unit at a time, several side by side on a shared machine,
-rather than in one run of ``make pnr``.
+rather than in one run of ``make pnr``. They were laid out with the earlier
+constraints, which gave every port 520 ps on both sides, and were not rerun
+with the interface budgets. With the budgets, ``rdc_port``,
+``rdc_dispatch``, ``rdc_tag_bank`` and ``rdc_mshr_slice`` are expected to
+fail on the misses listed above.
 
 .. list-table::
    :header-rows: 1
