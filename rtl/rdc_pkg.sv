@@ -171,8 +171,19 @@ package rdc_pkg;
     WAIT_MSHR     = 3'd2,
     WAIT_WBB_ANY  = 3'd3,
     WAIT_WBB      = 3'd4,
-    WAIT_HOLD     = 3'd5
+    WAIT_HOLD     = 3'd5,
+    WAIT_LINE     = 3'd6
   } wait_e;
+
+  // Line key of a parked request: the port folds the line into 16 bits, and a
+  // bank names a line in its wake events by the same key. Lines that share a
+  // key only cost a spurious wake-up.
+  localparam int WAKE_KEY_W = 16;
+
+  function automatic logic [WAKE_KEY_W-1:0] line_wake_key(input logic [LINE_ADDR_W-1:0] line);
+    return line[WAKE_KEY_W-1:0] ^ line[2*WAKE_KEY_W-1:WAKE_KEY_W]
+        ^ WAKE_KEY_W'(line[LINE_ADDR_W-1:2*WAKE_KEY_W]);
+  endfunction
 
   // Result kinds returned to a port slot
   typedef enum logic [1:0] {
@@ -226,6 +237,8 @@ package rdc_pkg;
     logic             wbb_any;
     logic [WBBS-1:0]  wbb;
     logic             hold;
+    logic                  line;
+    logic [WAKE_KEY_W-1:0] line_key;
   } wake_t;
 
   // Per-MSHR status seen by the tag pipeline lookup

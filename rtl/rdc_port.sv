@@ -512,11 +512,13 @@ module rdc_port
       .i_bank       (slot_bank),
       .i_wait_kind  (slot_wait_kind),
       .i_wait_key   (slot_wait_key),
+      .i_line_key   (slot_line_key),
       .i_park_valid (res_park),
       .i_park_slot  (res_r.slot),
       .i_park_bank  (res_bank),
       .i_park_kind  (res_r.wait_kind),
       .i_park_key   (res_r.wait_key),
+      .i_park_line_key(slot_line_key[res_r.slot]),
       .o_park_wake  (park_wake),
       .o_bank_parked(bank_parked),
       .o_slot_wake  (slot_wake)

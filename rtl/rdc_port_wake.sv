@@ -14,6 +14,7 @@ module rdc_port_wake
     input logic  [SLOTS-1:0][BANK_W-1:0] i_bank,
     input wait_e [SLOTS-1:0]             i_wait_kind,
     input logic  [SLOTS-1:0][MSHR_W-1:0] i_wait_key,
+    input logic  [SLOTS-1:0][WAKE_KEY_W-1:0] i_line_key,
 
     // Registered park result
     input  logic               i_park_valid,
@@ -21,6 +22,7 @@ module rdc_port_wake
     input  logic  [BANK_W-1:0] i_park_bank,
     input  wait_e              i_park_kind,
     input  logic  [MSHR_W-1:0] i_park_key,
+    input  logic  [WAKE_KEY_W-1:0] i_park_line_key,
     output logic               o_park_wake,
 
     // Parked slots that go back to dispatch
@@ -41,6 +43,7 @@ module rdc_port_wake
   logic  [NUM_BANKS-1:0][  WAKE_HISTORY:0] spare_take;
   wake_t [NUM_BANKS-1:0]                   wake_now;
   wake_t                                   park_window;
+  logic                                    park_line;
   logic                                    park_spare;
   logic                                    park_any;
 
@@ -58,8 +61,10 @@ module rdc_port_wake
   logic  [NUM_BANKS-1:0][      SLOT_W-1:0] woke_slot_r;
   logic  [    SLOTS-1:0]                   any_wake;
 
+  // A request waiting for its line is woken by a wake of the same line key: a
+  // phase change, or an op of its bank that took or flushed the line
   function automatic logic wait_hit(input wait_e kind, input logic [MSHR_W-1:0] key,
-                                    input wake_t wake);
+                                    input logic [WAKE_KEY_W-1:0] line_key, input wake_t wake);
     case (kind)
       WAIT_NOW:      return 1'b1;
       WAIT_MSHR_ANY: return wake.mshr_any;
@@ -67,6 +72,7 @@ module rdc_port_wake
       WAIT_WBB_ANY:  return wake.wbb_any;
       WAIT_WBB:      return wake.wbb[key[WBB_W-1:0]];
       WAIT_HOLD:     return wake.hold;
+      WAIT_LINE:     return wake.hold || (wake.line && (wake.line_key == line_key));
       default:       return 1'b0;
     endcase
   endfunction
@@ -150,7 +156,8 @@ module rdc_port_wake
     end
     for (int s = 0; s < SLOTS; s++) begin
       o_slot_wake[s] = any_wake[s] ||
-          (i_parked[s] && wait_hit(i_wait_kind[s], i_wait_key[s], wake_now[i_bank[s]]));
+          (i_parked[s] && wait_hit(i_wait_kind[s], i_wait_key[s], i_line_key[s],
+                                   wake_now[i_bank[s]]));
     end
   end
 
@@ -160,9 +167,15 @@ module rdc_port_wake
   // wakes one request that parks for want of an MSHR, the oldest freed first.
   always_comb begin
     park_window = '0;
+    park_line   = 1'b0;
     for (int h = 0; h < WAKE_HISTORY; h++) begin
       park_window = park_window | wake_hist_r[h][i_park_bank];
+      park_line |= wake_hist_r[h][i_park_bank].line &&
+                   (wake_hist_r[h][i_park_bank].line_key == i_park_line_key);
     end
+    // Line keys are compared one event at a time, not ORed
+    park_window.line     = park_line;
+    park_window.line_key = i_park_line_key;
     park_any   = i_park_valid && (i_park_kind == WAIT_MSHR_ANY);
     spare_take = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -175,7 +188,7 @@ module rdc_port_wake
     end
     park_spare = |spare_window[i_park_bank];
     park_window.mshr_any = park_spare;
-    o_park_wake = wait_hit(i_park_kind, i_park_key, park_window);
+    o_park_wake = wait_hit(i_park_kind, i_park_key, i_park_line_key, park_window);
   end
 
 `ifndef SYNTHESIS

@@ -16,6 +16,8 @@ module rdc_tag_bank
     input  bank_req_t i_req,
     output logic      o_req_ready,
     input  wdata_t    i_wdata,
+    // Cancel of the port read granted in the cycle before, now in C2
+    input  logic      i_req_cancel,
 
     // Pipeline results
     output logic                   o_res_valid,
@@ -86,6 +88,10 @@ module rdc_tag_bank
     output logic      o_walk_done,
     output logic      o_wake_hold,
 
+    // Wake of the requests of one line, by the port's line key
+    output logic                  o_wake_line,
+    output logic [WAKE_KEY_W-1:0] o_wake_line_key,
+
     // Lines of snoops not yet answered, and of the snoop being accepted
     input logic [     SNOOPS-1:0]                  i_snp_pend_valid,
     input logic [     SNOOPS-1:0][LINE_ADDR_W-1:0] i_snp_pend_line,
@@ -103,7 +109,6 @@ module rdc_tag_bank
   logic       [      WAY_W-1:0] c2_hit_way;
   wdata_t                       c2_wdata;
   logic                         c2_hold;
-  logic                         c2_urgent;
   logic                         c2_port;
   logic                         c2_fill;
   logic                         c2_walk;
@@ -120,8 +125,11 @@ module rdc_tag_bank
   walk_op_e                     walk_op;
   logic       [   NUM_WAYS-1:0] c2_walk_next;
   logic                         c3_line_match_r;
-  logic                         walk_hold_done;
   logic                         walk_snooped;
+  logic                         walk_flush;
+  logic                         flush_req;
+  logic                         c4_take_valid;
+  logic       [BANK_LINE_W-1:0] c4_take_line;
 
   // Data-array way (C2)
   logic       [   NUM_WAYS-1:0] c2_eligible;
@@ -139,7 +147,6 @@ module rdc_tag_bank
   /* verilator lint_off UNUSEDSIGNAL */
   op_t                          c3_op_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         c3_urgent_r;
   wdata_t                       c3_wdata_r;
   logic                         dec_res_valid;
   bank_res_t                    dec_res;
@@ -206,9 +213,9 @@ module rdc_tag_bank
       .i_walk_want     (walk_want),
       .i_walk_force    (walk_force),
       .i_walk_line     (walk_line),
+      .i_walk_flush    (walk_flush),
       .o_take_walk     (take_walk),
       .i_walk_phase    (i_walk.phase),
-      .i_walk_hold_done(walk_hold_done),
       .o_bias_line     (o_bias_line),
       .i_bias          (i_bias),
       .o_cam_line      (o_cam_line),
@@ -222,7 +229,6 @@ module rdc_tag_bank
       .o_c2_hit_way    (c2_hit_way),
       .o_c2_wdata      (c2_wdata),
       .o_c2_hold       (c2_hold),
-      .o_c2_urgent     (c2_urgent),
       .o_c2_port       (c2_port),
       .o_c2_fill       (c2_fill),
       .o_c2_walk       (c2_walk),
@@ -250,6 +256,7 @@ module rdc_tag_bank
       .i_issue          (take_walk),
       .o_line           (walk_line),
       .o_set_walk       (walk_set_mode),
+      .o_flush          (walk_flush),
       .o_op             (walk_op),
       .i_outcome_valid  (c4_walk_r),
       .i_outcome_advance(c4_walk_advance_r),
@@ -257,10 +264,13 @@ module rdc_tag_bank
       .i_line           (c2_op_r.line),
       .o_cand           (c2_walk_next),
       .o_line_match     (c3_line_match_r),
-      .i_hold_set       (c2_op_r.line[SET_W-1:0]),
-      .o_hold_done      (walk_hold_done),
-      .i_urgent_valid   (c3_valid_r && (c3_op_r.kind == OP_PORT) && c3_urgent_r),
-      .i_urgent_set     (c3_op_r.line[SET_W-1:0]),
+      .i_flush_req      (flush_req),
+      .i_flush_line     (c3_op_r.line),
+      .i_wbb_free_avail (i_wbb_free_avail),
+      .i_take_valid     (c4_take_valid),
+      .i_take_line      (c4_take_line),
+      .o_wake_line      (o_wake_line),
+      .o_wake_line_key  (o_wake_line_key),
       .i_snp_pend_valid (i_snp_pend_valid),
       .i_snp_pend_line  (i_snp_pend_line),
       .i_snp_new_valid  (i_snp_new_valid),
@@ -284,12 +294,15 @@ module rdc_tag_bank
       .i_port(c2_port),
       .i_fill(c2_fill),
       .i_walk(c2_walk),
+      .i_flush(c2_op_r.flush),
       .i_write(c2_op_r.write),
       .i_tag_only(c2_op_r.tag_only),
       .i_fill_way(c2_op_r.way),
       .i_set(c2_op_r.line[SET_W-1:0]),
       .i_wdata(c2_wdata),
-      .i_hold(c2_hold),
+      // A device-bias hit of a device-to-host region is decided in C3 and
+      // must not be written from C2, so every write there takes the merge path
+      .i_hold(c2_hold || (i_bias == BIAS_TO_HOST)),
       .i_mask(c2_mask_r),
       .i_row(tag_rrow),
       .i_hit(c2_hit),
@@ -305,7 +318,8 @@ module rdc_tag_bank
       .i_c4_tag_we(c4_tag_we_r),
       .i_c4_tag_way_en(c4_tag_way_en_r),
       .i_c4_tag_entry(c4_tag_entry_r),
-      .i_c4_walk_acts(c4_line_match_r && walk_acts(c4_tag_entry_r.state, walk_op)),
+      .i_c4_walk_acts(c4_line_match_r &&
+                      walk_acts(c4_tag_entry_r.state, c4_tag_entry_r.device, walk_op)),
       .i_c4_alloc(c4_rsv_alloc_r),
       .i_c4_alloc_way_en(c4_rsv_way_en_r),
       .i_c4_rmw(c4_rmw_r),
@@ -347,7 +361,7 @@ module rdc_tag_bank
       .i_c2_hit_way     (c2_hit_way),
       .i_c2_wdata       (c2_wdata),
       .i_c2_hold        (c2_hold),
-      .i_c2_urgent      (c2_urgent),
+      .i_c2_cancel      (i_req_cancel),
       .i_c2_seq_a       (c2_seq_a),
       .i_c2_leq_a       (c2_leq_a),
       .i_c2_seq_b       (c2_seq_b),
@@ -380,9 +394,11 @@ module rdc_tag_bank
       .o_c4_walk        (c4_walk_r),
       .o_c4_walk_advance(c4_walk_advance_r),
       .o_c4_line_match  (c4_line_match_r),
+      .o_flush_req      (flush_req),
+      .o_c4_take_valid  (c4_take_valid),
+      .o_c4_take_line   (c4_take_line),
       .o_c3_valid       (c3_valid_r),
       .o_c3_op          (c3_op_r),
-      .o_c3_urgent      (c3_urgent_r),
       .o_c3_wdata       (c3_wdata_r),
       .o_res_valid      (dec_res_valid),
       .o_res            (dec_res),

@@ -11,6 +11,7 @@ module rdc_tag_bank_array
     input logic                      i_port,
     input logic                      i_fill,
     input logic                      i_walk,
+    input logic                      i_flush,
     input logic                      i_write,
     input logic                      i_tag_only,
     input logic       [   WAY_W-1:0] i_fill_way,
@@ -142,7 +143,7 @@ module rdc_tag_bank_array
   always_comb begin
     if (i_fill) begin
       way = i_fill_way;
-    end else if (i_walk) begin
+    end else if (i_walk && !i_flush) begin
       way = walk_way;
     end else begin
       way = hit_any ? hit_way : i_vic_way;
@@ -156,6 +157,7 @@ module rdc_tag_bank_array
                         !(i_c4_rmw && i_seq_b && (i_c4_data_way == hit_way));
   assign we = (i_fill && !i_tag_only) || direct_write;
 
+  // A demand flush reads the way of its line like a port read.
   // The same way one-hot, so that the macro enables and the read select of
   // the data bank leave registers. Every source but the victim is decoded
   // from a register, and a line hits in at most one way.
@@ -163,7 +165,7 @@ module rdc_tag_bank_array
     op_way_en = '0;
     if (i_fill) begin
       op_way_en[i_fill_way] = 1'b1;
-    end else if (i_walk) begin
+    end else if (i_walk && !i_flush) begin
       op_way_en = walk_cand & (~walk_cand + 1'b1);
       if (walk_cand == '0) begin
         op_way_en[0] = 1'b1;

@@ -8,6 +8,7 @@ module rdc_tag_bank_decide
     input logic                         i_fill_op,
     input logic                         i_snp_op,
     input logic                         i_walk_op,
+    input logic                         i_flush,
     input logic       [BANK_LINE_W-1:0] i_line,
     input logic       [     PORT_W-1:0] i_port,
     input logic       [     SLOT_W-1:0] i_slot,
@@ -26,6 +27,7 @@ module rdc_tag_bank_decide
     input logic                      i_rmw_pending,
     input logic                      i_direct_write,
     input logic                      i_vic_read_ok,
+    input logic                      i_hit_read_ok,
     input logic                      i_mask_moved,
 
     // Miss tracker and writeback buffer state
@@ -96,8 +98,14 @@ module rdc_tag_bank_decide
     output logic                  o_fill_done,
     output bank_evt_t             o_evt,
 
-    // Walk op outcome: set done or line stepped, else walk it again
-    output logic o_walk_advance
+    // Walk op outcome: set done, line stepped or flush acted, else walk it again
+    output logic o_walk_advance,
+
+    // Demand flush of a device-bias copy that a port request found, and the
+    // device-bias line that this op takes, whose requests are woken
+    output logic                   o_flush_req,
+    output logic                   o_take_valid,
+    output logic [BANK_LINE_W-1:0] o_take_line
 );
 
   tag_entry_t              hit_entry;
@@ -192,6 +200,9 @@ module rdc_tag_bank_decide
     o_fill_done       = 1'b0;
     o_evt             = '0;
     o_walk_advance    = 1'b0;
+    o_flush_req       = 1'b0;
+    o_take_valid      = 1'b0;
+    o_take_line       = i_line;
 
     if (i_write) begin
       o_cmd.rd_op = full_line ? REQ_RD_OWN_NODATA : REQ_RD_OWN;
@@ -274,8 +285,10 @@ module rdc_tag_bank_decide
     end
 
     // Set walk: invalidate the first way in range, the way leaves like a victim
-    if (i_walk_op && i_walk_set && !i_walk_blocked && i_walk_found) begin
+    if (i_walk_op && !i_flush && i_walk_set && !i_walk_blocked && i_walk_found) begin
       if (!walk_needs_entry || (i_wbb_free && i_walk_wbb_ok)) begin
+        o_take_valid      = walk_entry.device;
+        o_take_line       = {walk_entry.tag, i_line[SET_W-1:0]};
         o_tag_we          = 1'b1;
         o_tag_way         = i_walk_way;
         o_tag_entry       = walk_entry;
@@ -288,12 +301,37 @@ module rdc_tag_bank_decide
         o_data_en         = walk_dirty;
         o_data_way        = i_walk_way;
       end
-    end else if (i_walk_op && i_walk_set && !i_walk_blocked) begin
+    end else if (i_walk_op && !i_flush && i_walk_set && !i_walk_blocked) begin
       o_walk_advance = 1'b1;
     end
 
+    // Demand flush: invalidate the line if it is still a device-bias copy, a
+    // dirty one with a device-memory write from any free writeback entry. Once
+    // it has acted, whatever it found, the requests of the line are woken.
+    if (i_walk_op && i_flush) begin
+      if (i_hit && hit_entry.device && (hit_entry.state == LINE_M)) begin
+        if (i_wbb_free && i_hit_read_ok) begin
+          o_walk_advance    = 1'b1;
+          o_tag_we          = 1'b1;
+          o_tag_entry.state = LINE_I;
+          o_vict_valid      = 1'b1;
+          o_vict.line       = {hit_entry.tag, i_line[SET_W-1:0]};
+          o_vict.kind       = VICT_DM_WRITE;
+          o_vict_data       = 1'b1;
+          o_data_en         = 1'b1;
+        end
+      end else if (i_hit && hit_entry.device) begin
+        o_walk_advance    = 1'b1;
+        o_tag_we          = 1'b1;
+        o_tag_entry.state = LINE_I;
+      end else begin
+        o_walk_advance = 1'b1;
+      end
+      o_take_valid = o_walk_advance;
+    end
+
     // Line walk: make E and M lines device-bias, take ownership of the rest
-    if (i_walk_op && !i_walk_set) begin
+    if (i_walk_op && !i_flush && !i_walk_set) begin
       o_cmd.rd_op     = REQ_RD_OWN_NODATA;
       o_cmd.walk      = 1'b1;
       o_cmd.device    = 1'b0;
@@ -329,6 +367,12 @@ module rdc_tag_bank_decide
     if (i_port_op && i_hold) begin
       o_res_valid     = 1'b1;
       o_res.wait_kind = WAIT_HOLD;
+    end else if (i_port_op && (i_bias == BIAS_TO_HOST) && i_hit && hit_entry.device) begin
+      // A device-bias copy in a device-to-host region stays blocked: it is
+      // flushed at once, and the request waits for its line
+      o_res_valid     = 1'b1;
+      o_res.wait_kind = WAIT_LINE;
+      o_flush_req     = 1'b1;
     end else if (i_port_op) begin
       if (i_hit && !i_write) begin
         o_res_valid       = 1'b1;
@@ -409,6 +453,8 @@ module rdc_tag_bank_decide
         o_tag_way          = i_vic_way;
         o_tag_entry        = vic_entry;
         o_tag_entry.state  = LINE_I;
+        o_take_valid       = vic_valid && vic_entry.device;
+        o_take_line        = {vic_entry.tag, i_line[SET_W-1:0]};
         o_vict_valid       = vic_needs_entry;
         o_vict_data        = vic_dirty;
         o_data_en          = vic_dirty;

@@ -28,9 +28,9 @@ module rdc_tag_bank_lookup
     input  logic                          i_walk_want,
     input  logic                          i_walk_force,
     input  logic        [BANK_LINE_W-1:0] i_walk_line,
+    input  logic                          i_walk_flush,
     output logic                          o_take_walk,
     input  walk_phase_e                   i_walk_phase,
-    input  logic                          i_walk_hold_done,
 
     // Region bias and lookups in the other units
     output logic  [LINE_ADDR_W-1:0] o_bias_line,
@@ -48,7 +48,6 @@ module rdc_tag_bank_lookup
     output logic     [   WAY_W-1:0] o_c2_hit_way,
     output wdata_t                  o_c2_wdata,
     output logic                    o_c2_hold,
-    output logic                    o_c2_urgent,
     output logic                    o_c2_port,
     output logic                    o_c2_fill,
     output logic                    o_c2_walk,
@@ -103,7 +102,6 @@ module rdc_tag_bank_lookup
   logic                    c2_leq_b_r;
   logic     [NUM_WAYS-1:0] c2_mask_r;
   logic                    c2_hold;
-  logic                    c2_urgent;
 
   // ---------------------------------------------------------------------------
   // Reset walk
@@ -161,8 +159,9 @@ module rdc_tag_bank_lookup
       c1_op.tracker = i_snp.tracker;
       c1_op.snp     = i_snp.op;
     end else if (take_walk) begin
-      c1_op.kind = OP_WALK;
-      c1_op.line = i_walk_line;
+      c1_op.kind  = OP_WALK;
+      c1_op.line  = i_walk_line;
+      c1_op.flush = i_walk_flush;
     end else begin
       c1_op.kind  = OP_PORT;
       c1_op.line  = i_req.line[LINE_ADDR_W-1:BANK_W];
@@ -268,13 +267,14 @@ module rdc_tag_bank_lookup
   assign o_wbb_cam_line = c2_op_r.line;
   assign o_bias_line = {c2_op_r.line, BANK};
 
-  // Holds: the device-to-host flip holds its region until the set is done,
-  // the host-to-device flip holds it while misses drain
+  // Holds: the device-to-host flip holds its region in the snapshot phase,
+  // while its device-memory misses drain; in the walk and drain phases a
+  // request waits only for its own line (decided in C3). The host-to-device
+  // flip holds its region while its misses drain.
   assign c2_hold = ((i_bias == BIAS_TO_HOST) &&
-                    ((i_walk_phase != PHASE_WALK) || !i_walk_hold_done)) ||
+                    (i_walk_phase != PHASE_WALK) && (i_walk_phase != PHASE_DRAIN)) ||
                    ((i_bias == BIAS_TO_DEVICE) &&
                     ((i_walk_phase == PHASE_SNAP) || (i_walk_phase == PHASE_DRAIN)));
-  assign c2_urgent = (i_bias == BIAS_TO_HOST) && (i_walk_phase == PHASE_WALK) && !i_walk_hold_done;
 
   // Fill data rides the write-data path
   always_comb begin
@@ -295,7 +295,6 @@ module rdc_tag_bank_lookup
   assign o_c2_hit_way = c2_hit_way;
   assign o_c2_wdata   = c2_wdata;
   assign o_c2_hold    = c2_hold;
-  assign o_c2_urgent  = c2_urgent;
   assign o_c2_port    = c2_port_r;
   assign o_c2_fill    = c2_fill_r;
   assign o_c2_walk    = c2_walk_r;

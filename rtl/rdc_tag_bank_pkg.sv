@@ -24,13 +24,16 @@ package rdc_tag_bank_pkg;
     logic                   tag_only;
     logic [SNOOP_W-1:0]     tracker;
     snp_op_e                snp;
+    logic                   flush;
   } op_t;
 
   typedef tag_entry_t [NUM_WAYS-1:0] tag_row_t;
 
-  // Lines a set walk acts on
-  function automatic logic walk_acts(input line_state_e state, input walk_op_e op);
-    return (state != LINE_I) && ((op != WALK_FLUSH) || (state == LINE_M));
+  // Lines a set walk acts on; a device-to-host walk leaves host-bias lines alone
+  function automatic logic walk_acts(input line_state_e state, input logic device,
+                                     input walk_op_e op);
+    return (state != LINE_I) && ((op != WALK_FLUSH) || (state == LINE_M)) &&
+           ((op != WALK_TO_HOST) || device);
   endfunction
 
 endpackage

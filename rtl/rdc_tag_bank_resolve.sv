@@ -19,7 +19,7 @@ module rdc_tag_bank_resolve
     input  logic      [   WAY_W-1:0] i_c2_hit_way,
     input  wdata_t                   i_c2_wdata,
     input  logic                     i_c2_hold,
-    input  logic                     i_c2_urgent,
+    input  logic                     i_c2_cancel,
     input  logic                     i_c2_seq_a,
     input  logic                     i_c2_leq_a,
     input  logic                     i_c2_seq_b,
@@ -62,10 +62,15 @@ module rdc_tag_bank_resolve
     output logic                          o_c4_walk_advance,
     output logic                          o_c4_line_match,
 
+    // Demand flush request of the port op in C3, and the device-bias line taken
+    // by the op in C4
+    output logic                          o_flush_req,
+    output logic                          o_c4_take_valid,
+    output logic        [BANK_LINE_W-1:0] o_c4_take_line,
+
     // Op in C3
     output logic   o_c3_valid,
     output op_t    o_c3_op,
-    output logic   o_c3_urgent,
     output wdata_t o_c3_wdata,
 
     // Decision for the result stages
@@ -137,7 +142,13 @@ module rdc_tag_bank_resolve
   wbb_cam_t                                 c3_wbb_r;
   bias_e                                    c3_bias_r;
   logic                                     c3_hold_r;
-  logic                                     c3_urgent_r;
+  logic                                     c3_cancel_r;
+  logic                                     c3_port_op;
+  logic                                     hit_read_ok;
+  logic                                     dec_take_valid;
+  logic       [BANK_LINE_W-1:0]             dec_take_line;
+  logic                                     c4_take_valid_r;
+  logic       [BANK_LINE_W-1:0]             c4_take_line_r;
   logic                                     c3_mshr_walk_r;
   logic                                     c3_mshr_upgrade_r;
   logic       [ NUM_WAYS-1:0]               c3_mask_r;
@@ -249,13 +260,19 @@ module rdc_tag_bank_resolve
   logic       [    WBB_W-1:0]               c5_vict_idx_r;
   logic                                     c6_rmw_r;
 
+  // A port read cancelled in its C2 changes no state from C2 on and returns
+  // no result: it is decided as no op at all
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      c3_valid_r <= 1'b0;
+      c3_valid_r  <= 1'b0;
+      c3_cancel_r <= 1'b0;
     end else begin
-      c3_valid_r <= i_c2_valid;
+      c3_valid_r  <= i_c2_valid;
+      c3_cancel_r <= i_c2_valid && (i_c2_op.kind == OP_PORT) && i_c2_cancel;
     end
   end
+
+  assign c3_port_op = c3_valid_r && (c3_op_r.kind == OP_PORT) && !c3_cancel_r;
 
   // Stage registers, with same-set and same-line flags against the two ops ahead
   always_ff @(posedge i_clk) begin
@@ -272,7 +289,6 @@ module rdc_tag_bank_resolve
     c3_wbb_r <= i_wbb_cam;
     c3_bias_r <= i_bias;
     c3_hold_r <= i_c2_hold;
-    c3_urgent_r <= i_c2_urgent;
     c3_mshr_walk_r <= i_cam.walk;
     c3_mshr_upgrade_r <= i_cam.upgrade;
     c3_seq_a_r <= i_c2_seq_a;
@@ -286,7 +302,6 @@ module rdc_tag_bank_resolve
 
   assign o_c3_valid  = c3_valid_r;
   assign o_c3_op     = c3_op_r;
-  assign o_c3_urgent = c3_urgent_r;
   assign o_c3_wdata  = c3_wdata_r;
 
   // ---------------------------------------------------------------------------
@@ -449,6 +464,7 @@ module rdc_tag_bank_resolve
 
   // The way read in C3 must be the one the decision uses
   assign vic_read_ok = |(vic_way_en & i_read_way_en);
+  assign hit_read_ok = |(hit & i_read_way_en);
 
   always_comb begin
     read_way = '0;
@@ -464,10 +480,11 @@ module rdc_tag_bank_resolve
   // ---------------------------------------------------------------------------
 
   rdc_tag_bank_decide u_decide (
-      .i_port_op      (c3_valid_r && (c3_op_r.kind == OP_PORT)),
+      .i_port_op      (c3_port_op),
       .i_fill_op      (c3_valid_r && (c3_op_r.kind == OP_FILL)),
       .i_snp_op       (c3_valid_r && (c3_op_r.kind == OP_SNOOP)),
       .i_walk_op      (c3_valid_r && (c3_op_r.kind == OP_WALK)),
+      .i_flush        (c3_op_r.flush),
       .i_line         (c3_op_r.line),
       .i_port         (c3_op_r.port),
       .i_slot         (c3_op_r.slot),
@@ -484,6 +501,7 @@ module rdc_tag_bank_resolve
       .i_rmw_pending  (rmw_pending),
       .i_direct_write (i_direct_write),
       .i_vic_read_ok  (vic_read_ok),
+      .i_hit_read_ok  (hit_read_ok),
       .i_mask_moved   (mask_moved),
       .i_mshr_hit     (c3_mshr_hit_r),
       .i_mshr_idx     (c3_mshr_idx_r),
@@ -537,6 +555,9 @@ module rdc_tag_bank_resolve
       .o_touch_way    (dec_touch_way),
       .o_fill_done    (o_fill_done),
       .o_walk_advance (dec_walk_advance),
+      .o_flush_req    (o_flush_req),
+      .o_take_valid   (dec_take_valid),
+      .o_take_line    (dec_take_line),
       .o_evt          (o_evt)
   );
 
@@ -564,7 +585,9 @@ module rdc_tag_bank_resolve
       c4_cmd_valid_r  <= 1'b0;
       c4_vict_valid_r <= 1'b0;
       c4_walk_r       <= 1'b0;
+      c4_take_valid_r <= 1'b0;
     end else begin
+      c4_take_valid_r <= dec_take_valid;
       c4_slot_r       <= dec_tag_we || dec_rmw;
       c4_tag_we_r     <= dec_tag_we;
       c4_rmw_r        <= dec_rmw;
@@ -618,6 +641,7 @@ module rdc_tag_bank_resolve
     c4_vict_r         <= dec_vict;
     c4_walk_advance_r <= dec_walk_advance;
     c4_line_match_r   <= i_line_match;
+    c4_take_line_r    <= dec_take_line;
   end
 
   always_ff @(posedge i_clk) begin
@@ -672,6 +696,8 @@ module rdc_tag_bank_resolve
   assign o_c4_walk         = c4_walk_r;
   assign o_c4_walk_advance = c4_walk_advance_r;
   assign o_c4_line_match   = c4_line_match_r;
+  assign o_c4_take_valid   = c4_take_valid_r;
+  assign o_c4_take_line    = c4_take_line_r;
   assign o_c5_rmw          = c5_rmw_r;
   assign o_c5_set          = c5_set_r;
   assign o_c5_data_way     = c5_data_way_r;
@@ -717,11 +743,11 @@ module rdc_tag_bank_resolve
   logic c3_walk_op;
   logic [NUM_WAYS-1:0] chk_left;
 
-  assign c3_walk_op = c3_valid_r && (c3_op_r.kind == OP_WALK);
+  assign c3_walk_op = c3_valid_r && (c3_op_r.kind == OP_WALK) && !c3_op_r.flush;
 
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
-      chk_left[w] = walk_acts(row[w].state, i_walk_op) && !rsv[w] &&
+      chk_left[w] = walk_acts(row[w].state, row[w].device, i_walk_op) && !rsv[w] &&
           walk_match({row[w].tag, c3_op_r.line[SET_W-1:0], BANK}, i_walk_base, i_walk_mask);
     end
   end
@@ -789,6 +815,36 @@ module rdc_tag_bank_resolve
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       dec_cmd_valid && (dec_cmd.op == MCMD_ALLOC) && !dec_cmd.walk |->
       dec_cmd.to_device == (c3_bias_r == BIAS_TO_DEVICE));
+
+  // A demand flush takes only a device-bias copy of its own line, with any free
+  // writeback entry outside the walk quota, and returns nothing
+  a_flush_device :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_valid_r && (c3_op_r.kind == OP_WALK) && c3_op_r.flush && dec_tag_we |->
+      hit_any && row[hit_way].device && (dec_tag_way == hit_way));
+  a_flush_vict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_valid_r && (c3_op_r.kind == OP_WALK) && c3_op_r.flush && dec_vict_valid |->
+      !dec_vict.walk && (dec_vict.kind == VICT_DM_WRITE) && wbb_free);
+  a_flush_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_valid_r && (c3_op_r.kind == OP_WALK) && c3_op_r.flush |-> !dec_cmd_valid && !dec_res_valid);
+
+  // A flush request only from a port op in a device-to-host region that found
+  // a device-bias copy
+  a_flush_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_flush_req |-> c3_port_op && (c3_bias_r == BIAS_TO_HOST) && hit_any && row[hit_way].device);
+
+  // Only a port read is cancelled, and a cancelled op changes nothing
+  a_cancel_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_c2_cancel |-> i_c2_valid && (i_c2_op.kind == OP_PORT) && !i_c2_op.write);
+  a_cancel_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_valid_r && c3_cancel_r |-> !dec_res_valid && !dec_tag_we && !dec_cmd_valid &&
+      !dec_vict_valid && !dec_rmw && !dec_touch && !dec_data_en && !o_flush_req &&
+      !dec_take_valid && (o_evt == '0));
 
   // A tag-only fill leaves the data array alone
   a_tag_only_fill :

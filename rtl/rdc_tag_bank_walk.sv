@@ -2,6 +2,7 @@
 
 module rdc_tag_bank_walk
   import rdc_pkg::*;
+  import rdc_tag_bank_pkg::*;
 #(
     parameter logic [BANK_W-1:0] BANK = '0
 ) (
@@ -19,6 +20,7 @@ module rdc_tag_bank_walk
     input  logic                       i_issue,
     output logic     [BANK_LINE_W-1:0] o_line,
     output logic                       o_set_walk,
+    output logic                       o_flush,
     output walk_op_e                   o_op,
 
     // Outcome of the walk op, registered after its decision
@@ -31,11 +33,18 @@ module rdc_tag_bank_walk
     output logic       [   NUM_WAYS-1:0] o_cand,
     output logic                         o_line_match,
 
-    // Holds
-    input  logic [SET_W-1:0] i_hold_set,
-    output logic             o_hold_done,
-    input  logic             i_urgent_valid,
-    input  logic [SET_W-1:0] i_urgent_set,
+    // Demand flushes: a port request in C3 found a device-bias copy of its line
+    // in a device-to-host region. A flush is issued only while a writeback
+    // entry is free.
+    input logic                   i_flush_req,
+    input logic [BANK_LINE_W-1:0] i_flush_line,
+    input logic                   i_wbb_free_avail,
+
+    // Line wakes: an op in C4 took a device-bias line, or a demand flush acted
+    input  logic                         i_take_valid,
+    input  logic       [BANK_LINE_W-1:0] i_take_line,
+    output logic                         o_wake_line,
+    output logic       [ WAKE_KEY_W-1:0] o_wake_line_key,
 
     // Lines of snoops not yet answered, and of the snoop being accepted
     input  logic [     SNOOPS-1:0]                  i_snp_pend_valid,
@@ -51,6 +60,7 @@ module rdc_tag_bank_walk
   localparam int LINE_IDX_W = 13;
   localparam int LINES = 1 << LINE_IDX_W;
   localparam int URGENT = 4;
+  localparam int FLUSHES = 4;
   localparam int WAIT_W = 4;
   localparam int REGION_LINE_LSB = LINE_IDX_W + BANK_W;
 
@@ -78,8 +88,8 @@ module rdc_tag_bank_walk
   logic                                      seq_in_range;
   logic                                      urgent_known;
   logic                                      urgent_push;
-  logic                                      held_r;
-  logic        [       SET_W-1:0]            held_set_r;
+  logic                                      ovf;
+  logic        [       SET_W-1:0]            ovf_set;
   logic        [      URGENT-1:0]            urgent_free;
   logic                                      set_done_evt;
   logic                                      finish;
@@ -88,6 +98,21 @@ module rdc_tag_bank_walk
   logic                                      line_snooped;
   logic                                      snooped_r;
   logic                                      line_step;
+
+  // Demand flush list, oldest first; the head is the one issued
+  logic        [     FLUSHES-1:0]                  flush_valid_r;
+  logic        [     FLUSHES-1:0][BANK_LINE_W-1:0] flush_line_r;
+  logic                                            flush_req_r;
+  logic        [ BANK_LINE_W-1:0]                  flush_req_line_r;
+  logic                                            flush_known;
+  logic                                            flush_push;
+  logic        [     FLUSHES-1:0]                  flush_free;
+  logic                                            flush_pop;
+  logic                                            flush_sel;
+  logic                                            busy_flush_r;
+  logic                                            set_want;
+  logic                                            wake_line_r;
+  logic        [  WAKE_KEY_W-1:0]                  wake_line_key_r;
 
   assign set_walk = op_r != WALK_TO_DEVICE;
   assign seq_end = seq_r[SET_W];
@@ -112,33 +137,101 @@ module rdc_tag_bank_walk
     end
   end
 
-  assign set_done_evt = i_outcome_valid && i_outcome_advance && set_walk;
-  assign line_step = i_outcome_valid && i_outcome_advance && !set_walk && !snooped_r;
+  assign set_done_evt = i_outcome_valid && i_outcome_advance && set_walk && !busy_flush_r;
+  assign line_step = i_outcome_valid && i_outcome_advance && !set_walk && !snooped_r &&
+                     !busy_flush_r;
   assign finish = active_r && (set_walk ? (!cur_valid_r && !busy_r && !urgent_valid_r[0] && seq_end) :
                                           (line_step && (idx_r == LINE_IDX_W'(LINES - 1))));
 
   // Sets already listed or being walked are not listed again
   always_comb begin
-    urgent_known = cur_valid_r && (cur_set_r == held_set_r);
+    urgent_known = cur_valid_r && (cur_set_r == ovf_set);
     for (int u = 0; u < URGENT; u++) begin
-      urgent_known |= urgent_valid_r[u] && (urgent_set_r[u] == held_set_r);
+      urgent_known |= urgent_valid_r[u] && (urgent_set_r[u] == ovf_set);
     end
   end
 
-  assign urgent_push = held_r && active_r && (op_r == WALK_TO_HOST) && !urgent_known &&
-                       !done_r[held_set_r];
+  // A line that finds the flush list full has its set walked next instead
+  assign ovf = flush_req_r && !flush_known && !(|flush_free);
+  assign ovf_set = flush_req_line_r[SET_W-1:0];
+  assign urgent_push = ovf && active_r && (op_r == WALK_TO_HOST) && !urgent_known &&
+                       !done_r[ovf_set];
 
-  // Take the held set a cycle later, off the decide stage
+  // ---------------------------------------------------------------------------
+  // Demand flushes
+  // ---------------------------------------------------------------------------
+
+  // Take the request a cycle later, off the decide stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_r <= 1'b0;
+      flush_req_r <= 1'b0;
     end else begin
-      held_r <= i_urgent_valid;
+      flush_req_r <= i_flush_req;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    held_set_r <= i_urgent_set;
+    flush_req_line_r <= i_flush_line;
+  end
+
+  // A line already listed is not listed again. The listed one leaves only once
+  // its flush op has acted, so a request that saw the copy is woken by it.
+  always_comb begin
+    flush_known = 1'b0;
+    for (int f = 0; f < FLUSHES; f++) begin
+      flush_known |= flush_valid_r[f] && (flush_line_r[f] == flush_req_line_r);
+    end
+  end
+
+  assign flush_pop  = i_outcome_valid && busy_flush_r && i_outcome_advance;
+  assign flush_push = flush_req_r && active_r && (op_r == WALK_TO_HOST) && !flush_known;
+
+  // First free place after a pop
+  always_comb begin
+    logic [FLUSHES-1:0] kept;
+    kept = flush_pop ? (flush_valid_r >> 1) : flush_valid_r;
+    flush_free = '0;
+    for (int f = FLUSHES - 1; f >= 0; f--) begin
+      if (!kept[f]) begin
+        flush_free    = '0;
+        flush_free[f] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_valid_r <= '0;
+    end else if (i_walk.start || finish) begin
+      // Every device-bias line of the region is gone once the walk finishes
+      flush_valid_r <= '0;
+    end else begin
+      if (flush_pop) begin
+        flush_valid_r <= flush_valid_r >> 1;
+        flush_line_r  <= flush_line_r >> BANK_LINE_W;
+      end
+      if (flush_push) begin
+        for (int f = 0; f < FLUSHES; f++) begin
+          if (flush_free[f]) begin
+            flush_valid_r[f] <= 1'b1;
+            flush_line_r[f]  <= flush_req_line_r;
+          end
+        end
+      end
+    end
+  end
+
+  // A flush goes ahead of port requests and of the walk's own ops
+  assign flush_sel = flush_valid_r[0] && !busy_r && i_wbb_free_avail;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_flush_r <= 1'b0;
+    end else if (i_issue) begin
+      busy_flush_r <= flush_sel;
+    end else if (i_outcome_valid) begin
+      busy_flush_r <= 1'b0;
+    end
   end
 
   // First free place after a pop
@@ -212,7 +305,7 @@ module rdc_tag_bank_walk
         for (int u = 0; u < URGENT; u++) begin
           if (urgent_free[u]) begin
             urgent_valid_r[u] <= 1'b1;
-            urgent_set_r[u]   <= held_set_r;
+            urgent_set_r[u]   <= ovf_set;
           end
         end
       end
@@ -235,26 +328,29 @@ module rdc_tag_bank_walk
     end
   end
 
-  // Slot rate: after 15 cycles of waiting the walker goes ahead of port requests
-  assign o_want  = active_r && !busy_r && (set_walk ? cur_valid_r : 1'b1);
-  assign o_force = o_want && (wait_r == '1);
+  // Slot rate: after 15 cycles of waiting the walker goes ahead of port
+  // requests. Cycles in which a demand flush is in flight do not count.
+  assign set_want = active_r && !busy_r && (set_walk ? cur_valid_r : 1'b1);
+  assign o_want   = set_want || flush_sel;
+  assign o_force  = flush_sel || (set_want && (wait_r == '1));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wait_r <= '0;
-    end else if (i_issue || !o_want) begin
+    end else if ((i_issue && !flush_sel) || !(active_r && (set_walk ? cur_valid_r : 1'b1))) begin
       wait_r <= '0;
-    end else if (wait_r != '1) begin
+    end else if (!busy_r && (wait_r != '1)) begin
       wait_r <= wait_r + 1'b1;
     end
   end
 
-  assign o_line = set_walk ? BANK_LINE_W'(cur_set_r) :
+  assign o_line = flush_sel ? flush_line_r[0] :
+                  set_walk ? BANK_LINE_W'(cur_set_r) :
                              {i_walk.base[LINE_ADDR_W-1:REGION_LINE_LSB], idx_r};
+  assign o_flush = flush_sel;
   assign o_set_walk = set_walk;
   assign o_op = op_r;
   assign o_walk_done = walk_done_r;
-  assign o_hold_done = done_r[i_hold_set] && !i_walk.start;
 
   // ---------------------------------------------------------------------------
   // Snoops pending on the walked line
@@ -290,8 +386,7 @@ module rdc_tag_bank_walk
 
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
-      cand[w] = (i_row[w].state != LINE_I) &&
-                ((op_r != WALK_FLUSH) || (i_row[w].state == LINE_M)) &&
+      cand[w] = walk_acts(i_row[w].state, i_row[w].device, op_r) &&
                 walk_match({i_row[w].tag, i_line[SET_W-1:0], BANK}, i_walk.base, i_walk.mask);
     end
   end
@@ -303,20 +398,29 @@ module rdc_tag_bank_walk
   end
 
   // ---------------------------------------------------------------------------
-  // Hold wakes: a set of the device-to-host walk done, or a phase change
+  // Wakes: a phase change wakes every held request, and an op that took a
+  // device-bias line, or a demand flush that acted, wakes the requests of the line
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      phase_r <= PHASE_IDLE;
-      wake_r  <= 1'b0;
+      phase_r     <= PHASE_IDLE;
+      wake_r      <= 1'b0;
+      wake_line_r <= 1'b0;
     end else begin
-      phase_r <= i_walk.phase;
-      wake_r  <= (set_done_evt && (op_r == WALK_TO_HOST)) || (i_walk.phase != phase_r);
+      phase_r     <= i_walk.phase;
+      wake_r      <= i_walk.phase != phase_r;
+      wake_line_r <= i_take_valid;
     end
   end
 
-  assign o_wake_hold = wake_r;
+  always_ff @(posedge i_clk) begin
+    wake_line_key_r <= line_wake_key({i_take_line, BANK});
+  end
+
+  assign o_wake_hold     = wake_r;
+  assign o_wake_line     = wake_line_r;
+  assign o_wake_line_key = wake_line_key_r;
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -325,6 +429,19 @@ module rdc_tag_bank_walk
 `ifndef SYNTHESIS
   a_one_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> o_want && !busy_r);
+  a_flush_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue && o_flush |-> i_wbb_free_avail);
+  a_flush_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      flush_valid_r
+  ) && ((flush_valid_r & (flush_valid_r + 1'b1)) == '0));
+  for (genvar f = 0; f < FLUSHES; f++) begin : g_flush_unique
+    for (genvar g = f + 1; g < FLUSHES; g++) begin : g_pair
+      a_flush_unique :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          flush_valid_r[f] && flush_valid_r[g] |-> flush_line_r[f] != flush_line_r[g]);
+    end
+  end
   a_outcome_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_outcome_valid |-> busy_r);
   a_start_idle :
@@ -345,7 +462,7 @@ module rdc_tag_bank_walk
   ) && (op_r != WALK_TO_DEVICE) |-> &done_r);
   a_forced_waited :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_want && !i_issue [* (1 << WAIT_W) - 1] |=> o_force);
+      set_want && !i_issue [* (1 << WAIT_W) - 1] |=> o_force);
   a_range_still :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       active_r |-> (range_base_r == i_walk.base[SET_W+BANK_W-1:0]) &&

@@ -53,7 +53,7 @@ module rdc_wbb
     output logic                   o_dm_wr_err,
     output logic [LINE_ADDR_W-1:0] o_dm_wr_err_line,
 
-    // Ownership walk; the buffer needs only the base and mask
+    // Ownership walk; the buffer needs only the kind, base and mask
     /* verilator lint_off UNUSEDSIGNAL */
     input  walk_ctl_t       i_walk,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -289,7 +289,9 @@ module rdc_wbb
     end
   end
 
-  // Walk-created entries and entries in the operation's range, as they stand after this cycle
+  // Walk-created entries and entries in the operation's range, as they stand after this
+  // cycle. A device-to-host flip waits only for the device-memory writes of its region:
+  // host evicts of lines brought in as host-bias during the flip are not its concern.
   always_comb begin
     walk_nxt = walk_r;
     if (i_vict_valid) begin
@@ -301,7 +303,8 @@ module rdc_wbb
       logic [BANK_LINE_W-1:0] line;
       line = (i_vict_valid && i_vict.idx == WBB_W'(i)) ? i_vict.line : line_r[i];
       valid_nxt[i] = !free_vec[i];
-      match_nxt[i] = valid_nxt[i] && walk_match({line, BANK}, i_walk.base, i_walk.mask);
+      match_nxt[i] = valid_nxt[i] && walk_match({line, BANK}, i_walk.base, i_walk.mask) &&
+                     ((i_walk.op != WALK_TO_HOST) || (kind_nxt[i] == VICT_DM_WRITE));
       walk_count = walk_count + WALK_CNT_W'(state_r[i] != ENTRY_FREE && walk_r[i]);
       walk_count_nxt = walk_count_nxt + WALK_CNT_W'(valid_nxt[i] && walk_nxt[i]);
     end

@@ -68,6 +68,9 @@ module rdc_tag_bank_tb;
   logic                                        walk_wbb_avail;
   logic                                        walk_done;
   logic                                        wake_hold;
+  logic                                        wake_line;
+  logic        [ WAKE_KEY_W-1:0]               wake_line_key;
+  logic                                        req_cancel;
 
   // Snoop engine exports
   typedef logic [SNOOPS-1:0][LINE_ADDR_W-1:0] snp_lines_t;
@@ -87,6 +90,7 @@ module rdc_tag_bank_tb;
       .i_req            (req),
       .o_req_ready      (req_ready),
       .i_wdata          (wdata),
+      .i_req_cancel     (req_cancel),
       .o_res_valid      (res_valid),
       .o_res            (res),
       .o_res_data       (res_data),
@@ -138,6 +142,8 @@ module rdc_tag_bank_tb;
       .i_walk_wbb_avail (walk_wbb_avail),
       .o_walk_done      (walk_done),
       .o_wake_hold      (wake_hold),
+      .o_wake_line      (wake_line),
+      .o_wake_line_key  (wake_line_key),
       .i_snp_pend_valid (snp_pend_valid),
       .i_snp_pend_line  (snp_pend_line),
       .i_snp_new_valid  (snp_new_valid),
@@ -431,6 +437,8 @@ module rdc_tag_bank_tb;
   int                       hits           [NUM_PORTS];
   int                       misses         [NUM_PORTS];
   int                       wake_n;
+  logic        [WAKE_KEY_W-1:0] wake_keys     [$];
+  int unsigned              wake_key_cyc   [$];
 
   typedef struct {
     logic [BANK_LINE_W-1:0] line;
@@ -479,6 +487,10 @@ module rdc_tag_bank_tb;
         end
       end
       wake_n += int'(wake_hold);
+      if (wake_line) begin
+        wake_keys.push_back(wake_line_key);
+        wake_key_cyc.push_back(cycle);
+      end
       check(walk_mshr_cnt <= walk_q && walk_wbb_cnt <= walk_q, "walker within its quota");
       if (cmd_valid && cmd.op == MCMD_UNUPGRADE) begin
         unupgrade_cmds.push_back(cmd);
@@ -1404,16 +1416,45 @@ module rdc_tag_bank_tb;
     srv_on     = 1'b0;
   endtask
 
-  // Device-to-host flip: holds, urgent sets, done sets host-bias
+  // Wait until a line wake of the given line is seen, from index from on
+  function automatic int wake_find(input logic [LINE_ADDR_W-1:0] line, input int from);
+    for (int i = from; i < wake_keys.size(); i++) begin
+      if (wake_keys[i] == line_wake_key(line)) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic wake_wait(input logic [LINE_ADDR_W-1:0] line, input int from, input int limit,
+                           output int idx);
+    int n;
+    n = 0;
+    idx = wake_find(line, from);
+    while (idx < 0 && n < limit) begin
+      step();
+      n++;
+      idx = wake_find(line, from);
+    end
+  endtask
+
+  // Device-to-host flip: held in the snapshot only; in the walk a request waits
+  // only for its own line. A line with no copy misses host-bias at once, a
+  // device-bias copy is flushed by a demand flush ahead of the walk, and the set
+  // walk leaves host-bias lines brought in during the flip alone.
   task automatic t_walk_to_host();
     int way;
     int n;
     int i200;
     int i60;
+    int i61;
+    int iw;
     int w0;
+    int k0;
+    int unsigned c1;
     mshr_cmd_t c;
-    logic [LINE_ADDR_W-1:0] x60, x61, x200, h;
-    $display("[%0d] walk: device-to-host flip with holds", cycle);
+    logic [LINE_ADDR_W-1:0] x60, x61, x200, h, a1, a2;
+    $display("[%0d] walk: device-to-host flip, requests wait for their own line", cycle);
     walk_reset();
     flip_on     = 1'b1;
     flip_region = (LINE_ADDR_W - REGION_LINE_LSB)'(120);
@@ -1421,13 +1462,15 @@ module rdc_tag_bank_tb;
     x60         = rline(120, 0, 60);
     x61         = rline(120, 1, 61);
     x200        = rline(120, 2, 200);
+    a1          = rline(120, 3, 100);
+    a2          = rline(120, 4, 101);
     h           = mk_line(5000, 60);
     install_as(0, 0, x60, LINE_M, 1'b1, pattern(330), way);
     install_as(0, 1, x61, LINE_E, 1'b1, pattern(331), way);
     install_as(0, 2, x200, LINE_M, 1'b1, pattern(332), way);
     install_as(0, 3, h, LINE_E, 1'b0, pattern(333), way);
     srv_on  = 1'b1;
-    srv_lat = 4;
+    srv_lat = 30;
     // Snapshot holds the region, hits included, and serves other lines
     flip_bias  = BIAS_TO_HOST;
     walk.op    = WALK_TO_HOST;
@@ -1445,58 +1488,97 @@ module rdc_tag_bank_tb;
     walk.start = 1'b1;
     step();
     walk.start = 1'b0;
-    // A request to a set not yet done is held and its set walked next
     step(2);
     check(wake_n > w0, "phase change wakes held requests");
-    w0 = wake_n;
-    send(1, 2, x200);
+    // No copy in the bank: a host-bias miss at once, in a set not yet walked
+    send(1, 2, a1);
     settle();
-    expect_park(1, 2, WAIT_HOLD, 0, "walk: set not done, held");
+    expect_cmd(1, 2, MCMD_ALLOC, c, "walk: line absent, served at once");
+    check(c.rd_op == REQ_RD_SHARED && !c.device && !c.to_device, "walk: absent line misses host-bias");
+    send_fill(int'(c.idx), a1, int'(c.way), LINE_E, 1'b0, pattern(334), c1);
+    settle();
+    send(1, 3, a1);
+    settle();
+    expect_read(1, 3, pattern(334), "walk: host-bias line of the flip hits");
+    // A dirty device-bias copy is flushed ahead of the walk, into any free entry
+    k0 = wake_keys.size();
+    send(1, 4, x200);
+    settle();
+    expect_park(1, 4, WAIT_LINE, 0, "walk: dirty device-bias hit waits for its line");
+    wake_wait(x200, k0, 100, iw);
+    check(iw >= 0, "demand flush wakes the line");
+    i200 = vlog_find(x200, 0);
+    check(i200 == 0, "the demand flush goes ahead of the set walk");
+    check(i200 >= 0 && vlog[i200].kind == VICT_DM_WRITE && !vlog[i200].walk,
+          "demand flush: device-memory write outside the walk quota");
+    check(iw >= 0 && i200 >= 0 && wake_key_cyc[iw] > vlog[i200].cyc,
+          "the wake follows the flush");
+    step(3);
+    check(i200 >= 0 && vlog[i200].has_data && vlog[i200].data == pattern(332),
+          "demand flush: the dirty data leaves");
+    // Decided again: the line is in the writeback buffer until its write returns
+    send(1, 5, x200);
+    settle();
+    expect_park(1, 5, WAIT_WBB, int'(vlog[i200].idx), "walk: flushed line waits for its entry");
     n = 0;
-    while (vlog_find(
-        x200, 0
-    ) < 0 && n < 200) begin
+    while (wbb[vlog[i200].idx].busy && n < 200) begin
       step();
       n++;
     end
-    step(2);
-    i200 = vlog_find(x200, 0);
-    check(i200 == 0, "urgent set walked first");
-    check(i200 >= 0 && vlog[i200].kind == VICT_DM_WRITE && vlog[i200].data == pattern(332),
-          "urgent set: dirty device line written to device memory");
-    step(4);
-    check(wake_n > w0, "set done wakes held requests");
-    step(srv_lat + 4);
-    send(1, 3, x200);
+    send(1, 6, x200);
     settle();
-    expect_cmd(1, 3, MCMD_ALLOC, c, "done set: request served");
-    check(c.rd_op == REQ_RD_SHARED && !c.device && !c.to_device, "done set: host-bias miss");
-    w0 = wake_n;
+    expect_cmd(1, 6, MCMD_ALLOC, c, "walk: written back line misses");
+    check(c.rd_op == REQ_RD_SHARED && !c.device, "walk: host-bias miss after the flush");
+    // A clean device-bias copy is dropped by the flush, then the line misses
+    k0 = wake_keys.size();
+    n = vlog.size();
+    send(2, 0, x61);
+    settle();
+    expect_park(2, 0, WAIT_LINE, 0, "walk: clean device-bias hit waits for its line");
+    wake_wait(x61, k0, 100, iw);
+    check(iw >= 0, "a clean flush wakes the line");
+    check(vlog_find(x61, 0) < 0, "clean device-bias line dropped");
+    send(2, 1, x61);
+    settle();
+    expect_cmd(2, 1, MCMD_ALLOC, c, "walk: flushed clean line misses");
+    check(c.rd_op == REQ_RD_SHARED && !c.device, "walk: host-bias miss of the clean line");
+    // The set walk takes the remaining device-bias line and wakes it, and
+    // leaves the host-bias line of the flip alone
+    k0 = wake_keys.size();
     walk_wait(8000, n);
-    check(wake_n - w0 >= 200, $sformatf("a wake for every set done, saw %0d", wake_n - w0));
     step(10);
     i60 = vlog_find(x60, 0);
-    check(i60 > i200 && vlog[i60].kind == VICT_DM_WRITE && vlog[i60].data == pattern(330),
-          "dirty device line written to device memory");
-    check(vlog.size() == 2, $sformatf("clean device line dropped, %0d victims", vlog.size()));
-    // Drain: still held until the region is host-bias
+    check(i60 > i200 && vlog[i60].kind == VICT_DM_WRITE && vlog[i60].walk &&
+          vlog[i60].data == pattern(330), "set walk: dirty device line written to device memory");
+    check(wake_find(x60, k0) >= 0, "set walk wakes the line it takes");
+    check(vlog_find(a1, 0) < 0, "set walk leaves the host-bias line alone");
+    send(1, 7, a1);
+    settle();
+    expect_read(1, 7, pattern(334), "after the walk: host-bias line of the flip still hits");
+    // Drain: nothing held any more; host-bias misses
     walk.phase = PHASE_DRAIN;
     step(2);
-    send(2, 0, x61);
-    send(2, 1, h);
+    send(2, 2, a2);
+    send(2, 3, h);
     settle();
-    expect_park(2, 0, WAIT_HOLD, 0, "drain: region held");
-    expect_read(2, 1, pattern(333), "drain: other region served");
+    expect_cmd(2, 2, MCMD_ALLOC, c, "drain: line served at once");
+    check(c.rd_op == REQ_RD_SHARED && !c.device, "drain: host-bias miss");
+    expect_read(2, 3, pattern(333), "drain: other region served");
     walk.phase = PHASE_IDLE;
     walk.op    = WALK_NONE;
     flip_bias  = BIAS_HOST;
     step(2);
-    send(2, 2, x61);
+    i61 = vlog.size();
+    send(2, 4, x60);
     settle();
-    expect_cmd(2, 2, MCMD_ALLOC, c, "after the flip: walked line misses");
+    expect_cmd(2, 4, MCMD_ALLOC, c, "after the flip: walked line misses");
     check(c.rd_op == REQ_RD_SHARED && !c.device, "after the flip: host miss");
     flip_on = 1'b0;
     srv_on  = 1'b0;
+    for (int i = 0; i < MSHRS; i++) begin
+      mshr_release[i] = mshr[i].busy && !mshr[i].walk;
+    end
+    step(2);
   endtask
 
   // Host-to-device flip: line walk of the region's 8,192 lines of this bank
@@ -1948,14 +2030,92 @@ module rdc_tag_bank_tb;
   endtask
 
 
-  // More held sets than the urgent list holds, then a reset in mid-walk
+  // Port read offered early and cancelled in its C2: nothing changes
+  task automatic send_cancel(input int port, input int slot, input logic [LINE_ADDR_W-1:0] line,
+                             input int part = 0);
+    send(port, slot, line, 1'b0, part);
+    req_cancel = 1'b1;
+    step();
+    req_cancel = 1'b0;
+  endtask
+
+  task automatic t_cancel();
+    int way_a;
+    int way_b;
+    int vn;
+    int hn;
+    int mn;
+    int wk;
+    mshr_cmd_t c;
+    mshr_cmd_t m;
+    logic [LINE_ADDR_W-1:0] la, lb, lc;
+    $display("[%0d] cancelled port reads change nothing", cycle);
+    walk_reset();
+    way_mask[6] = 16'h0300;
+    la = mk_line(700, 30);
+    lb = mk_line(701, 30);
+    lc = mk_line(702, 30);
+    install_as(0, 30, la, LINE_M, 1'b0, pattern(700), way_a, 6);
+    install_as(0, 31, lb, LINE_E, 1'b0, pattern(701), way_b, 6);
+    check(way_a == 8 && way_b == 9, "cancel: lines in ways 8 and 9");
+    vn = vict_n;
+    hn = hits[0] + hits[1] + hits[2] + hits[3];
+    mn = misses[0] + misses[1] + misses[2] + misses[3];
+    wk = wake_keys.size();
+    // A cancelled hit on A would make B the pseudo-LRU victim
+    send_cancel(1, 30, la, 6);
+    settle();
+    check(res_n[1 * SLOTS + 30] == 0 && cmd_n[1 * SLOTS + 30] == 0, "cancelled hit: no result");
+    check(hits[0] + hits[1] + hits[2] + hits[3] == hn, "cancelled hit: no hit event");
+    // A cancelled miss would allocate and hand the dirty A over as a victim
+    send_cancel(1, 31, lc, 6);
+    settle();
+    check(res_n[1 * SLOTS + 31] == 0 && cmd_n[1 * SLOTS + 31] == 0,
+          "cancelled miss: no result, no command");
+    check(vict_n == vn && misses[0] + misses[1] + misses[2] + misses[3] == mn,
+          "cancelled miss: no victim, no miss event");
+    for (int i = 0; i < MSHRS; i++) begin
+      check(!(mshr[i].busy && mshr[i].line == bank_line(lc)), "cancelled miss: no MSHR");
+    end
+    // The same miss, not cancelled, finds the recency and the ways unchanged
+    send(1, 32, lc, 1'b0, 6);
+    settle();
+    expect_cmd(1, 32, MCMD_ALLOC, c, "miss after the cancels");
+    check(int'(c.way) == way_a, "recency unchanged: A is still the victim");
+    check(vict_n == vn + 1 && vict_last.line == bank_line(la) &&
+          vict_last.kind == VICT_DIRTY_EVICT, "dirty A leaves once");
+    // A cancelled read of the line with the MSHR would merge
+    send_cancel(2, 30, lc, 6);
+    settle();
+    check(res_n[2 * SLOTS + 30] == 0 && cmd_n[2 * SLOTS + 30] == 0, "cancelled merge: nothing");
+    send(2, 31, lc, 1'b0, 6);
+    settle();
+    expect_cmd(2, 31, MCMD_MERGE, m, "merge after the cancel");
+    check(m.idx == c.idx, "merge into the allocated MSHR");
+    check(wake_keys.size() == wk, "no wake from the cancelled reads");
+    // A cancel for a request behind a cancelled one only cancels its own op
+    send_cancel(3, 30, lb, 6);
+    send(3, 31, lb, 1'b0, 6);
+    settle();
+    check(res_n[3 * SLOTS + 30] == 0, "cancelled hit: no result");
+    expect_read(3, 31, pattern(701), "read right behind a cancelled one hits");
+    mshr_release[c.idx] = 1'b1;
+    step(2);
+    for (int i = 0; i < WBBS; i++) begin
+      wbb[i].busy = 1'b0;
+    end
+    way_mask = '1;
+  endtask
+
+  // More device-bias copies asked for than the flush list holds: the rest have
+  // their sets walked first, and every line is woken. Then a reset in mid-walk.
   task automatic t_walk_urgent_full();
     int way;
     int n;
-    int order[$];
     int i;
+    int k0;
     logic [LINE_ADDR_W-1:0] l[6];
-    $display("[%0d] walk: urgent list overflow and reset in mid-walk", cycle);
+    $display("[%0d] walk: flush list overflow and reset in mid-walk", cycle);
     walk_reset();
     flip_on     = 1'b1;
     flip_region = (LINE_ADDR_W - REGION_LINE_LSB)'(160);
@@ -1974,32 +2134,43 @@ module rdc_tag_bank_tb;
     walk.start = 1'b1;
     step();
     walk.start = 1'b0;
+    // No writeback entry free: flushes wait in the list, which takes four lines
+    wbb_hold = '1;
+    k0 = wake_keys.size();
     for (int k = 0; k < 6; k++) begin
       send(1, k, l[k]);
     end
     settle();
     for (int k = 0; k < 6; k++) begin
-      expect_park(1, k, WAIT_HOLD, 0, $sformatf("held set %0d", 250 - k));
+      expect_park(1, k, WAIT_LINE, 0, $sformatf("device-bias line in set %0d waits", 250 - k));
     end
-    // The first four held sets are walked ahead of the set order
+    step(30);
+    check(vlog.size() == 0 && wake_keys.size() == k0, "no flush while no entry is free");
+    wbb_hold = '0;
     n = 0;
-    while (vlog.size() < 4 && n < 400) begin
+    while (vlog.size() < 6 && n < 300) begin
       step();
       n++;
     end
-    step(2);
-    check(vlog.size() >= 4, "four urgent sets walked");
-    for (int k = 0; k < 4; k++) begin
+    step(4);
+    check(vlog.size() == 6, $sformatf("six lines written back within 300 cycles, saw %0d",
+                                      vlog.size()));
+    // The four listed lines are flushed on demand, the other two had their sets
+    // listed as urgent and walked ahead of the set order
+    for (int k = 0; k < 6; k++) begin
       i = vlog_find(l[k], 0);
-      check(i >= 0 && i < 4 && vlog[i].kind == VICT_DM_WRITE && vlog[i].data == pattern(380 + k),
-            $sformatf("urgent set %0d walked first", 250 - k));
+      check(i >= 0 && vlog[i].kind == VICT_DM_WRITE && vlog[i].data == pattern(380 + k),
+            $sformatf("line %0d written to device memory", k));
+      check(i >= 0 && vlog[i].walk == (k >= 4), $sformatf("line %0d %s", k,
+            (k >= 4) ? "taken by the urgent set walk" : "flushed on demand"));
+      check(wake_find(l[k], k0) >= 0, $sformatf("line %0d woken", k));
     end
     check(!walk_done, "walk still running");
     // Reset in mid-walk: the walker stops and the next walk starts afresh
     rst_n = 1'b0;
     step(3);
     rst_n = 1'b1;
-    check(!walk_done && !wake_hold, "walk done and wake low in reset");
+    check(!walk_done && !wake_hold && !wake_line, "walk done and wakes low in reset");
     while (!init_done) begin
       check(!walk_done, "no walk done during the reset walk");
       step();
@@ -2438,6 +2609,7 @@ module rdc_tag_bank_tb;
     snp_pend_line  = '0;
     snp_new_valid  = 1'b0;
     snp_new_line   = '0;
+    req_cancel     = 1'b0;
     step(3);
     rst_n = 1'b1;
     t_reset_walk();
@@ -2463,6 +2635,7 @@ module rdc_tag_bank_tb;
     t_walk_rate();
     t_walk_bypass();
     t_victim_behind();
+    t_cancel();
     t_walk_urgent_full();
     t_random(4000);
     t_random(30000, 1'b1);

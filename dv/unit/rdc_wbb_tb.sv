@@ -300,6 +300,7 @@ module rdc_wbb_tb;
     expect_held(mkline(11), 0, "written line left the buffer");
 
     // One-line range compares the bank bits too
+    walk.op   = WALK_FLUSH;
     walk.base = {mkline(10, 0), BANK};
     walk.mask = '1;
     tick(2);
@@ -308,6 +309,21 @@ module rdc_wbb_tb;
     tick(2);
     check(!match_busy, "one-line range of another bank");
     send_evict(mkline(10, 0), REQ_DIRTY_EVICT);
+
+    // A device-to-host flip waits only for device-memory writes: a host evict
+    // of a line brought in host-bias during the flip does not hold it
+    walk.op   = WALK_TO_HOST;
+    walk.base = {mkline(0), BANK};
+    walk.mask = {{(LINE_ADDR_W - 15) {1'b1}}, 15'b0};
+    put(b, mkline(12), VICT_DIRTY_EVICT, 0, pattern(12));
+    tick(2);
+    check(!match_busy, "device-to-host flip: host evict in the region not waited for");
+    walk.op = WALK_TO_DEVICE;
+    tick(2);
+    check(match_busy, "host-to-device flip: every entry in the region waited for");
+    send_evict(mkline(12), REQ_DIRTY_EVICT);
+    tick(2);
+    check(!match_busy, "host evict accepted");
     walk = '0;
   endtask
 
