@@ -1047,6 +1047,166 @@ cycle in which ``rdc_host_req`` loads a request into its output register.
        target.
      - Top-level tests ``measure_miss_bw_clean``, ``measure_miss_bw_dirty``.
 
+Review of the device-to-host request change
+-------------------------------------------
+
+Requests into a device-to-host flip now wait only for their own line (see
+Flips in the interface specification, and Holds, Demand flushes and
+Parking and wake-up in the microarchitecture). The findings of the review of
+this change (DR-14 to DR-18 of the plan's review) and the protocol-timing
+cases that the change alters are listed here. Top-level tests named
+``flip_req_*``, ``flip_hostbias_walked``, ``flip_commit_after_traffic`` and
+the dirty-line variant of ``flip_region_traffic`` are being written by the
+verifiers alongside this change. Where a row names one of them, the cover
+is not built on this branch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-14
+     - A request finds a clean device-bias E copy in a TO_HOST region and
+       waits for the line's write response. The flush writes nothing, so no
+       response comes and the slot hangs. The same when the line leaves as
+       a clean victim first, or the flush list is full.
+     - high
+     - The wake is the taking of the line itself: every demand flush wakes
+       its line whatever it found, and every set-walk op or victim that
+       takes a device-bias line wakes that line (``WAIT_LINE``, by the
+       port's line key). A line that finds the flush list full has its set
+       put on the urgent list, and the set walk wakes it.
+     - Unit test ``rdc_tag_bank_tb`` (device-to-host flip: clean and dirty
+       copies, the wake after the flush; flush list overflow: six lines,
+       four flushed on demand, two by the urgent set walk, each woken).
+       Top-level tests ``flip_req_clean``, ``flip_req_dirty``,
+       ``flip_req_victim``.
+   * - DR-15
+     - With requests into the region served as host-bias misses, region
+       MSHRs are always outstanding, so the drain never ends and every
+       later commit is refused.
+     - high
+     - The device-to-host drain waits only for the region's device-memory
+       writeback entries: the writeback buffer counts only those in
+       ``o_match_busy`` during a device-to-host flip. Device-memory misses
+       drained in the snapshot phase and none are made after; host-bias
+       misses and evicts are not waited for.
+     - Unit test ``rdc_wbb_tb`` (a host evict in the region does not hold a
+       device-to-host drain, and does hold a host-to-device one).
+       Top-level test ``flip_region_traffic`` (both directions end each
+       flip under traffic into the region), ``flip_commit_after_traffic``.
+   * - DR-16
+     - An op reads the region state of one cycle and the phase of another,
+       is not held, and sends RdOwn for a DEVICE region on the host read
+       lane.
+     - high
+     - The bank reads the region state and the phase in C2, both from
+       registers of ``rdc_own`` that are written at the same clock edge at
+       the start and at the end of a flip (assertions ``a_flip_state``,
+       ``a_flip_state_host``). No state is copied into the bank.
+     - Top-level test ``flip_req_phases``; assertion ``a_to_device_cmd``
+       in every test.
+   * - DR-17
+     - A miss in a set whose invalid way is reserved by a pending fill
+       takes that way in C2, and C3 picks another, so the request replays
+       for the whole fill.
+     - medium
+     - Unchanged by this round: C2 takes the reserved ways of the slice's
+       lookup and the bank's own allocations in C4 and C5, so its early
+       victim choice already skips reserved ways. The bank-local reserved
+       way state of the interface timing plan is not built.
+     - Unit test ``rdc_tag_bank_tb`` (reserved ways and own allocations,
+       victim choice behind a touch). The directed count of replays per
+       request is not built.
+   * - DR-18
+     - Demand flushes share the walk quota of two writeback entries, so
+       with mostly dirty lines a bank flushes too slowly and the response
+       slots fill.
+     - high
+     - Demand flushes use any free writeback entry of the bank, outside
+       ``WALK_QUOTA``, and are issued only while ``i_wbb_free_avail`` is
+       set; a flush that finds the entry stale is tried again. The
+       interface specification states the device-memory write latency the
+       flip-impact budget assumes (about 50 cycles).
+     - Unit test ``rdc_tag_bank_tb`` (no flush while no entry is free,
+       demand-flush entries not marked ``walk``). Top-level tests
+       ``flip_req_wbb``, ``flip_region_traffic`` with dirty lines.
+   * - F1
+     - A request decides in C3 to wait for its line, and the op that takes
+       the line acts before the park reaches the port, so the wake is
+       missed.
+     - high
+     - Only an op younger than the request can take the copy it saw: an
+       older op's tag write, victim or flush reaches the request's C3
+       through the bypass. The younger op's wake leaves the bank in its C5,
+       no earlier than the request's C6, which the port's park window and
+       slot wake cover. The port compares line keys one history entry at a
+       time.
+     - Unit test ``rdc_tag_bank_tb`` (wake after the flush).
+       Top-level tests ``flip_region_traffic``, ``flip_req_dirty``.
+   * - F2
+     - A second request for a line whose flush is listed or in flight is
+       dropped from the list, and the flush has already looked the line up.
+     - medium
+     - A listed line leaves the list only at the outcome of a flush op that
+       acted, and the push is taken a cycle after the request's C3, so a
+       request that finds its line listed is behind the op that will wake
+       it (assertion ``a_flush_unique``).
+     - Unit test ``rdc_tag_bank_tb``; top-level test ``flip_region_traffic``.
+   * - F3
+     - A full-line write hit on a device-bias line of a TO_HOST region is
+       written into the data array from C2, while C3 blocks it and parks
+       the request. Found by ``flip_region_traffic`` (assertion
+       ``a_data_write_decided``).
+     - high
+     - No write of a TO_HOST region is made from C2; such a write hit takes
+       the merge path.
+     - Top-level test ``flip_region_traffic``, assertion
+       ``a_data_write_decided``.
+   * - F4
+     - A dirty demand flush reads a data way in C2 that the op in C3 has
+       moved, and sends the wrong data to device memory.
+     - high
+     - The flush reads the hit way in C2 like a port read, and C3 acts on a
+       dirty line only if the way read is the hit way after the bypass, and
+       a writeback entry is free and not stale; otherwise the flush is
+       issued again.
+     - Assertions ``a_data_early``, ``a_flush_device``, ``a_flush_vict``;
+       unit test ``rdc_tag_bank_tb`` (flushed data checked).
+   * - F5
+     - A request of the region arrives in the snapshot phase, while a
+       device-memory miss of its line drains and fills device-bias.
+     - medium
+     - Requests of a TO_HOST region are held in the snapshot phase and
+       woken by the phase change; the walk phase finds the filled copy and
+       flushes it on demand.
+     - Unit test ``rdc_tag_bank_tb`` (snapshot hold). Top-level test
+       ``flip_req_dm_fill``.
+   * - F6
+     - The set walk takes a host-bias line brought in during the flip,
+       evicting it to the host for nothing, or a device-bias line comes
+       back into a done set and the flip ends with it.
+     - medium
+     - The device-to-host set walk acts only on device-bias ways
+       (``walk_acts``). No device-bias line of the region is filled after
+       the snapshot, so a done set stays free of them.
+     - Unit test ``rdc_tag_bank_tb`` (host-bias line of the flip still hits
+       after the walk). Top-level test ``flip_hostbias_walked``; assertion
+       ``a_walk_done_empty``.
+   * - F7
+     - A port read cancelled in its C2 (``i_req_cancel``) allocates, merges,
+       hands over a victim, updates recency or wakes a line.
+     - high
+     - The cancel is registered with the op into C3, and C3 decides the op
+       as no op; no pipeline result is returned.
+     - Unit test ``rdc_tag_bank_tb`` (cancelled read hit, miss and merge,
+       and a read right behind a cancelled one); assertion
+       ``a_cancel_nothing``. Not driven at the top level yet (tied to 0).
+
 Faults found by the tests
 -------------------------
 

@@ -623,10 +623,9 @@ A flip changes one region's bias with traffic running. It is started by a
 commit with ``FLIP_CMD.START`` set, which puts the region in its transitional
 state. A flip to the bias the region already has ends at once. Host software
 should not access a region while it flips. The block keeps every request to
-it correct, but such requests can wait until the flip ends. During a
-device-to-host flip they wait in their ports' response slots until their set
-has been walked, so they also hold back the port's requests to other
-regions. A request whose
+it correct, and a request that has to wait keeps its response slot. The
+tables below give what a request sees in each phase and how long each wait
+lasts. A request whose
 AR or AW handshake is in the cycle after the COMMIT write or later is looked up
 in the new state. Earlier requests can still be looked up in the old state, and
 their misses are the ones that phase 1 drains. A GO-M to a walk request
@@ -639,9 +638,10 @@ Every flip and range operation runs in three phases in every bank:
    commit, including misses allocated in the few cycles after it from
    lookups that saw the old state.
 2. The walk.
-3. For flips only, a drain of every miss and writeback entry of the region.
-   For range operations, a drain of the writeback entries that the walk
-   created.
+3. For host-to-device flips, a drain of every miss and writeback entry of
+   the region. For device-to-host flips, a drain of the region's
+   device-memory writes. For range operations, a drain of the writeback
+   entries that the walk created.
 
 Host to device (TO_DEVICE) takes ownership of every line of the region so
 that no host cache keeps a copy:
@@ -667,19 +667,102 @@ that no host cache keeps a copy:
 Device to host (TO_HOST) walks the 256 sets of every bank and keeps a done bit
 per set:
 
-* Requests to the region are held in phase 1 and, in phase 2, in every set
-  whose done bit is clear, hits included. A set with a held request is
-  walked next.
-* The walk invalidates every line of the region in the set. A dirty line
-  (device-bias) is written to device memory. The set is done when no line of
-  the region is left in it. Requests to a done set are host-bias.
-* A miss to a line whose device-memory write has not yet had its response
-  waits for that response.
-* When every set of every bank is done and the region's writeback entries
-  have drained, the region becomes HOST.
+* The walk invalidates every device-bias line of the region in the set. A
+  dirty one is written to device memory. The set is done when no
+  device-bias line of the region is left in it. Host-bias lines brought in
+  during the flip are left alone.
+* A request to the region waits only for its own line, never for the walk
+  of its set. If its bank holds no copy of the line (no tag entry, no
+  miss, no writeback entry, in-flight ones included), it runs at once as a
+  host-bias miss. A host-bias copy brought in during the flip is served as
+  in a HOST region.
+* Device-bias hits stay blocked. A request that finds a device-bias copy of
+  its line waits for the line, and the bank flushes that line at once with
+  a demand flush, an operation that takes the bank's next slot ahead of
+  port requests (fills and snoops still go first). A demand flush uses any
+  free writeback entry of the bank, outside ``WALK_QUOTA``, and is issued
+  only while one is free. Once it has acted, whatever it found, the
+  request is looked up again: it waits for the writeback entry if the line
+  was dirty, and otherwise runs as a host-bias miss.
+* A request whose line has an outstanding miss merges into it or waits for
+  it, as in a HOST region, and is looked up again when it changes.
+* A waiting request is woken only by an event of its own line, writeback
+  entry or miss, or by a phase change. Every demand flush, and every walk
+  operation or victim that takes a device-bias line, wakes the requests of
+  that line.
+* When every set of every bank is done and the region's device-memory
+  writes have had their responses, the region becomes HOST. Host-bias
+  misses and evicts of the region are not waited for, so traffic into the
+  region cannot keep the flip from ending.
 
-A held request keeps its response slot and its place in its ID's order, and
-is looked up again when its set is done or the phase ends.
+A waiting request keeps its response slot and its place in its ID's order.
+It is looked up again when its wake event comes.
+
+What a request to the flipping region sees, by phase. *L_dr* and *L_dw* are
+the device-memory read and write latencies from the address handshake to
+the response, and *L_h* the host's latency from request to GO and data. The
+bounds count cycles from the lookup that decides the wait to the wake, for
+one bank with no other region traffic ahead. The flip-impact budget assumes
+device-memory writes answered within *L_dw* of about 50 cycles: four
+writeback entries per bank then flush the 0.08 lines per bank-cycle that one
+request in eight into the region brings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 32 50
+
+   * - Phase
+     - Request sees
+     - Wait and its bound
+   * - TO_DEVICE 1 (drain at the commit)
+     - Held, hits included
+     - Until the phase ends: the region's misses outstanding at the commit
+       end, at most *L_h* + 20 cycles
+   * - TO_DEVICE 2 (walk)
+     - Hits served; misses send RdOwn or RdOwnNoData and fill device-bias
+     - As in a HOST region
+   * - TO_DEVICE 3 (drain)
+     - Held, hits included
+     - Until every miss and writeback entry of the region has drained, at
+       most *L_h* + 20 cycles after the walk
+   * - TO_HOST 1 (drain at the commit)
+     - Held, hits included
+     - Until the region's device-memory misses outstanding at the commit
+       end, at most *L_dr* + 20 cycles
+   * - TO_HOST 2 (walk), no copy
+     - Host-bias miss at once
+     - None
+   * - TO_HOST 2, host-bias copy brought in during the flip
+     - Hit, merge or upgrade as in a HOST region
+     - As in a HOST region
+   * - TO_HOST 2, device-bias copy in the tag array
+     - Blocked, demand flush of the line
+     - Until the flush acts: about 8 cycles when a writeback entry is
+       free and no other flush is waiting, at most 4 x 6 cycles more for
+       the flushes ahead of it (a bank lists four), and at most *L_dw* + 10
+       cycles more while all four entries of the bank are busy. With more
+       than four lines of a bank waiting at once, the line's set is walked
+       next instead (four such sets are listed), and beyond that the line
+       waits for the walk to reach its set.
+   * - TO_HOST 2, line in a device-memory writeback entry (a dirty line
+       flushed or walked)
+     - Waits for the entry
+     - Until the write response: *L_dw* + 10 cycles, plus up to 3 x 2
+       cycles for other writes of the bank queued ahead
+   * - TO_HOST 2, line with a host-bias miss
+     - Merges (a read) or waits for the miss (a write, or a full merge list)
+     - As in a HOST region, about *L_h*
+   * - TO_HOST 3 (drain)
+     - As in phase 2; no device-bias copy is left
+     - A line still in a device-memory writeback entry waits for it, as
+       above. The phase ends at most *L_dw* + 10 cycles after the walk.
+
+A request that has waited for its line is looked up again and can find the
+next case: a dirty line is flushed, then waited for in the writeback buffer,
+then missed to the host. The whole chain takes about 8 + *L_dw* + 10 + *L_h*
+cycles with free entries, so the request holds its response slot about as
+long as a miss. A phase change also wakes every waiting request of the
+region.
 
 Range operations
 ~~~~~~~~~~~~~~~~
@@ -700,7 +783,8 @@ that starts it. Lines brought in after the commit may or may not be
 affected. Requests to the range are never held.
 
 Flips and range operations use idle tag-pipeline slots, and at least one
-slot in 16 when a bank is busy. The walk of a bank uses at most
+slot in 16 when a bank is busy. A demand flush of a device-to-host flip
+takes the bank's next slot. The walk of a bank uses at most
 ``WALK_QUOTA`` misses and at most ``WALK_QUOTA`` writeback entries at a time.
 One operation runs at a time. ``STATUS.BUSY`` reads 1 from the first access
 after the COMMIT write that starts it until it ends. ``IRQ_STATUS.OP_DONE``

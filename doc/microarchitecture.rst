@@ -127,6 +127,16 @@ Cycle names follow a read hit. Every bank runs the same stages.
    * - C6
      - RVALID from the result register, slot table update
 
+A port read may be offered to its bank before the port's same-line and ID
+search has ended. ``i_req_cancel``, from a register in ``rdc_dispatch``, is
+valid in the cycle in which the port request that the bank granted in the
+cycle before is in C2, and it is only ever 1 for a port read. The bank
+registers it with the op into C3 and decides a cancelled op as no op: no
+MSHR allocation or merge, no way reservation, no victim, no recency update,
+no spec ID or delivery, no counter event, no tag or data write, no flush
+request and no wake, and no pipeline result. Its data-array read in C2 is
+harmless and is dropped. Until the port drives it, ``rdc_top`` ties it to 0.
+
 The tag SRAM has one port. An operation that changes a tag row writes it in
 its C4, and the input arbiter issues no operation in that cycle. Operations in
 C2 and C3 to the same set see older in-flight tag writes, allocations and
@@ -284,7 +294,12 @@ in the ports' slots, so it can never fill.
      - Some entry of the bank freed
    * - ``WAIT_HOLD``
      - Region held by a flip (see `Holds`_)
-     - A set of the bank done, or a phase change
+     - A phase change
+   * - ``WAIT_LINE``
+     - Device-bias copy of the line in a device-to-host region (see
+       `Holds`_)
+     - An op of the bank that took or flushed the line (by the slot's line
+       key), or a phase change
 
 The bank decides a park in C3 from state it looked up in C2 and returns it in
 C5, and the port registers it, so it reaches the slot table in C6. To avoid a
@@ -310,8 +325,13 @@ without a grant no longer yields, so a freed MSHR still reaches a parked
 request soon.
 
 The other wait conditions wake every matching request. A hold is released
-for a whole set at once, so counting its wake-ups would not help. Requests
-parked on a full bank or held by a flip keep their response slots. A port
+by a phase change, which comes once per phase. ``WAIT_LINE`` carries no key
+in the result: the port compares the bank's line wakes with the 16-bit line
+key of the slot (the key of `Port front end`_, the same fold as
+``rdc_pkg::line_wake_key``), in the slot table and, for the park window,
+one event of the history at a time. Two lines that share a key only cost a
+spurious lookup. Requests parked on a full bank or held by a flip keep their
+response slots. A port
 cannot limit the slots of one bank without holding its AR channel at the
 first request past the limit, which would stop the requests to the other
 banks behind it sooner than a full slot table does.
@@ -553,8 +573,10 @@ hand-offs.
      - Walk
      - Ways or lines acted on
    * - ``WALK_TO_HOST``
-     - Sets 0 to 255, urgent sets first
-     - Every valid way in range
+     - Sets 0 to 255, urgent sets first; demand flushes of single lines
+       ahead of both
+     - Every device-bias way in range; host-bias lines brought in during
+       the flip are left alone
    * - ``WALK_INVAL``
      - Sets 0 to 255
      - Every valid way in range
@@ -576,7 +598,10 @@ Slots
 A walk op takes a slot that no fill, snoop or port request wants. Once the
 walker has waited 15 cycles it drops ``o_req_ready`` and takes the 16th
 cycle, so it gets at least one slot in 16. Fills and snoops keep their
-priority, and a slot taken by a tag write is lost to everyone.
+priority, and a slot taken by a tag write is lost to everyone. A demand
+flush (see `Demand flushes`_) drops ``o_req_ready`` at once and goes ahead
+of the walk's own ops. Cycles in which it is in flight do not count as
+waiting for the walk.
 
 Set walk
 ~~~~~~~~
@@ -616,8 +641,57 @@ A set walk does not check pending snoops. A host-bias line that it takes
 leaves through ``rdc_host_req``, which holds the evict, and any later read of
 the line, until the snoop's response has been accepted. A device-bias line is
 taken only in a DEVICE region, which the host never snoops, or in a TO_HOST
-region, where the host snoops only for a device read-type request, which is
-made only in a set that is already done.
+region, where the host snoops only for a device read-type request. Such a
+request is made only for a line the bank holds no copy of, and a line whose
+device-bias copy is in the bank gets no such request until the copy has
+been taken. Demand flushes take only device-bias lines and do not check
+snoops either.
+
+Demand flushes
+~~~~~~~~~~~~~~
+
+A port request of a TO_HOST region that finds a device-bias copy of its line
+in C3 parks with ``WAIT_LINE`` and asks for a demand flush of the line. The
+walker takes the request a cycle later and appends the line to its flush
+list of four lines, unless the line is already listed. A listed line leaves
+the list only when its flush op has acted, so a request that saw the copy
+is always woken by that op or by an earlier taker. If the list is full, the
+line's set is put on the urgent list of four sets instead, which the set
+walk takes ahead of its order, and beyond that the line waits for the set
+walk. The list is cleared at the start pulse and when the walk finishes,
+because no device-bias line of the region is left then.
+
+The head of the list is issued as a walk op with ``flush`` set whenever no
+walk op is in flight and ``i_wbb_free_avail`` is set. It drops
+``o_req_ready`` at once. The op looks up its line like a port read and reads
+the hit way of the data array from C2. In C3:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Lookup after the bypass
+     - Action
+   * - Device-bias M, a writeback entry free (not stale) and the hit way read
+     - Invalidate, device-memory write with the data read in C4, from any
+       free entry, not marked ``walk``; the line is woken
+   * - Device-bias M otherwise
+     - Nothing; the same line is flushed again
+   * - Device-bias E or S
+     - Invalidate, nothing sent; the line is woken
+   * - Host-bias copy or no copy
+     - Nothing; the line is woken
+
+The line is woken from the op's outcome. A walk op that takes a device-bias
+way, and a miss whose victim is device-bias, also wake their line. The bank
+registers the line in C4 and its 16-bit key in C5, and drives
+``o_wake_line`` and ``o_wake_line_key`` from registers. Only an op younger
+than the request can take the copy that the request saw, because an older
+one would have reached its C3 through the bypass, so the wake comes no
+earlier than the request's C4, inside the port's park window.
+
+A write of a TO_HOST region is never made from C2, because C3 may find a
+device-bias hit and block it. Such a write hit takes the merge path.
 
 Line walk
 ~~~~~~~~~
@@ -714,12 +788,58 @@ A walk op allocates a walker miss only when ``i_walk_mshr_avail`` is set, and
 a walker writeback entry only when ``i_walk_wbb_avail`` is set. These may be
 a cycle stale, so the op also requires that no walker command of its own
 bank is in C4 or C5, where the units have not yet counted it.
+Demand flushes are outside the quota: their writeback entries are not marked
+``walk`` and need only a free entry of the bank.
+
+Registered bank readiness (plan, not built)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Today ``o_req_ready`` is ``!init && !slot_busy && !i_fill_valid &&
+!i_snp_valid && !force``. The slot flag (C4 tag write or C6 merge write),
+the reset walk and the walker's force already come from registers, but the
+fill and snoop valids arrive from registers in the slice and the snoop
+engine and pass through the bank to ``rdc_dispatch`` in the same cycle, so
+the 4x4 match sees a readiness that has crossed two unit borders. The plan
+is for fills, snoops and walk ops to claim their slot one cycle ahead, so
+that ``o_req_ready`` is a register of the bank:
+
+* The bank keeps ``claim_r``, set at the end of cycle *t* - 1 when a fill
+  or a snoop is waiting and not taken in *t* - 1 (its valid holds until it
+  is taken), or when the walker will force a walk op or a demand flush in
+  *t*. ``o_req_ready`` in *t* is ``!init_r && !c4_slot_r && !claim_r``, all
+  registers. The C1 input choice keeps its order (fill, snoop, walk, port),
+  and a claimed slot is used by the claimer, which is still valid.
+* A fill or snoop that first appears in *t* is not seen by ``claim_r``
+  until *t* + 1, so without help it is issued a cycle later. To keep the
+  latencies, the slice and the snoop engine give a next-valid flag one
+  cycle ahead, from the decision that loads their fill register and
+  per-bank snoop register: the slice's ``o_fill_next`` (the fill register
+  is loaded this cycle, or holds a fill that the bank does not take this
+  cycle) and the snoop engine's ``o_op_next``. ``claim_r`` is then set from
+  these, and ``o_fill_ready`` and ``o_snp_ready`` become registered grants
+  equal to ``claim_r`` with the kind it was set for.
+* The walker computes its force and its demand-flush choice a cycle ahead
+  from registered inputs: ``wait_r`` reaching 14, ``busy_r`` with the
+  outcome registered in C4, and the writeback buffer's free flag of the
+  cycle before, which may be a cycle stale (C3 already checks a stale
+  entry and flushes again).
+* A claimed slot that its claimer does not use (the snoop engine withdraws
+  nothing today, so this only happens for a walk op whose outcome moved
+  the walker) stays empty; it costs one slot, never a wrong issue.
+
+Neighbour signals that change: ``rdc_mshr_slice`` adds ``o_fill_next``,
+``rdc_snoop`` adds ``o_op_next`` per bank, the bank's ``o_fill_ready`` and
+``o_snp_ready`` become registers, and ``rdc_dispatch`` receives only
+registered readiness and registered offers. The fill, snoop and demand-flush
+latencies stay as they are when the next-valid flags are given; without
+them each grows by one cycle, and the MSHR frees one cycle later after its
+fill (7 cycles after the attempt ends instead of 6).
 
 Holds
 ~~~~~
 
-In C2 the bank checks the bias of the request's region, the phase and the
-done bit of the set. A port request is held, hits included, in these cases:
+In C2 the bank checks the bias of the request's region and the phase. A
+port request is held, hits included, in these cases:
 
 .. list-table::
    :header-rows: 1
@@ -727,20 +847,30 @@ done bit of the set. A port request is held, hits included, in these cases:
    * - Region state
      - Held when
    * - TO_HOST
-     - The phase is not PHASE_WALK, or the set's done bit is clear
+     - The phase is not PHASE_WALK or PHASE_DRAIN (the snapshot, while the
+       region's device-memory misses drain)
    * - TO_DEVICE
      - The phase is PHASE_SNAP or PHASE_DRAIN
 
-A held request parks with ``WAIT_HOLD``. A TO_HOST request in a done set is
-served as HOST. A TO_HOST request held in the walk phase puts its set on an
-urgent list of four sets, which the walker takes ahead of the set order. The
-bank pulses ``o_wake_hold`` in the cycle after a set of a device-to-host walk
-becomes done and in the cycle after ``i_walk.phase`` changes. Both come no
-earlier than the change that the request missed, so the port's wake history
-covers the race. The done bits are cleared in the snapshot phase, from the
-phase registered in the bank and so one cycle after the phase starts, and
-at the start pulse, which always comes in a cycle in which the registered
-phase still shows the snapshot.
+A held request parks with ``WAIT_HOLD``. The bank pulses ``o_wake_hold`` in
+the cycle after ``i_walk.phase`` changes, which comes no earlier than the
+change that the request missed, so the port's wake history covers the race.
+
+In the walk and drain phases a TO_HOST request waits only for its own line,
+and the decision is made in C3 with the same lookups as for a HOST region.
+The only difference is a tag hit on a device-bias entry: the request parks
+with ``WAIT_LINE`` and asks for a demand flush (see `Demand flushes`_). A
+request that finds no copy misses host-bias (``device`` and ``to_device``
+clear). A host-bias copy brought in during the flip hits, merges, upgrades
+or waits as in a HOST region, and a line in the writeback buffer waits with
+``WAIT_WBB``. No device-memory miss of the region exists in these phases,
+because those outstanding at the commit drained in the snapshot phase and
+none are made after it. The set walk takes only device-bias lines, so a set
+once done never holds a device-bias line of the region again. The done bits
+only steer the walk. They are cleared in the snapshot phase, from the phase
+registered in the bank and so one cycle after the phase starts, and at the
+start pulse, which always comes in a cycle in which the registered phase
+still shows the snapshot.
 
 The bank reads the phase and the region state in the same cycle, so the
 ownership unit must change a region's state and the phase together. A
@@ -875,8 +1005,11 @@ with its region's first line, and a range operation compares line bits
    * - ``PHASE_DRAIN``
      - After the walk.
      - ``WALK_TO_DEVICE``: no MSHR and no writeback entry matches.
-       ``WALK_TO_HOST``: no writeback entry matches. Flush and invalidate:
-       no walk-created writeback entry is left.
+       ``WALK_TO_HOST``: no device-memory writeback entry matches (the
+       writeback buffer counts only those in ``o_match_busy`` during a
+       device-to-host flip); host-bias misses and evicts of the region are
+       not waited for. Flush and invalidate: no walk-created writeback
+       entry is left.
 
 At the end the flipped region takes HOST or DEVICE, ``o_op_done`` pulses and
 the phase returns to ``PHASE_IDLE``. The transitional state is written at the
