@@ -95,6 +95,8 @@ First review
      - high
      - Held requests wait in their port slots with a wake condition of
        their own, never in the bank, and are released per set (see F4).
+       Since replaced: a device-to-host request now waits only for its own
+       line (see Review of the device-to-host request change).
      - Top-level tests ``flip_to_host`` and
        ``measure_flip_impact_to_host``.
    * - R9
@@ -264,7 +266,9 @@ worked through in the same way, case by case, before its RTL was written.
      - One pass. A request to a set not yet done is parked in its port
        slot with its own wake condition, and its set is walked next, so a
        hold lasts about one set walk and its device-memory writes. Traffic
-       to other regions is never held.
+       to other regions is never held. Since replaced by waits for the
+       request's own line (see Review of the device-to-host request
+       change).
      - Top-level tests ``flip_to_host`` (traffic to the region) and
        ``measure_flip_impact_to_host``.
 
