@@ -34,6 +34,8 @@ proofs=(
   rdc_rr_arb:n4
   rdc_rr_arb:n3
   rdc_rr_arb:n5_grant
+  rdc_mshr_slice:bmc
+  rdc_mshr_slice:cover
 )
 sim=1
 if [ $# -gt 0 ]; then
