@@ -3,6 +3,7 @@
 #
 # Usage: formal/run_formal.sh [proof ...], for example rdc_fifo or rdc_fifo:d3;
 # with no argument every proof below is run, and then every harness in the
+# simulator. A proof named without a task also runs its own harness in the
 # simulator. A proof that fails, errors or runs past its time limit fails the
 # script, and so does a harness that fails in the simulator. FORMAL_JOBS
 # proofs (2 by default) run side by side.
@@ -37,14 +38,15 @@ proofs=(
   rdc_mshr_slice:bmc
   rdc_mshr_slice:cover
 )
-sim=1
+flists=(formal/*_fv_tb.f)
 if [ $# -gt 0 ]; then
-  sim=0
   proofs=()
+  flists=()
   for name in "$@"; do
     if [[ $name == *:* ]]; then
       proofs+=("$name")
     else
+      [ -f "formal/${name}_fv_tb.f" ] && flists+=("formal/${name}_fv_tb.f")
       for task in $(sed -n '/^\[tasks\]/,/^\[/p' "formal/$name.sby" | grep -v '^\[' | grep -v '^$'); do
         proofs+=("$name:$task")
       done
@@ -108,9 +110,9 @@ done
 # Run each harness under its random testbench in the simulator, where the
 # concurrent forms of the properties are checked
 benches=()
-if [ "$sim" -eq 1 ]; then
+if [ ${#flists[@]} -gt 0 ]; then
   : "${SIM_RUN:?SIM_RUN must name the simulator command (see tools/tools.mk)}"
-  for flist in formal/*_fv_tb.f; do
+  for flist in "${flists[@]}"; do
     top=$(basename "$flist" .f)
     benches+=("$top")
     echo "formal: $top started in the simulator"
