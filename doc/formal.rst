@@ -25,7 +25,9 @@ task (``rdc_fifo:d3``) to run a subset. Everything is written under
 time limit (``FORMAL_TIMEOUT``, 1200 s by default). A failure, an error, an
 undecided result or a time-out fails the script. After the proofs the script
 runs every harness in the simulator (``SIM_RUN`` must be set, as for the
-unit tests), and a failed assertion or assumption there also fails it.
+unit tests), and a failed assertion or assumption there also fails it. A
+proof named without a task (``rdc_fifo``) runs its own harness in the
+simulator as well.
 ``FORMAL_JOBS`` proofs run side by side, two by default.
 
 The formal reader defines ``SYNTHESIS``, so the concurrent assertions at the
@@ -268,20 +270,150 @@ speculation port would need the back-off counters and arbiter pointers of
 the units, or a tracker count parameter in ``rdc_snoop`` (``SNOOPS``), to be
 proved by induction.
 
-Not covered
------------
+Miss tracker slice
+------------------
 
-Exclusive ownership (a line is installed in E or M only by the attempt whose
-GO-E or GO-M has arrived, and never after a SnpInv poisoned it) and the
-loss and duplication check of the miss tracker (each request merged into an
-MSHR gets exactly one final delivery, and a freed MSHR holds no waiting
-request) have no formal proof yet. Both need a harness around
-``rdc_mshr_slice``, and the first also ``rdc_tag_bank``, that follows the
-host rules of the interface specification (Host coherence port) at the
-slice ports. At full size (32 MSHRs, 4 merged requests, 256 sets of 16
-ways) only a shallow bounded run is in reach, and a full proof would need
-``MSHRS`` and ``MERGE_DEPTH`` as parameters of ``rdc_mshr_slice`` and
-``NUM_SETS`` and ``NUM_WAYS`` as parameters of ``rdc_tag_bank``.
+``rdc_mshr_slice_fv`` puts one miss tracker slice (``rdc_mshr_slice``, bank
+1) under a harness at its full size of 32 MSHRs with up to 4 requests on
+each merge list. The sizes are package constants, so requests are made to
+collide by narrowing the inputs instead. Every miss is to one of two lines of
+one set (tags 1 and 2 of set 5), and at most ``LIVE_MAX`` MSHRs are between
+allocation and fill done at a time (2 in the proof, 3 in simulation). The
+harness stands in for the tag pipeline, the host, the snoop engine and the
+host request lanes at the slice ports. It keeps its own record of every MSHR
+(allocation, the current attempt with its take, GO kind, data and poison,
+the CleanEvict owed after a poisoned GO-E or GO-M, and the fill) and follows
+one watched request, a port and slot held for the whole run, from the
+command that puts it on a merge list to its delivery. The progress checks
+follow one watched MSHR, which can be any of the 32.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Task
+     - Kind
+     - Inputs
+   * - ``bmc``
+     - Bounded (BMC, depth 15)
+     - ``LIVE_MAX`` 2, every snoop opcode, GO-Retry
+   * - ``cover``
+     - Cover (depth 16)
+     - As ``bmc``
+
+The properties are as follows. The concurrent forms are in the harness,
+because the unit carries no equivalent ones.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Property
+     - Single expression
+     - Concurrent form
+   * - A fill is offered only for an MSHR whose current attempt has ended
+       (GO and the data it expects), with neither GO-Retry nor a SnpInv
+       that poisoned it, with the MSHR's line, host bias and not tag-only
+     - ``a_fill_ended``
+     - ``a_fill_ended_seq``, ``a_poisoned_no_fill_seq``
+   * - A fill carries E or M only after GO-E or GO-M of an attempt that was
+       not poisoned, S after GO-S, E after GO-E of a read and M after GO-M
+       or for a write
+     - ``a_fill_exclusive``, ``a_fill_state``
+     - ``a_fill_exclusive_seq``
+   * - A commit only for an ended attempt that was not poisoned or retried,
+       a squash only for an MSHR with a discarded attempt
+     - ``a_commit``, ``a_squash``
+     - ``a_commit_seq``, ``a_squash_seq``
+   * - A snoop of a presented request without GO is answered RspI from the
+       check, with the MSHR's index
+     - ``a_snp_outstanding``
+     - ``a_snp_outstanding_seq``
+   * - A read-type request carries its MSHR's tag, line and opcode, is held
+       until taken, and is presented once per attempt. After a poisoned
+       GO-E or GO-M it is sent again only once the CleanEvict has been
+       accepted or a snoop has taken the line. A CleanEvict leaves only for
+       a poisoned GO-E or GO-M
+     - ``a_rd_fields``, ``a_rd_hold``, ``a_rd_once``, ``a_ev_poisoned``
+     - ``a_rd_hold_seq``, ``a_rd_once_seq``, ``a_ev_poisoned_seq``
+   * - The watched request is delivered once, by its own MSHR, OKAY and of
+       its own kind, a write only after its fill. Its MSHR is not offered
+       for allocation while it waits, and no MSHR with an attempt in
+       progress is offered
+     - ``a_watch_once``, ``a_watch_write_installed``, ``a_watch_kept``,
+       ``a_offer_idle``
+     - ``a_watch_once_seq``, ``a_watch_single_seq``, ``a_watch_kept_seq``
+   * - Progress of the watched MSHR and the watched read (see below)
+     - ``a_end_progress``, ``a_dlv_progress``
+     - ``a_end_progress_seq``, ``a_retry_progress_seq``,
+       ``a_dlv_progress_seq``
+
+The progress bounds count cycles in a row in which the neighbours accept:
+the tag pipeline takes fills, the ports take deliveries, device memory is
+ready, each host lane takes its request as early as its contract allows,
+an evict is accepted at once, and no snoop check arrives. An MSHR whose
+attempt has ended offers its fill, its resend or its CleanEvict, and a
+merged read whose MSHR holds data of its current attempt is delivered,
+within ``3 + LIVE_MAX * (MERGE_DEPTH + 1)`` such cycles: three cycles of
+fill buffer read, then one read for each fill and merged request that can be
+ahead. This is 13 cycles in the proof and 18 in simulation. After GO-Retry
+the resend gets 16 cycles more, the back-off. Over seeds 1 to 8 the longest
+waits seen in simulation were 8 cycles for an ended attempt and 16 for a
+read.
+
+The ``cover`` task reaches a squash after GO-Retry by step 10, an exclusive
+fill and a speculative delivery of the watched request by step 11, and the
+CleanEvict and the resend of a poisoned attempt by step 14. The earliest
+attempt ends at step 8, so a run of 15 cycles does not reach either
+progress bound, and the progress assertions are checked in simulation
+only. The contract that the harness assumes is as follows.
+
+* Allocation only of the MSHR offered in the cycle before, unless the
+  command of that cycle allocated it, for a host-bias port miss (no upgrade,
+  walker miss or ``to_device``) to a line that no MSHR between allocation
+  and fill done holds. RdShared for a read, RdOwnNoData for a full-line write
+  and RdOwn for any other write.
+* A merge only of a read, into the MSHR that the lookup of the cycle before
+  found for the line, not full, not poisoned, not a walker miss and below
+  the speculative limit of the port, with no command to that MSHR in the
+  cycle before and no fill taken two or more cycles before. The watched port
+  and slot are not used again while the watched request waits.
+* Fills reported done 3 cycles after they are taken.
+* GO and data only for a presented attempt, from the second cycle after its
+  take, at most one of each per attempt. GO-S or GO-E for RdShared, GO-E or
+  GO-M for RdOwn and RdOwnNoData, GO-Retry for any, no data for RdOwnNoData
+  and none after GO-Retry. All data is zero.
+* Snoop checks only of the two lines, with the line one cycle ahead of the
+  valid, never the cycle after a take of the same line, and no second
+  snoop of a presented request that has been snooped until its GO has
+  arrived. A GO at the slice ports in the same cycle as a snoop check is
+  ordered after the snoop.
+* A request taken only when it was up in the two cycles before, at most
+  once in three cycles, and not while a snoop check of its line arrives in
+  that cycle or arrived in one of the two before. An evict taken the same
+  way, only after the previous one was accepted, and accepted in any later
+  cycle.
+
+The proof leaves out device-bias misses and device-memory reads and errors,
+walker misses and the walk outputs, upgrades and the command that clears
+one, the data itself, the epoch and wake outputs, the protocol error flag
+and host messages outside the host rules. That the tag pipeline installs the
+state that the fill carries is not proved either, which would need a
+harness around ``rdc_tag_bank`` and ``NUM_SETS`` and ``NUM_WAYS`` as its
+parameters. A full proof of the slice at small sizes, such as 4 MSHRs with
+2 requests per merge list, would need ``MSHRS`` and ``MERGE_DEPTH`` as
+parameters of ``rdc_mshr_slice`` and of the units inside it, with the widths
+that follow from them, instead of the package constants. Deep enough for the
+progress bounds, or by induction, it would also need the MSHR state of the
+slice tied to the harness record as for the other units.
+
+With two proofs at a time on the shared machine at a load of about 65, the
+``bmc`` task took 14 minutes (8 minutes of CPU time, of which the last step
+took 2.6), and the ``cover`` task 10 minutes (5 minutes of CPU time). In an
+earlier run at a load of about 25, the last step of a run to depth 16 alone
+took 5.5 minutes, so depth 16 would take about twice as long as depth 15.
+The harness runs 20,000 cycles in the simulator, with a reset in the middle,
+in a few seconds.
 
 Run time
 --------
