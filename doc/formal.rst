@@ -343,6 +343,10 @@ because the unit carries no equivalent ones.
      - ``a_watch_once``, ``a_watch_write_installed``, ``a_watch_kept``,
        ``a_offer_idle``
      - ``a_watch_once_seq``, ``a_watch_single_seq``, ``a_watch_kept_seq``
+   * - Host messages within the host rules never raise the protocol error
+       flag, and a host-bias miss reads nothing from device memory
+     - ``a_no_proto_err``, ``a_no_dm_read``
+     - ``a_no_proto_err_seq``
    * - Progress of the watched MSHR and the watched read (see below)
      - ``a_end_progress``, ``a_dlv_progress``
      - ``a_end_progress_seq``, ``a_retry_progress_seq``,
@@ -396,8 +400,8 @@ only. The contract that the harness assumes is as follows.
 
 The proof leaves out device-bias misses and device-memory reads and errors,
 walker misses and the walk outputs, upgrades and the command that clears
-one, the data itself, the epoch and wake outputs, the protocol error flag
-and host messages outside the host rules. That the tag pipeline installs the
+one, the data itself, the epoch and wake outputs, and host messages outside
+the host rules. That the tag pipeline installs the
 state that the fill carries is not proved either, which would need a
 harness around ``rdc_tag_bank`` and ``NUM_SETS`` and ``NUM_WAYS`` as its
 parameters. A full proof of the slice at small sizes, such as 4 MSHRs with
@@ -407,9 +411,12 @@ that follow from them, instead of the package constants. Deep enough for the
 progress bounds, or by induction, it would also need the MSHR state of the
 slice tied to the harness record as for the other units.
 
-With two proofs at a time on the shared machine at a load of about 65, the
-``bmc`` task took 14 minutes (8 minutes of CPU time, of which the last step
-took 2.6), and the ``cover`` task 10 minutes (5 minutes of CPU time). In an
+With two proofs at a time on the shared machine at a load of 45 to 65, the
+``bmc`` task took 13 to 14 minutes (8 minutes of CPU time, of which the last
+step took 2.2 to 2.6), and the ``cover`` task 10 minutes (5 minutes of CPU
+time). The
+two add about 13 CPU minutes to ``make formal``, as much as all the other
+proofs together. In an
 earlier run at a load of about 25, the last step of a run to depth 16 alone
 took 5.5 minutes, so depth 16 would take about twice as long as depth 15.
 The harness runs 20,000 cycles in the simulator, with a reset in the middle,

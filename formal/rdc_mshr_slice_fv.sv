@@ -638,6 +638,13 @@ module rdc_mshr_slice_fv
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !(rd_valid_hist_r[0] && !rd_took_r) || (rd_valid && (rd == rd_prev_r)));
 
+  // Check that host messages within the host rules raise no protocol error,
+  // and that host-bias misses read nothing from device memory
+  a_no_proto_err :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !proto_err);
+  a_no_dm_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !dm_rd_valid);
+
   // Check that a CleanEvict leaves only for a poisoned GO-E or GO-M
   a_ev_poisoned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -721,6 +728,8 @@ module rdc_mshr_slice_fv
   a_rd_once_seq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     rd_valid && !(rd_took_r && (rd == rd_prev_r)) |-> resend_ok[rd_idx]);
+  a_no_proto_err_seq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_go_valid || i_data_valid |=> !proto_err);
   a_ev_poisoned_seq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ev_valid |-> (ev_match & ended & poison_r & ~ev_cancel_old_r) != '0);
