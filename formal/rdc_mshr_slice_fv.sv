@@ -6,9 +6,7 @@ module rdc_mshr_slice_fv
     // MSHRs between allocation and fill done at one time
     parameter int LIVE_MAX = 2,
     // Fill buffer read latency, then one read for each fill and merged request
-    parameter int BOUND    = 3 + LIVE_MAX * (MERGE_DEPTH + 1),
-    // No snoops and no GO-Retry, to reach the progress bounds in a proof
-    parameter bit NARROW   = 1'b0
+    parameter int BOUND    = 3 + LIVE_MAX * (MERGE_DEPTH + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -336,9 +334,6 @@ module rdc_mshr_slice_fv
                   && !(ev_took_r && (ev_took_line_r == snp_line_r));
   am_snp :
   assume property (@(posedge i_clk) !i_rst_n || !i_snp_chk_valid || snp_ok);
-  am_narrow :
-  assume property (@(posedge i_clk)
-    !i_rst_n || !NARROW || (!i_snp_chk_valid && !(i_go_valid && (i_go_kind == GO_RETRY))));
   am_snp_op :
   assume property (@(posedge i_clk) !i_rst_n || (i_snp_chk_op != snp_op_e'(2'd3)));
 

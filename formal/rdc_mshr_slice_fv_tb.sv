@@ -101,7 +101,7 @@ module rdc_mshr_slice_fv_tb;
     return ($urandom_range(1) == 0) ? LINE_A : LINE_B;
   endfunction
 
-  // Pick a GO kind the watched request accepts, GO-Retry now and then
+  // Pick a GO kind the request accepts, GO-Retry now and then
   function automatic go_kind_e pick_kind(input logic write);
     if ($urandom_range(7) == 0) begin
       return GO_RETRY;
