@@ -61,6 +61,7 @@ module rdc_dmem_master
   localparam logic [DM_ID_W-WBB_W-BANK_W-1:0] WR_ID_TAG = 3'b100;
 
   // Read address lane
+  logic [  NUM_BANKS-1:0] ar_seen;
   logic [  NUM_BANKS-1:0] ar_req_r;
   logic [  NUM_BANKS-1:0] ar_take_r;
   logic                   ar_free;
@@ -86,6 +87,7 @@ module rdc_dmem_master
   logic                   r_open_r;
 
   // Write address and data lanes
+  logic [  NUM_BANKS-1:0] wr_seen;
   logic [  NUM_BANKS-1:0] wr_req_r;
   logic [  NUM_BANKS-1:0] wr_take_r;
   logic                   wr_free;
@@ -106,15 +108,20 @@ module rdc_dmem_master
   logic [    DM_ID_W-1:0] b_id_r;
   logic                   b_err_r;
 
-  // Register the requests so that the arbiters start at a flop. A request taken in this cycle
-  // or the last is still up at the input and is left out.
+  // Register the requests so that the arbiters start at a flop. A request loaded now, or taken
+  // now and so still up, is left out.
+  assign ar_seen = i_rd_valid & ~ar_take_r & ~(ar_free ? ar_grant : '0);
+  assign wr_seen = i_wr_valid & ~wr_take_r & ~(wr_free ? wr_grant : '0);
+
+  // A bank that sees its ready now presents its next request in the next cycle. Enter it there
+  // when no other request was seen, so that one bank can be loaded every other cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ar_req_r <= '0;
       wr_req_r <= '0;
     end else begin
-      ar_req_r <= i_rd_valid & ~ar_take_r & ~(ar_free ? ar_grant : '0);
-      wr_req_r <= i_wr_valid & ~wr_take_r & ~(wr_free ? wr_grant : '0);
+      ar_req_r <= (|ar_seen) ? ar_seen : ar_take_r;
+      wr_req_r <= (|wr_seen) ? wr_seen : wr_take_r;
     end
   end
 
@@ -350,6 +357,44 @@ module rdc_dmem_master
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_rd_ready));
   a_one_wr_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_wr_ready));
+
+  // A bank replaces its request in the cycle after its ready
+  logic   [NUM_BANKS-1:0] rd_ready_past;
+  logic   [NUM_BANKS-1:0] wr_ready_past;
+  dm_rd_t [NUM_BANKS-1:0] rd_past;
+  dm_wr_t [NUM_BANKS-1:0] wr_past;
+  logic   [NUM_BANKS-1:0] rd_same;
+  logic   [NUM_BANKS-1:0] wr_same;
+
+  // Readies and requests of the cycle before
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_ready_past <= '0;
+      wr_ready_past <= '0;
+    end else begin
+      rd_ready_past <= o_rd_ready;
+      wr_ready_past <= o_wr_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_past <= i_rd;
+    wr_past <= i_wr;
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rd_same[b] = i_rd[b].idx == rd_past[b].idx;
+      wr_same[b] = i_wr[b].idx == wr_past[b].idx;
+    end
+  end
+
+  a_rd_next_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rd_ready_past & i_rd_valid & rd_same) == '0);
+  a_wr_next_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (wr_ready_past & i_wr_valid & wr_same) == '0);
 `endif
 
 endmodule

@@ -65,6 +65,7 @@ module rdc_host_req
   localparam int TAG_IDX_W = MSHR_W;
 
   // Read lane
+  logic     [ NUM_BANKS-1:0] rd_seen;
   logic     [ NUM_BANKS-1:0] rd_req_r;
   logic     [ NUM_BANKS-1:0] rd_grant;
   logic     [    BANK_W-1:0] rd_pick;
@@ -78,6 +79,7 @@ module rdc_host_req
 
   // Evict lane: WBB sources first, then slices
   logic     [   EV_SRCS-1:0] ev_offer;
+  logic     [   EV_SRCS-1:0] ev_seen;
   logic     [   EV_SRCS-1:0] ev_req_r;
   logic     [   EV_SRCS-1:0] ev_grant;
   logic     [  EV_SRC_W-1:0] ev_pick;
@@ -119,15 +121,21 @@ module rdc_host_req
     return hit;
   endfunction
 
-  // Register the offers so that the arbiters start at a flop. An offer taken in this cycle or
-  // the last is still up at the input and is left out, and so is a blocked one for a cycle.
+  // Register the offers so that the arbiters start at a flop. An offer loaded now, or taken now
+  // and so still up, is left out, and so is a blocked one for a cycle.
+  assign rd_seen = i_rd_valid & ~rd_take_r & ~(rd_free ? rd_grant : '0);
+  assign ev_seen = ev_offer & ~ev_take_r & ~(ev_free ? ev_grant : '0);
+
+  // A source that sees its take now presents its next request in the next cycle. Enter it there
+  // ahead of seeing it, so that one source can be loaded every other cycle, but only when no
+  // offer was seen, because the source may have nothing more. The load checks the live offer.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_req_r <= '0;
       ev_req_r <= '0;
     end else begin
-      rd_req_r <= i_rd_valid & ~rd_take_r & ~(rd_free ? rd_grant : '0);
-      ev_req_r <= ev_offer & ~ev_take_r & ~(ev_free ? ev_grant : '0);
+      rd_req_r <= (|rd_seen) ? rd_seen : rd_take_r;
+      ev_req_r <= (|ev_seen) ? ev_seen : ev_take_r;
     end
   end
 
@@ -310,6 +318,39 @@ module rdc_host_req
   assign o_proto_err = proto_err_r;
 
 `ifndef SYNTHESIS
+  logic    [NUM_BANKS-1:0] rd_take_past;
+  logic    [  EV_SRCS-1:0] ev_take_past;
+  req_rd_t [NUM_BANKS-1:0] rd_past;
+  req_ev_t [NUM_BANKS-1:0] wbb_ev_past;
+  req_ev_t [NUM_BANKS-1:0] mshr_ev_past;
+  logic    [NUM_BANKS-1:0] rd_same;
+  logic    [  EV_SRCS-1:0] ev_same;
+
+  // Takes and offers of the cycle before
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_take_past <= '0;
+      ev_take_past <= '0;
+    end else begin
+      rd_take_past <= o_rd_take;
+      ev_take_past <= ev_take_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_past      <= i_rd;
+    wbb_ev_past  <= i_wbb_ev;
+    mshr_ev_past <= i_mshr_ev;
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      rd_same[b] = i_rd[b].tag == rd_past[b].tag;
+      ev_same[b] = i_wbb_ev[b].line == wbb_ev_past[b].line;
+      ev_same[NUM_BANKS+b] = i_mshr_ev[b].line == mshr_ev_past[b].line;
+    end
+  end
+
   a_rd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_req_rd_valid && !i_req_rd_ready |=> o_req_rd_valid && $stable(
@@ -330,6 +371,14 @@ module rdc_host_req
   a_ev_take_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     ({o_mshr_ev_take, o_wbb_ev_take} & ~ev_offer) == '0);
+
+  // A source replaces its request in the cycle after its take
+  a_rd_next_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (rd_take_past & i_rd_valid & rd_same) == '0);
+  a_ev_next_request :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (ev_take_past & ev_offer & ev_same) == '0);
 
   // An offer is loaded once, and not again in the cycle its take is seen
   a_rd_load_once :
