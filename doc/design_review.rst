@@ -992,8 +992,8 @@ cycle in which ``rdc_host_req`` loads a request into its output register.
      - high
      - The registered offers leave out the source that was loaded in this
        cycle and the one whose take is being sent, so a source is next
-       loaded in t + 3 at the earliest. The done is sent once, from the
-       source of the handshake.
+       loaded in t + 2 at the earliest (see E12). The done is sent once,
+       from the source of the handshake.
      - Assertions ``a_rd_load_once``, ``a_ev_load_once``, ``a_one_ev_take``
        in ``rdc_host_req`` and ``a_ev_once`` in the ``rdc_wbb`` proof.
    * - E6
@@ -1046,6 +1046,28 @@ cycle in which ``rdc_host_req`` loads a request into its output register.
      - None. The loop has about 30 cycles of slack at the miss bandwidth
        target.
      - Top-level tests ``measure_miss_bw_clean``, ``measure_miss_bw_dirty``.
+   * - E12
+     - One source is loaded in t and is entered again in t + 2 from the
+       take register, before its offer there has been registered. A source
+       that still showed the request loaded in t would have it loaded twice,
+       and a source with nothing more leaves the lane a wasted pick. The
+       order of requests between sources also moves, because a source can
+       now follow itself two cycles apart.
+     - medium
+     - Every source replaces or drops its request in the cycle after its
+       take (slice lane registers, writeback buffer offer registers), and
+       the unit asserts it. The re-entry is used only when no offer was
+       registered for the cycle, and the load checks the live offer and its
+       line against the pending snoops as for any pick, so the snoop
+       interlock of E1 and the order of one source's requests are unchanged.
+       The order between sources matters only for requests of one line,
+       which E3 keeps apart.
+     - Assertions ``a_rd_next_request``, ``a_ev_next_request`` in
+       ``rdc_host_req`` and ``a_rd_next_request``, ``a_wr_next_request`` in
+       ``rdc_dmem_master``. Unit tests ``rdc_host_req_tb``,
+       ``rdc_dmem_master_tb``. Top-level tests ``snoop_evict_race``,
+       ``snoop_interlock``, ``race_random``, ``measure_miss_bw_clean``,
+       ``measure_miss_bw_dirty``, ``flip_to_host``.
 
 Faults found by the tests
 -------------------------

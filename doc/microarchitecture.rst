@@ -801,11 +801,49 @@ before, so that the pick starts at a flop. In the load cycle the unit checks
 that the picked offer is still up and that its line matches no pending snoop
 and not the snoop being accepted, and then loads the request into the output
 register. The take follows in the next cycle from a register, while the
-source still holds its request. The source that was loaded is left out of
-the registered offers for that cycle and the next, so one request is never
-loaded twice. A blocked offer is left out for one cycle and the pointer moves
-on. A source can therefore be taken at most once every three cycles, and a
-lane can still load one request in every cycle from different sources.
+source still holds its request. The source is therefore left out of the
+registered offers in the load cycle and in the cycle of its take, so one
+request is never loaded twice. A blocked offer is left out for one cycle and
+the pointer moves on.
+
+A source presents its next request in the cycle after its take. The unit
+enters the source for that cycle from its own take register, before the new
+offer could be registered, but only when no other offer was registered,
+because the source may have nothing more to send. The load checks the live
+offer as for any pick, so an empty re-entry costs a cycle only when the lane
+had nothing else to load. The rates below hold while the host keeps its
+ready asserted. One source cannot be taken in every cycle, because it sees
+its take one cycle after the load and only then replaces its request.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 20 20
+
+   * - Lane
+     - Sources
+     - One source
+     - Two or more sources
+   * - Host read lane
+     - Four slices
+     - Every other cycle
+     - Every cycle
+   * - Host evict lane
+     - Four writeback buffers, four slices
+     - Every other cycle
+     - Every cycle
+   * - Device-memory AR
+     - Four slices
+     - Every other cycle
+     - Every cycle
+   * - Device-memory AW and W
+     - Four writeback buffers
+     - Every other cycle
+     - Every cycle
+
+A slice keeps one CleanEvict in flight and offers the next only after the
+done, so its evict rate is lower than its lane allows. The unit tests
+``rdc_host_req_tb`` and ``rdc_dmem_master_tb`` (``make test-unit``) measure
+the spacing of one source and of two sources on every lane.
 
 .. list-table::
    :header-rows: 1
@@ -838,7 +876,9 @@ done, so they follow the accepted evict by at least two cycles.
 The device-memory master takes reads and writes the same way. It
 arbitrates on the requests registered in the cycle before, loads the AR or
 the AW and W registers, and asserts the bank's ready in the next cycle while
-the bank still holds its request. Read data passes a data register with a
+the bank still holds its request. A bank is entered again in the cycle
+after its ready, like a source of the host request lanes. AW and W are
+loaded together and leave independently. Read data passes a data register with a
 skid register behind it, so RREADY comes from a flop. The writeback buffer
 presents its evict and its device-memory write from offer registers, which
 choose the oldest ready entry in the cycle the current offer leaves.
