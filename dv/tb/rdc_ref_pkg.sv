@@ -392,6 +392,8 @@ package rdc_ref_pkg;
     extern function void flip_rd_check(input attempt_rec a);
     extern function void flip_ev_check(input line_rec ls, input int opcode);
     extern function void flip_dm_check(input line_rec ls);
+    extern function void flip_served_check(input line_t line, input stamp_t accept_t,
+                                           input string what);
     extern function bit walk_grant(input attempt_rec a);
     extern function bit host_filled(input line_rec ls);
     extern function void flip_go(input attempt_rec a);
@@ -1014,6 +1016,7 @@ package rdc_ref_pkg;
       spec_limit_take(port, int'(ruser[5:0]), line);
     end else begin
       if (ruser !== 7'd0) fail($sformatf("RUSER 0x%0h on a final beat, port %0d", ruser, port));
+      flip_served_check(line, b.rs, $sformatf("read on port %0d", port));
       check_value($sformatf("read on port %0d", port), line, data, b.rs, now(), b.rs, now(), port,
                   b.rs);
       n_reads_checked++;
@@ -1137,6 +1140,7 @@ package rdc_ref_pkg;
       wr_rec   rec = b.recs[i];
       rec.t_end = now();
       ls.wr_inflight--;
+      flip_served_check(ls.line, b.aw_t, $sformatf("write on port %0d", port));
       if (resp === 2'(REF_RESP_SLVERR) && dm_error_in(ls, b.aw_t)) rec.definite = 0;
       if (rec.definite) begin
         n_writes++;
@@ -1633,6 +1637,8 @@ package rdc_ref_pkg;
     if (in_reset) fail("device-memory read during reset");
     if (addr[5:0] != 0) fail($sformatf("device-memory read address 0x%0h not line aligned", addr));
     if (is_host_bias(line)) fail($sformatf("device-memory read of host-bias %s", line_str(line)));
+    if (bias_of(line) == REF_BIAS_TO_HOST && now() > op_start_t + REF_OLD_STATE)
+      fail($sformatf("device-memory read of %s during a device-to-host flip", line_str(line)));
     if (dm_rd_out.exists(id)) fail($sformatf("device-memory read ID 0x%0h in use", id));
     if (ls.dm_writes > 0 || ls.dm_fails > 0)
       fail($sformatf("device-memory read of %s while its write is outstanding", line_str(line)));
@@ -2395,6 +2401,25 @@ package rdc_ref_pkg;
     bit [1:0] bias = bias_of(ls.line);
     if (!ls.dev_line && !ls.bias_unsure && bias != REF_BIAS_TO_DEVICE && bias != REF_BIAS_DEVICE)
       fail($sformatf("device-memory write of %s, a host-bias line", line_str(ls.line)));
+  endfunction
+
+  // A request looked up in the new state of a device-to-host flip is never
+  // served from a device-bias copy. Its line is flushed first and fetched from
+  // the host, whose GO makes the copy host-bias.
+  function void rdc_ref::flip_served_check(input line_t line, input stamp_t accept_t,
+                                           input string what);
+    line_rec ls = get_line(line);
+    if (bias_of(
+            line
+        ) == REF_BIAS_TO_HOST && accept_t > op_start_t + REF_OLD_STATE && ls.dev_line &&
+            !ls.bias_unsure)
+      fail($sformatf(
+           "%s of %s served from its device-bias copy during a device-to-host flip",
+           what,
+           line_str(
+               line
+           )
+           ));
   endfunction
 
   // An ownership request of the host-to-device walk installs nothing
