@@ -17,11 +17,14 @@ started=$(date +%s)
 
 # Tests and their fixed seeds, longest first by four-state simulator run time
 tests=(
+  flip_region_traffic_dirty:1
   reconfig_random:2 reconfig_random:1 reconf_random:3 reconf_random:4 flip_to_device:1
   reconf_random:5 reconf_random:1 reconf_random:6 reconf_random:2 flip_region_traffic:1
   measure_flip_impact_to_device:1 measure_miss_bw_clean:1 measure_flip_impact_to_host:1
   reconf_case_1:1 measure_miss_bw_dirty:1 flip_snoop_held:1 flip_to_host:1
   random:1 random:2 measure_hit_throughput:1
+  flip_commit_after_traffic:1 flip_hostbias_walked:1 flip_req_phases:1 flip_req_dm_fill:1
+  flip_req_dirty:1 flip_req_victim:1 flip_req_clean:1 flip_req_absent:1 flip_req_wbb:1
   reset_mid_traffic:1 reset_mid_traffic:2 race_random_long:1 random:4 snpinv_same_cycle_data:1
   range_invalidate:1 random:3 way_mask_change:1 race_random_long:2 range_flush:1 reset_operation:1
   race_random:8 race_random:4 evictions:1 race_random:6 reset_during_walk:1 race_random:1
@@ -39,6 +42,8 @@ tests=(
 # Failing tests listed as known issues in the README: they run, and their
 # failure is reported without failing the run
 known=(
+  flip_req_absent:1 flip_req_clean:1 flip_req_dirty:1 flip_req_victim:1 flip_req_dm_fill:1
+  flip_req_wbb:1 flip_hostbias_walked:1 flip_req_phases:1
 )
 
 if [ $# -gt 0 ]; then

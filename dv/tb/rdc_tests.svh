@@ -2275,6 +2275,46 @@ task automatic run_test(string name);
     fork
       test_flip_region_traffic();
     join
+    "flip_region_traffic_dirty":
+    fork
+      test_flip_region_traffic(1'b1);
+    join
+    "flip_req_absent":
+    fork
+      test_flip_req_absent();
+    join
+    "flip_req_clean":
+    fork
+      test_flip_req_clean();
+    join
+    "flip_req_dirty":
+    fork
+      test_flip_req_dirty();
+    join
+    "flip_req_victim":
+    fork
+      test_flip_req_victim();
+    join
+    "flip_req_dm_fill":
+    fork
+      test_flip_req_dm_fill();
+    join
+    "flip_req_wbb":
+    fork
+      test_flip_req_wbb();
+    join
+    "flip_hostbias_walked":
+    fork
+      test_flip_hostbias_walked();
+    join
+    "flip_req_phases":
+    fork
+      test_flip_req_phases();
+    join
+    "flip_commit_after_traffic":
+    fork
+      test_flip_commit_after_traffic();
+    join
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask

@@ -576,7 +576,7 @@ task automatic mix_window(int window, bit during_flip, output real rate, output 
   rate   = real'(mix_other_beats - beats_start) / real'(cycles);
 endtask
 
-task automatic test_flip_region_traffic();
+task automatic test_flip_region_traffic(bit dirty = 1'b0);
   int region;
   int window;
   real base_rate;
@@ -591,6 +591,10 @@ task automatic test_flip_region_traffic();
   set_host_latency(2, 4, 1, 50);
   u_dmem.min_latency = 4;
   u_dmem.max_latency = 12;
+  if (dirty) begin
+    u_dmem.min_latency = 50;
+    u_dmem.max_latency = 50;
+  end
 
   // Preload 4,096 lines outside the window, four ways of every set
   for (int burst = 0; burst < 256; burst++) begin
@@ -611,7 +615,25 @@ task automatic test_flip_region_traffic();
         bit to_device;
         to_device = flip == 0;
         name = pick(to_device, "flip_region_traffic_to_device", "flip_region_traffic_to_host");
+        if (dirty) name = {name, "_dirty"};
         repeat (1000) @(posedge clk);
+
+        // Dirty every line the ports use in the region before it goes back to host
+        if (dirty && !to_device) begin
+          for (int index = 0; index < MIX_REGION_LINES; index++) begin
+            while (port_outstanding(index % 4) >= 16) @(posedge clk);
+            void'(write_req(
+                index % 4,
+                MIX_REGION_ID + 8,
+                mix_region_line(
+                    region, index
+                ),
+                value_pattern(
+                    9000 + index)
+            ));
+          end
+          repeat (500) @(posedge clk);
+        end
 
         // Saturating mix without and with the flip
         mix_depth = 32;

@@ -1753,3 +1753,805 @@ task automatic test_reconfig_random();
   foreach (pool[index]) void'(read_req(index % 4, 0, pool[index]));
   wait_quiet();
 endtask
+
+// Requests into a device-to-host flip, each waiting only for its own line
+
+localparam int FLIP_WAIT_BOUND = 2000;
+localparam int FLIP_END_BOUND = 20000;
+localparam int FLIP_REQ_REGION = 14;
+localparam int FLIP_SLOW_SET = 250;
+localparam int FLIP_SLOW_BANK = 1;
+localparam int FLIP_SLOW_DIRTY = 12;
+localparam int FLIP_SLOW_WRITE = 250;
+
+// Lookups this long after the COMMIT write may still see the old state
+localparam int FLIP_SETTLE = 300;
+
+longint flip_dm_aw_cycle[tb_laddr_t];
+longint flip_wait_max;
+
+always @(posedge clk) begin
+  if (rst_n && dm_awvalid && dm_awready && !flip_dm_aw_cycle.exists(line_of(dm_awaddr))) begin
+    flip_dm_aw_cycle[line_of(dm_awaddr)] = cycle;
+  end
+end
+
+// Line of the flipping region in a set and bank; the region has 32 of each
+function automatic tb_addr_t flip_line(int set, int bank, int slot);
+  return region_addr(FLIP_REQ_REGION, 1024 * slot + 4 * set + bank);
+endfunction
+
+// First host request for a line from a cycle on, or -1
+function automatic longint request_cycle_from(tb_laddr_t line, longint from);
+  foreach (host.request_log[index]) begin
+    if (host.request_log[index].line == line && host.request_log[index].cycle >= from) begin
+      return host.request_log[index].cycle;
+    end
+  end
+  return -1;
+endfunction
+
+// Last successful device-memory write response of a line, or -1
+function automatic longint dm_write_done_cycle(tb_laddr_t line);
+  longint found;
+  found = -1;
+  foreach (u_dmem.log_q[index]) begin
+    if (u_dmem.log_q[index].line == line && u_dmem.log_q[index].write &&
+        !u_dmem.log_q[index].error) begin
+      found = u_dmem.log_q[index].cycle;
+    end
+  end
+  return found;
+endfunction
+
+// A device-bias region with a set whose walk is slow: dirty lines in its
+// first slots and clean lines after them
+task automatic flip_req_setup(int dirty, int clean);
+  tb_line_t data;
+  op_setup(1);
+  set_region_bias(FLIP_REQ_REGION, 1'b1);
+  set_host_latency(2, 8, 2, 50);
+  u_dmem.min_latency = 4;
+  u_dmem.max_latency = 12;
+  flip_dm_aw_cycle.delete();
+  flip_wait_max = 0;
+  for (int slot = 0; slot < dirty; slot++) begin
+    write_line(slot % 4, flip_line(FLIP_SLOW_SET, FLIP_SLOW_BANK, slot), value_pattern(8000 + slot
+               ));
+  end
+  for (int slot = dirty; slot < dirty + clean; slot++) begin
+    read_line(slot % 4, flip_line(FLIP_SLOW_SET, FLIP_SLOW_BANK, slot), data);
+  end
+  wait_quiet();
+endtask
+
+// Wait for a request into the flip and check how long it waited, from AR or
+// AW acceptance to its first R beat or its B
+task automatic flip_txn_wait(string name, int port, int handle, tb_addr_t address, bit write,
+                             output longint waited);
+  longint accepted;
+  longint finished;
+  longint request;
+  while (txn_ar_cycle(port, handle) < 0) @(posedge clk);
+  accepted = txn_ar_cycle(port, handle);
+  finished = -1;
+  while (finished < 0 && cycle - accepted <= longint'(FLIP_WAIT_BOUND)) begin
+    @(posedge clk);
+    finished = write ? txn_done_cycle(port, handle) : txn_first_rvalid(port, handle);
+  end
+  waited  = finished < 0 ? cycle - accepted : finished - accepted;
+  request = request_cycle_from(line_of(address), accepted);
+  if (waited > flip_wait_max) flip_wait_max = waited;
+  $display("%0d: %s: %s of line 0x%0h waited %0d cycles from %s, host request %s", cycle, name,
+           pick(write, "write", "read"), line_of(address), waited, pick(write, "AW to B", "AR to R"
+           ), request < 0 ? "none" : $sformatf("after %0d cycles", request - accepted));
+  if (finished < 0 || waited > longint'(FLIP_WAIT_BOUND)) begin
+    tb_error($sformatf(
+             "%s: %s of line 0x%0h of the flipping region not answered within %0d cycles",
+             name,
+             pick(
+                 write, "write", "read"
+             ),
+             line_of(
+                 address
+             ),
+             FLIP_WAIT_BOUND
+             ));
+  end
+endtask
+
+// The line was flushed to device memory before its host request, exactly once
+task automatic expect_flushed_first(string name, tb_addr_t address, int dm_index, longint accepted);
+  longint written;
+  longint request;
+  written = dm_write_done_cycle(line_of(address));
+  request = request_cycle_from(line_of(address), accepted);
+  expect_count($sformatf("%s: device-memory writes of line 0x%0h", name, line_of(address)),
+               dm_since(line_of(address), dm_index, 1'b1), 1);
+  if (request < 0)
+    tb_error($sformatf("%s: no host request for line 0x%0h", name, line_of(address)));
+  else if (written < 0 || written > request) begin
+    tb_error($sformatf(
+             "%s: host request for line 0x%0h at %0d before its write response at %0d",
+             name,
+             line_of(
+                 address
+             ),
+             request,
+             written
+             ));
+  end
+endtask
+
+// End the flip and read every line back through the model
+task automatic flip_req_finish(string name, tb_addr_t lines[$]);
+  longint flip_cycles;
+  op_wait(flip_cycles);
+  wait_quiet();
+  foreach (lines[index]) begin
+    expect_line(index % 4, lines[index], sb_value(line_of(lines[index])), {name, " after the flip"
+                });
+  end
+  measure({name, "_wait"}, real'(flip_wait_max), "cycles", real'(FLIP_WAIT_BOUND), 1'b1, 1'b1);
+  wait_quiet();
+endtask
+
+task automatic test_flip_req_absent();
+  tb_addr_t read_address;
+  tb_addr_t write_address;
+  tb_addr_t other_address;
+  tb_addr_t lines[$];
+  int handles[3];
+  int dm_index;
+  int request_index;
+  longint waited;
+  start(300000);
+  flip_req_setup(FLIP_SLOW_DIRTY, 2);
+  read_address = flip_line(FLIP_SLOW_SET, FLIP_SLOW_BANK, 20);
+  write_address = flip_line(FLIP_SLOW_SET, FLIP_SLOW_BANK, 21);
+  other_address = flip_line(FLIP_SLOW_SET - 1, FLIP_SLOW_BANK, 0);
+  u_dmem.min_latency = FLIP_SLOW_WRITE;
+  u_dmem.max_latency = FLIP_SLOW_WRITE;
+
+  // Lines the bank does not hold, one of them in the slow set
+  dm_index = u_dmem.log_q.size();
+  request_index = host.request_log.size();
+  flip_start(FLIP_REQ_REGION, 1'b0);
+  repeat (FLIP_SETTLE) @(posedge clk);
+  handles[0] = read_req(0, 1, read_address);
+  handles[1] = write_req(1, 2, write_address, value_pattern(8100));
+  handles[2] = read_req(2, 3, other_address);
+  flip_txn_wait("flip_req_absent", 0, handles[0], read_address, 1'b0, waited);
+  flip_txn_wait("flip_req_absent", 1, handles[1], write_address, 1'b1, waited);
+  flip_txn_wait("flip_req_absent", 2, handles[2], other_address, 1'b0, waited);
+
+  // Each went to the host once, and never to device memory
+  lines = '{read_address, write_address, other_address};
+  foreach (lines[index]) begin
+    expect_count("host requests of an absent line", requests_since(
+                 line_of(lines[index]), request_index), 1);
+    expect_count("device-memory transfers of an absent line", dm_since(
+                 line_of(lines[index]), dm_index, 1'b0) + dm_since(
+                 line_of(lines[index]), dm_index, 1'b1), 0);
+  end
+  flip_req_finish("flip_req_absent", lines);
+endtask
+
+task automatic test_flip_req_clean();
+  tb_addr_t clean_address;
+  tb_addr_t lines[$];
+  int handle;
+  int dm_index;
+  int request_index;
+  longint waited;
+  start(300000);
+  flip_req_setup(FLIP_SLOW_DIRTY, 2);
+  clean_address = flip_line(FLIP_SLOW_SET, FLIP_SLOW_BANK, FLIP_SLOW_DIRTY + 1);
+  u_dmem.min_latency = FLIP_SLOW_WRITE;
+  u_dmem.max_latency = FLIP_SLOW_WRITE;
+
+  // A clean E copy is invalidated by its flush and fetched from the host
+  dm_index = u_dmem.log_q.size();
+  request_index = host.request_log.size();
+  flip_start(FLIP_REQ_REGION, 1'b0);
+  repeat (FLIP_SETTLE) @(posedge clk);
+  handle = read_req(0, 1, clean_address);
+  flip_txn_wait("flip_req_clean", 0, handle, clean_address, 1'b0, waited);
+  wait_txn(0, handle);
+  if (txn_data(0, handle) !== device_mem_read(line_of(clean_address))) begin
+    tb_error("flip_req_clean: the clean line did not read its device-memory value");
+  end
+  expect_count("host requests of the clean line", requests_since(
+               line_of(clean_address), request_index), 1);
+  expect_count("device-memory writes of the clean line", dm_since(
+               line_of(clean_address), dm_index, 1'b1), 0);
+
+  // A write to the other clean line takes ownership from the host
+  handle = write_req(
+      1,
+      2,
+      flip_line(
+          FLIP_SLOW_SET, FLIP_SLOW_BANK, FLIP_SLOW_DIRTY
+      ),
+      value_pattern(
+          8200
+      ),
+      random_strobe()
+  );
+  flip_txn_wait("flip_req_clean", 1, handle, flip_line(
+                FLIP_SLOW_SET, FLIP_SLOW_BANK, FLIP_SLOW_DIRTY), 1'b1, waited);
+  lines = '{clean_address, flip_line(FLIP_SLOW_SET, FLIP_SLOW_BANK, FLIP_SLOW_DIRTY)};
+  flip_req_finish("flip_req_clean", lines);
+endtask
+
+task automatic test_flip_req_dirty();
+  tb_addr_t read_address;
+  tb_addr_t write_address;
+  tb_addr_t lines[$];
+  int handles[2];
+  int dm_index;
+  longint waited;
+  start(300000);
+  flip_req_setup(FLIP_SLOW_DIRTY, 2);
+  read_address = flip_line(FLIP_SLOW_SET, FLIP_SLOW_BANK, FLIP_SLOW_DIRTY - 1);
+  write_address = flip_line(FLIP_SLOW_SET, FLIP_SLOW_BANK, FLIP_SLOW_DIRTY - 2);
+  u_dmem.min_latency = FLIP_SLOW_WRITE;
+  u_dmem.max_latency = FLIP_SLOW_WRITE;
+
+  // Dirty copies are written back before their lines go to the host
+  dm_index = u_dmem.log_q.size();
+  flip_start(FLIP_REQ_REGION, 1'b0);
+  repeat (FLIP_SETTLE) @(posedge clk);
+  handles[0] = read_req(0, 1, read_address);
+  handles[1] = write_req(1, 2, write_address, value_pattern(8300), random_strobe());
+  flip_txn_wait("flip_req_dirty", 0, handles[0], read_address, 1'b0, waited);
+  flip_txn_wait("flip_req_dirty", 1, handles[1], write_address, 1'b1, waited);
+  wait_txn(0, handles[0]);
+  if (txn_data(0, handles[0]) !== value_pattern(8000 + FLIP_SLOW_DIRTY - 1)) begin
+    tb_error("flip_req_dirty: the dirty line did not read its written value");
+  end
+  expect_flushed_first("flip_req_dirty", read_address, dm_index, txn_ar_cycle(0, handles[0]));
+  expect_flushed_first("flip_req_dirty", write_address, dm_index, txn_ar_cycle(1, handles[1]));
+  lines = '{read_address, write_address};
+  flip_req_finish("flip_req_dirty", lines);
+endtask
+
+// Way 15 of the slow set belongs to partition 1 alone, so a miss of port 3
+// there takes that way's line as its victim
+task automatic flip_victim_partitions();
+  set_part(3, 1);
+  reg_write(REG_WAY_MASK0, 32'h0000_7fff);
+  reg_write(REG_WAY_MASK0 + 12'd4, 32'h0000_8000);
+  commit();
+endtask
+
+task automatic test_flip_req_victim();
+  tb_addr_t victim;
+  tb_addr_t intruder;
+  tb_addr_t lines[$];
+  int handles[2];
+  int dm_index;
+  longint waited;
+  longint victim_aw;
+  start(300000);
+  flip_req_setup(0, 0);
+  flip_victim_partitions();
+  victim   = flip_line(FLIP_SLOW_SET, FLIP_SLOW_BANK, 24);
+  intruder = make_addr(900, FLIP_SLOW_SET, FLIP_SLOW_BANK);
+  write_line(3, victim, value_pattern(8400), random_strobe());
+  for (int slot = 0; slot < FLIP_SLOW_DIRTY; slot++) begin
+    write_line(slot % 3, flip_line(FLIP_SLOW_SET, FLIP_SLOW_BANK, slot), value_pattern(8000 + slot
+               ));
+  end
+  wait_quiet();
+  u_dmem.min_latency = FLIP_SLOW_WRITE;
+  u_dmem.max_latency = FLIP_SLOW_WRITE;
+
+  // The intruder's miss evicts the dirty victim just before the victim's own request
+  dm_index = u_dmem.log_q.size();
+  flip_start(FLIP_REQ_REGION, 1'b0);
+  repeat (20) @(posedge clk);
+  handles[0] = read_req(3, 1, intruder);
+  while (!flip_dm_aw_cycle.exists(
+      line_of(victim)
+  ) && txn_ar_cycle(
+      3, handles[0]
+  ) < 0) begin
+    @(posedge clk);
+  end
+  @(posedge clk);
+  handles[1] = read_req(0, 2, victim);
+  flip_txn_wait("flip_req_victim", 0, handles[1], victim, 1'b0, waited);
+  wait_txn(3, handles[0]);
+  wait_txn(0, handles[1]);
+  victim_aw = flip_dm_aw_cycle.exists(line_of(victim)) ? flip_dm_aw_cycle[line_of(victim)] : -1;
+  $display("flip_req_victim: intruder AR at %0d, victim write presented at %0d, victim AR at %0d",
+           txn_ar_cycle(3, handles[0]), victim_aw, txn_ar_cycle(0, handles[1]));
+  if (victim_aw < 0 || victim_aw > txn_ar_cycle(0, handles[1]) + 40) begin
+    tb_error("flip_req_victim: the victim did not leave with the intruder's miss");
+  end
+  if (txn_data(0, handles[1]) !== sb_value(line_of(victim))) begin
+    tb_error("flip_req_victim: the victim did not read its written value");
+  end
+  expect_flushed_first("flip_req_victim", victim, dm_index, txn_ar_cycle(0, handles[1]));
+  lines = '{victim, intruder};
+  flip_req_finish("flip_req_victim", lines);
+  set_part(3, 0);
+  reg_write(REG_WAY_MASK0, 32'h0000_ffff);
+  reg_write(REG_WAY_MASK0 + 12'd4, 32'h0000_ffff);
+  commit();
+endtask
+
+task automatic test_flip_req_dm_fill();
+  tb_addr_t filled;
+  tb_addr_t lines[$];
+  int handles[2];
+  int request_index;
+  int dm_index;
+  longint waited;
+  longint fill_cycle;
+  longint request;
+  start(300000);
+  flip_req_setup(FLIP_SLOW_DIRTY, 0);
+  filled = flip_line(FLIP_SLOW_SET, FLIP_SLOW_BANK, 25);
+  u_dmem.min_latency = 2 * FLIP_SLOW_WRITE;
+  u_dmem.max_latency = 2 * FLIP_SLOW_WRITE;
+
+  // A device-memory fill outstanding at the commit, and a request behind it
+  dm_index = u_dmem.log_q.size();
+  request_index = host.request_log.size();
+  handles[0] = read_req(0, 1, filled);
+  repeat (20) @(posedge clk);
+  flip_start(FLIP_REQ_REGION, 1'b0);
+  repeat (FLIP_SETTLE) @(posedge clk);
+  if (txn_done(0, handles[0])) tb_error("flip_req_dm_fill: the fill returned before the request");
+  handles[1] = read_req(1, 2, filled);
+  flip_txn_wait("flip_req_dm_fill", 1, handles[1], filled, 1'b0, waited);
+  wait_txn(0, handles[0]);
+  wait_txn(1, handles[1]);
+
+  // The request waited for the fill and then went to the host
+  fill_cycle = -1;
+  for (int index = dm_index; index < u_dmem.log_q.size(); index++) begin
+    if (u_dmem.log_q[index].line == line_of(filled) && !u_dmem.log_q[index].write) begin
+      fill_cycle = u_dmem.log_q[index].cycle;
+    end
+  end
+  request = request_cycle_from(line_of(filled), txn_ar_cycle(1, handles[1]));
+  $display("flip_req_dm_fill: fill returned at %0d, host request at %0d", fill_cycle, request);
+  expect_count("device-memory reads of the filled line", dm_since(line_of(filled), dm_index, 1'b0),
+               1);
+  expect_count("host requests of the filled line", requests_since(line_of(filled), request_index),
+               1);
+  if (request < 0 || request < fill_cycle) begin
+    tb_error("flip_req_dm_fill: the host request did not wait for the device-memory fill");
+  end
+  lines = '{filled};
+  flip_req_finish("flip_req_dm_fill", lines);
+endtask
+
+task automatic test_flip_req_wbb();
+  tb_addr_t held;
+  tb_addr_t intruder;
+  tb_addr_t lines[$];
+  int handles[2];
+  int dm_index;
+  longint waited;
+  start(300000);
+  flip_req_setup(FLIP_SLOW_DIRTY, 0);
+  flip_victim_partitions();
+  held = flip_line(FLIP_SLOW_SET, FLIP_SLOW_BANK, 26);
+  intruder = make_addr(901, FLIP_SLOW_SET, FLIP_SLOW_BANK);
+  write_line(3, held, value_pattern(8500));
+  wait_quiet();
+  u_dmem.min_latency = 3 * FLIP_SLOW_WRITE;
+  u_dmem.max_latency = 3 * FLIP_SLOW_WRITE;
+
+  // The line leaves as a victim before the commit and stays in the writeback buffer
+  dm_index = u_dmem.log_q.size();
+  handles[0] = read_req(3, 1, intruder);
+  while (!flip_dm_aw_cycle.exists(line_of(held))) @(posedge clk);
+  flip_start(FLIP_REQ_REGION, 1'b0);
+  repeat (FLIP_SETTLE) @(posedge clk);
+  if (dm_since(line_of(held), dm_index, 1'b1) != 0) begin
+    tb_error("flip_req_wbb: the write-back finished before the request");
+  end
+  handles[1] = read_req(0, 2, held);
+  flip_txn_wait("flip_req_wbb", 0, handles[1], held, 1'b0, waited);
+  wait_txn(0, handles[1]);
+  if (txn_data(0, handles[1]) !== value_pattern(8500)) begin
+    tb_error("flip_req_wbb: the line did not read its written value");
+  end
+  expect_flushed_first("flip_req_wbb", held, dm_index, txn_ar_cycle(0, handles[1]));
+  lines = '{held, intruder};
+  flip_req_finish("flip_req_wbb", lines);
+  set_part(3, 0);
+  reg_write(REG_WAY_MASK0, 32'h0000_ffff);
+  reg_write(REG_WAY_MASK0 + 12'd4, 32'h0000_ffff);
+  commit();
+endtask
+
+task automatic test_flip_hostbias_walked();
+  tb_addr_t shared_address;
+  tb_addr_t owned_address;
+  tb_addr_t lines[$];
+  int handles[2];
+  int evict_index;
+  int dm_index;
+  int request_index;
+  longint waited;
+  longint filled;
+  longint last_walk_write;
+  longint flip_cycles;
+  start(300000);
+  flip_req_setup(FLIP_SLOW_DIRTY, 0);
+  shared_address = flip_line(FLIP_SLOW_SET, FLIP_SLOW_BANK, 27);
+  owned_address = flip_line(FLIP_SLOW_SET, FLIP_SLOW_BANK, 28);
+  u_dmem.min_latency = FLIP_SLOW_WRITE;
+  u_dmem.max_latency = FLIP_SLOW_WRITE;
+
+  // Fill a clean and a dirty host-bias line in the slow set while its walk runs
+  dm_index = u_dmem.log_q.size();
+  evict_index = host.evict_log.size();
+  flip_start(FLIP_REQ_REGION, 1'b0);
+  repeat (FLIP_SETTLE) @(posedge clk);
+  handles[0] = read_req(0, 1, shared_address);
+  handles[1] = write_req(1, 2, owned_address, value_pattern(8600));
+  flip_txn_wait("flip_hostbias_walked", 0, handles[0], shared_address, 1'b0, waited);
+  flip_txn_wait("flip_hostbias_walked", 1, handles[1], owned_address, 1'b1, waited);
+  wait_txn(0, handles[0]);
+  wait_txn(1, handles[1]);
+  filled = txn_done_cycle(1, handles[1]);
+
+  // The walk of the set was still writing lines back after both fills
+  last_walk_write = -1;
+  for (int slot = 0; slot < FLIP_SLOW_DIRTY; slot++) begin
+    tb_laddr_t line;
+    line = line_of(flip_line(FLIP_SLOW_SET, FLIP_SLOW_BANK, slot));
+    if (flip_dm_aw_cycle.exists(line) && flip_dm_aw_cycle[line] > last_walk_write) begin
+      last_walk_write = flip_dm_aw_cycle[line];
+    end
+  end
+  op_wait(flip_cycles);
+  wait_quiet();
+  $display(
+      "flip_hostbias_walked: host-bias lines filled by %0d, last write-back of the set presented at %0d",
+      filled, last_walk_write);
+  if (last_walk_write < filled) begin
+    tb_error("flip_hostbias_walked: the walk had passed the set before the host-bias fills");
+  end
+
+  // Both lines stayed cached, with no message and no device-memory write
+  foreach (handles[index]) begin
+    tb_addr_t address;
+    address = index == 0 ? shared_address : owned_address;
+    expect_count("evicts of a host-bias line during the flip", evicts_since(
+                 line_of(address), evict_index), 0);
+    expect_count("device-memory writes of a host-bias line", dm_since(
+                 line_of(address), dm_index, 1'b1), 0);
+  end
+  request_index = host.request_log.size();
+  expect_line(2, shared_address, sb_value(line_of(shared_address)), "clean host-bias line");
+  expect_line(3, owned_address, value_pattern(8600), "dirty host-bias line");
+  expect_count("host requests for the host-bias lines after the flip",
+               host.request_log.size() - request_index, 0);
+
+  // The dirty one leaves as any host-bias line does
+  evict_index = host.evict_log.size();
+  range_start(owned_address, 6, OP_FLUSH_CODE);
+  op_wait(flip_cycles);
+  wait_quiet();
+  expect_count("DirtyEvicts of the dirty host-bias line", evicts_since(
+               line_of(owned_address), evict_index, int'(EV_DIRTY)), 1);
+  lines = '{shared_address, owned_address};
+  foreach (lines[index]) begin
+    expect_line(index % 4, lines[index], sb_value(line_of(lines[index])), "line after the flush");
+  end
+  measure("flip_hostbias_walked_wait", real'(flip_wait_max), "cycles", real'(FLIP_WAIT_BOUND), 1'b1,
+          1'b1);
+endtask
+
+// Requests in the snapshot and drain phases and on every cycle around the end
+// of the flip
+
+int flip_stream_handles[NUM_PORTS][$];
+bit flip_stream_write[NUM_PORTS][$];
+tb_addr_t flip_stream_address[NUM_PORTS][$];
+int flip_stream_fresh;
+bit flip_presented[longint];
+bit flip_stream_on;
+
+// Note the cycles in which some port presents a request
+always @(posedge clk) begin
+  if (rst_n && flip_stream_on && (axi_arvalid != '0 || axi_awvalid != '0)) begin
+    flip_presented[cycle] = 1'b1;
+  end
+end
+
+// Keep the port busy with requests into the region, one new line in four
+task automatic flip_stream(int port);
+  int index;
+  index = 0;
+  while (!op_stream_stop) begin
+    tb_addr_t address;
+    bit write;
+    if (port_outstanding(port) >= 256) begin
+      @(posedge clk);
+      continue;
+    end
+    if (trand(4) == 0) begin
+      address = region_addr(FLIP_REQ_REGION, 16384 + 4 * flip_stream_fresh + port);
+      flip_stream_fresh++;
+    end else begin
+      address = flip_line(trand(64), port, 29 + trand(2));
+    end
+    write = tchance(30);
+    flip_stream_address[port].push_back(address);
+    flip_stream_write[port].push_back(write);
+    if (write) begin
+      flip_stream_handles[port].push_back(
+          write_req(
+          port, 16 + index % 16, address, value_pattern(trand(32'hffff_ffff)), random_strobe()));
+    end else begin
+      flip_stream_handles[port].push_back(read_req(port, 16 + index % 16, address));
+    end
+    index++;
+    @(posedge clk);
+  end
+endtask
+
+task automatic test_flip_req_phases();
+  tb_addr_t pending[$];
+  tb_addr_t snapshot_lines[$];
+  tb_addr_t drain_lines[$];
+  tb_addr_t lines[$];
+  int pending_handles[$];
+  int handles[$];
+  int dirty_total;
+  int written;
+  longint waited;
+  longint end_seen;
+  longint stream_start;
+  logic [31:0] status;
+  int around;
+  longint around_max;
+  bit accepted_in[longint];
+  int idle_cycles;
+  int refused_cycles;
+  start(400000);
+  flip_req_setup(FLIP_SLOW_DIRTY, 2);
+  for (int set = 0; set < 8; set++) begin
+    write_line(set % 4, flip_line(16 * set, set % 4, 3), value_pattern(8700 + set));
+  end
+  dirty_total = FLIP_SLOW_DIRTY + 8;
+  wait_quiet();
+  u_dmem.min_latency = FLIP_SLOW_WRITE;
+  u_dmem.max_latency = FLIP_SLOW_WRITE;
+
+  // Snapshot phase: device-memory fills outstanding at the commit, requests behind them
+  for (int index = 0; index < 4; index++) begin
+    pending.push_back(flip_line(100 + index, index, 5));
+    pending_handles.push_back(read_req(index, 1, pending[index]));
+  end
+  repeat (20) @(posedge clk);
+  flip_start(FLIP_REQ_REGION, 1'b0);
+  snapshot_lines = '{
+      pending[0],
+      pending[1],
+      flip_line(FLIP_SLOW_SET, FLIP_SLOW_BANK, 0),
+      flip_line(FLIP_SLOW_SET, FLIP_SLOW_BANK, FLIP_SLOW_DIRTY),
+      flip_line(120, 2, 6)
+  };
+  foreach (snapshot_lines[index]) begin
+    handles.push_back(read_req(index % 4, 2, snapshot_lines[index]));
+  end
+  foreach (snapshot_lines[index]) begin
+    flip_txn_wait("flip_req_phases snapshot", index % 4, handles[index], snapshot_lines[index],
+                  1'b0, waited);
+  end
+  foreach (pending_handles[index]) wait_txn(index, pending_handles[index]);
+
+  // Drain phase: every dirty line has been presented and a write is still in flight
+  written = 0;
+  while (written < dirty_total && cycle < 400000) begin
+    written = 0;
+    for (int slot = 0; slot < FLIP_SLOW_DIRTY; slot++) begin
+      if (flip_dm_aw_cycle.exists(line_of(flip_line(FLIP_SLOW_SET, FLIP_SLOW_BANK, slot))))
+        written++;
+    end
+    for (int set = 0; set < 8; set++) begin
+      if (flip_dm_aw_cycle.exists(line_of(flip_line(16 * set, set % 4, 3)))) written++;
+    end
+    @(posedge clk);
+  end
+  $display("%0d: flip_req_phases: every dirty line presented to device memory", cycle);
+  drain_lines = '{
+      flip_line(FLIP_SLOW_SET, FLIP_SLOW_BANK, 1),
+      flip_line(130, 3, 7),
+      flip_line(FLIP_SLOW_SET, FLIP_SLOW_BANK, 2)
+  };
+  handles.delete();
+  foreach (drain_lines[index]) begin
+    handles.push_back(read_req((index + 1) % 4, 3, drain_lines[index]));
+  end
+  foreach (drain_lines[index]) begin
+    flip_txn_wait("flip_req_phases drain", (index + 1) % 4, handles[index], drain_lines[index],
+                  1'b0, waited);
+  end
+
+  // Around the end: a request accepted on every cycle until well after BUSY reads 0
+  flip_presented.delete();
+  flip_stream_on = 1'b1;
+  op_stream_stop = 1'b0;
+  flip_stream_fresh = 0;
+  stream_start = cycle;
+  end_seen = -1;
+  fork
+    flip_stream(0);
+    flip_stream(1);
+    flip_stream(2);
+    flip_stream(3);
+    begin
+      while (end_seen < 0 && cycle - stream_start < longint'(FLIP_END_BOUND)) begin
+        reg_read(REG_STATUS, status);
+        if (!status[STATUS_BUSY]) end_seen = cycle;
+      end
+      if (end_seen < 0) begin
+        tb_error(
+            $sformatf(
+            "flip_req_phases: flip still busy %0d cycles into the request stream", FLIP_END_BOUND));
+      end
+      repeat (300) @(posedge clk);
+      op_stream_stop = 1'b1;
+      flip_stream_on = 1'b0;
+    end
+  join
+  $display("%0d: flip_req_phases: flip ended by %0d, %0d cycles into the stream", cycle, end_seen,
+           end_seen - stream_start);
+  wait_quiet(100000);
+
+  // Every request of the stream was answered within the bound
+  around = 0;
+  around_max = 0;
+  accepted_in.delete();
+  foreach (flip_stream_handles[port, index]) begin
+    int handle;
+    longint accepted;
+    longint finished;
+    handle = flip_stream_handles[port][index];
+    accepted = txn_ar_cycle(port, handle);
+    finished = flip_stream_write[port][index] ? txn_done_cycle(port, handle) :
+        txn_first_rvalid(port, handle);
+    if (accepted < 0 || finished < 0) begin
+      tb_error($sformatf(
+               "flip_req_phases: request to line 0x%0h never answered",
+               line_of(
+                   flip_stream_address[port][index]
+               )
+               ));
+      continue;
+    end
+    if (finished - accepted > flip_wait_max) flip_wait_max = finished - accepted;
+    accepted_in[accepted] = 1'b1;
+    if (end_seen >= 0 && accepted >= end_seen - 60 && accepted <= end_seen + 60) begin
+      around++;
+      if (finished - accepted > around_max) around_max = finished - accepted;
+    end
+  end
+  $display("flip_req_phases: %0d requests accepted within 60 cycles of the end, longest wait %0d",
+           around, around_max);
+  // BUSY reads 0 a few cycles after the end, so look back from the read
+  idle_cycles = 0;
+  refused_cycles = 0;
+  for (longint at = end_seen - 60; at <= end_seen + 20; at++) begin
+    if (!flip_presented.exists(at)) idle_cycles++;
+    else if (!accepted_in.exists(at)) refused_cycles++;
+  end
+  $display(
+      "flip_req_phases: %0d of the 81 cycles around the end presented no request, %0d accepted none",
+      idle_cycles, refused_cycles);
+  if (end_seen >= 0 && idle_cycles > 0) begin
+    tb_error(
+        "flip_req_phases: the stream left cycles around the end of the flip without a request");
+  end
+  lines = '{pending[2], pending[3]};
+  foreach (snapshot_lines[index]) lines.push_back(snapshot_lines[index]);
+  foreach (drain_lines[index]) lines.push_back(drain_lines[index]);
+  flip_req_finish("flip_req_phases", lines);
+endtask
+
+// A commit right after a flip that ran with traffic into its region
+
+task automatic flip_region_load(int port);
+  int index;
+  index = 0;
+  while (!op_stream_stop) begin
+    while (port_outstanding(port) >= 8 && !op_stream_stop) @(posedge clk);
+    if (op_stream_stop) break;
+    if (trand(4) == 0) begin
+      void'(read_req(port, 40 + index % 8, region_addr(FLIP_REQ_REGION, 20000 + 4 * index + port)));
+    end else if (tchance(30)) begin
+      void'(write_req(
+          port,
+          48 + index % 8,
+          flip_line(
+              trand(256), port, 30
+          ),
+          value_pattern(
+              trand(32'hffff_ffff)
+          ),
+          random_strobe()
+      ));
+    end else begin
+      void'(read_req(port, 56 + index % 8, flip_line(trand(256), trand(4), 31)));
+    end
+    index++;
+    repeat (trand(6)) @(posedge clk);
+  end
+endtask
+
+task automatic test_flip_commit_after_traffic();
+  logic [31:0] status;
+  logic [31:0] flags;
+  longint flip_start_cycle;
+  longint end_seen;
+  longint flip_cycles;
+  start(400000);
+  flip_req_setup(FLIP_SLOW_DIRTY, 2);
+  for (int index = 0; index < 64; index++) begin
+    write_line(index % 4, flip_line(4 * index, index % 4, 8), value_pattern(8800 + index));
+  end
+  wait_quiet();
+  set_host_latency(20, 60, 8, 50);
+  u_dmem.min_latency = 20;
+  u_dmem.max_latency = 60;
+
+  // Traffic into the region through the whole flip; commit as soon as it ends
+  op_stream_stop = 1'b0;
+  end_seen = -1;
+  fork
+    flip_region_load(0);
+    flip_region_load(1);
+    flip_region_load(2);
+    flip_region_load(3);
+    begin
+      repeat (200) @(posedge clk);
+      flip_start(FLIP_REQ_REGION, 1'b0);
+      flip_start_cycle = cycle;
+      while (end_seen < 0 && cycle - flip_start_cycle < longint'(FLIP_END_BOUND)) begin
+        reg_read(REG_STATUS, status);
+        if (!status[STATUS_BUSY]) end_seen = cycle;
+        else repeat (8) @(posedge clk);
+      end
+      if (end_seen >= 0) begin
+        reg_write(REG_WAY_MASK0 + 12'd8, 32'h0000_0f0f);
+        commit();
+        reg_read(REG_ERR_STATUS, flags);
+        $display("%0d: flip_commit_after_traffic: flip ended after %0d cycles, commit %s", cycle,
+                 end_seen - flip_start_cycle, pick(flags[ERR_REFUSED], "refused", "accepted"));
+        if (flags[ERR_REFUSED]) tb_error("commit right after the flip was refused");
+        reg_expect(REG_WAY_MASK0 + 12'd8, 32'h0000_0f0f);
+        repeat (500) @(posedge clk);
+      end else begin
+        tb_error($sformatf(
+                 "flip_commit_after_traffic: flip still busy after %0d cycles of traffic into its region",
+                 FLIP_END_BOUND
+                 ));
+      end
+      op_stream_stop = 1'b1;
+    end
+  join
+  wait_quiet(100000);
+  if (end_seen < 0) begin
+    op_wait(flip_cycles);
+    clear_error_flags();
+  end
+  reg_write(REG_WAY_MASK0 + 12'd8, 32'h0000_ffff);
+  commit();
+  expect_error_flags(32'h0, "the commit after the flip");
+  for (int index = 0; index < 64; index++) begin
+    expect_line(index % 4, flip_line(4 * index, index % 4, 8), sb_value(
+                line_of(flip_line(4 * index, index % 4, 8))), "dirty line after the flip");
+  end
+  wait_quiet();
+endtask
