@@ -302,6 +302,34 @@ Bias flips
        port, through flips in both directions)
      - ``cp_flip_region_traffic``, ``cp_flip_other_traffic``
      - Safe reconfiguration (bias flips)
+   * - A request into a device-to-host flip waits only for its own line. A
+       line the bank does not hold goes to the host at once. A device-bias
+       copy is flushed first (a clean one invalidated, a dirty one written
+       to device memory before the host request), and a line with a miss or
+       a writeback entry waits for it. Each test prints the wait of every
+       such request and fails it past 2,000 cycles.
+     - ``flip_req_absent``, ``flip_req_clean``, ``flip_req_dirty``,
+       ``flip_req_victim`` (the line leaves as a victim just before its
+       request), ``flip_req_dm_fill``, ``flip_req_wbb``
+     - ``cp_flip_region_traffic``, ``cp_flip_dm_write``,
+       ``cp_flip_to_host_misses_outstanding``
+     - Safe reconfiguration (bias flips)
+   * - The walk of a device-to-host flip leaves alone the host-bias lines
+       filled during the flip. They stay cached with no message, and a dirty
+       one later leaves with DirtyEvict.
+     - ``flip_hostbias_walked``
+     - ``cp_flip_to_host``
+     - Safe reconfiguration (bias flips)
+   * - Requests in the snapshot and drain phases of a device-to-host flip,
+       and one accepted on nearly every cycle around its end
+     - ``flip_req_phases``
+     - ``cp_flip_region_traffic``, ``cp_flip_to_host_misses_outstanding``
+     - Safe reconfiguration (bias flips)
+   * - A device-to-host flip with traffic into its region ends, and a commit
+       right after it is accepted
+     - ``flip_commit_after_traffic``, ``flip_region_traffic``
+     - ``cp_flip_region_traffic``
+     - Safe reconfiguration (bias flips)
    * - A snoop response held through a host-to-device flip. The flip must
        not end before the host has accepted the RspFwdM of a line of the
        region, and the line then reads its written value.
@@ -547,7 +575,9 @@ and each fails when its figure misses its target.
    * - Throughput to other regions drops by at most 10 % during a flip
      - ``measure_flip_impact_to_device``, ``measure_flip_impact_to_host``,
        ``flip_region_traffic`` (with one request in eight to the flipping
-       region)
+       region), ``flip_region_traffic_dirty`` (the same with every line
+       the ports use in the region dirty before the device-to-host flip,
+       and device-memory writes answered after 50 cycles)
      - ``cp_flip_other_traffic``
      - Target
 
@@ -591,6 +621,36 @@ device-to-host flip misses the 10 % target.
    * - During it
      - 1.36 lines/cycle (58.7 % drop)
      - 1.55 lines/cycle (53.0 % drop)
+
+``flip_region_traffic_dirty`` runs the same mix with every line that the
+ports use in the region written dirty before the device-to-host flip, and
+with device-memory writes answered after 50 cycles. In the four-state
+simulator (seed 1) the hit rate to other regions fell from 3.30 to 1.27
+lines per cycle during the device-to-host flip (61.5 % drop), so the 10 %
+target is missed there too. The host-to-device flip of the same run showed
+no drop (3.05 before, 3.15 lines per cycle during it).
+
+The requests into a device-to-host flip are checked by ``flip_req_absent``,
+``flip_req_clean``, ``flip_req_dirty``, ``flip_req_victim``,
+``flip_req_dm_fill``, ``flip_req_wbb``, ``flip_hostbias_walked`` and
+``flip_req_phases``. Each of them prints, for every request it sends into
+the region, the cycles from AR or AW acceptance to the first R beat or the
+B, and when the line went to the host. A wait past 2,000 cycles
+(``FLIP_WAIT_BOUND``) fails the test, so a hang is caught before the
+watchdog. Their lines lie in one set whose walk writes back 12 dirty lines
+with device-memory writes answered after 250 cycles or more, so a request
+that waits for the walk of its set, rather than for its own line, waits
+about 3,000 cycles.
+
+All eight fail on the current RTL, which holds every request to the region
+until its set has been walked, and are listed as known issues in
+``dv/run_tests.sh``. Their requests to the slow set wait past the bound,
+also those for lines the bank does not hold, and the host-bias lines of
+``flip_hostbias_walked`` are only filled after the walk has left their set.
+The reference model found no wrong value or message in any of them.
+``flip_commit_after_traffic`` passes: the flip ended 2,802 cycles after its
+commit with traffic into the region, and the commit right after it was
+accepted.
 
 ``flip_snoop_held`` fails on the current RTL and is listed as a known issue
 in ``dv/run_tests.sh``. In its first round the flip ends about 32,800 cycles
