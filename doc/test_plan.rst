@@ -652,6 +652,15 @@ The reference model found no wrong value or message in any of them.
 commit with traffic into the region, and the commit right after it was
 accepted.
 
+With these tests the whole list of 93 runs was run in the four-state
+simulator (``JOBS=2 dv/run_tests.sh sim``). 85 passed, and the eight known
+issues above failed as described. The ten new tests were also run in the
+Verilator model (``JOBS=2 dv/run_tests.sh verilator`` with their names).
+``flip_commit_after_traffic`` and ``flip_region_traffic_dirty`` passed,
+the latter with a 59.5 % drop during the device-to-host flip, and the
+eight known issues failed on the same first error as in the four-state
+simulator. The whole list was not run in the Verilator model.
+
 ``flip_snoop_held`` fails on the current RTL and is listed as a known issue
 in ``dv/run_tests.sh``. In its first round the flip ends about 32,800 cycles
 into the hold, while the RspFwdM of the written line is still held, and a
