@@ -19,6 +19,7 @@ const
   F_VICTIM_AT_C4: 5;
   F_CLEAN_EVICT_IN_SLICE: 6;
   F_PARK_WITHOUT_RECHECK: 7;
+  F_SNOOP_KEEPS_LATE_UPGRADE: 8;
 
 type
   LineId: scalarset(LINE_COUNT);
@@ -691,7 +692,7 @@ begin
   case EV_GO_DATA:
     return go_ok & !homes[l].req.data_sent & homes[l].req.op != RD_OWN_NO_DATA;
   case EV_GO_SNP_INV:
-    return go_ok & budget > 0 & snoop_count < SNOOP_SLOTS;
+    return go_ok & (budget > 0 | HOST_WRITEBACKS) & snoop_count < SNOOP_SLOTS;
   case EV_HOST_WRITE:
     return kind = GO_S & homes[l].copy = H_I & homes[l].snoop = HS_NONE & budget > 0
       & homes[l].dir = D_I & !homes[l].req.active;
@@ -963,7 +964,7 @@ begin
         tags[w].state := TAG_I;
         next4.writes := true;
         -- The upgrade may have been allocated after the MSHR check
-        if c3.cam_mshr then
+        if c3.cam_mshr & FAULT != F_SNOOP_KEEPS_LATE_UPGRADE then
           if MshrOn(c3.hit_mshr, l) then
             mshrs[c3.hit_mshr].upgrade := false;
           endif;
@@ -1389,3 +1390,37 @@ invariant "spec IDs and waiters stay attached to their MSHR"
 
 liveness "every request completes and the bank drains"
   Quiet();
+
+invariant "an upgrade flag is set only while its line is in S"
+  forall m: MshrId do
+    mshrs[m].phase != M_FREE & mshrs[m].upgrade
+    -> tags[mshrs[m].way].state = TAG_S & tags[mshrs[m].way].line = mshrs[m].line
+  endforall;
+
+-- Reachability of the upgrade and fill-wait cases
+cover "a write upgrades an S line"
+  exists m: MshrId do mshrs[m].phase != M_FREE & mshrs[m].upgrade endexists;
+
+-- The regular run cannot reach this one: its host sends SnpInv only to write,
+-- and the port's write has taken the one write of the run
+cover "a SnpInv waits for the fill of an upgrade"
+  !HOST_WRITEBACKS
+  | exists i: SnoopSlot do
+    i < snoop_count & snoops[i].phase = SN_WAIT_FILL & snoops[i].op = SNP_INV
+    & exists m: MshrId do MshrOn(m, snoops[i].line) & mshrs[m].upgrade endexists
+  endexists;
+
+cover "a SnpInv waits for a fill with a write parked on it"
+  exists i: SnoopSlot do
+    i < snoop_count & snoops[i].phase = SN_WAIT_FILL & snoops[i].op = SNP_INV
+    & exists p: PortId do
+        ports[p].state = P_PARKED & ports[p].write & ports[p].line = snoops[i].line
+      endexists
+  endexists;
+
+cover "a SnpInv tag op meets an upgrade allocated after its MSHR check"
+  exists i: SnoopSlot do
+    i < snoop_count & snoops[i].op = SNP_INV & !snoops[i].out
+    & (snoops[i].phase = SN_QUEUED | snoops[i].phase = SN_PIPE)
+    & exists m: MshrId do MshrOn(m, snoops[i].line) & mshrs[m].upgrade endexists
+  endexists;
