@@ -7,6 +7,7 @@ const
   WRITE_LIMIT: 2;
   FLIP_LIMIT: 0;
   REQUEST_LIMIT: 0;
+  DEVICE_START: false;
 
   -- Weakened rules, selected by FAULT (0 checks the rules as specified)
   FAULT: 0;
@@ -26,6 +27,10 @@ const
   F_MERGE_INTO_DRAIN: 14;
   F_REPOISON_MOVES_EPOCH: 15;
   F_WALK_UNDER_SNOOP: 16;
+  F_SERVE_OVER_DEVICE_COPY: 17;
+  F_READ_BEFORE_FLUSH_WRITE: 18;
+  F_END_BEFORE_FLUSH_WRITE: 19;
+  F_WALK_TAKES_HOST_LINE: 20;
 
 type
   LineId: scalarset(LINE_COUNT);
@@ -161,6 +166,16 @@ begin
   return exists m: MshrId do mshrs[m].phase = M_FREE endexists;
 end;
 
+function FirstFreeMshr(): MshrId;
+begin
+  for m: MshrId do
+    if mshrs[m].phase = M_FREE then
+      return m;
+    endif;
+  endfor;
+  error "no free MSHR";
+end;
+
 function InFlight(m: MshrId): boolean;
 begin
   return exists p: PortId do ports[p].state = P_FLIGHT & ports[p].mshr = m endexists;
@@ -198,20 +213,41 @@ begin
   return exists m: MshrId do MshrOn(m, l) & mshrs[m].walk endexists;
 end;
 
--- Port requests that a flip holds, hits included
+function DeviceCopy(l: LineId): boolean;
+begin
+  return tags[l].state != TAG_I & tags[l].dev;
+end;
+
+function DeviceWrite(l: LineId): boolean;
+begin
+  return wbb[l].valid & wbb[l].memory;
+end;
+
+-- Port requests that a host-to-device flip holds, hits included
 function Held(l: LineId): boolean;
 begin
-  if region = R_TO_DEVICE then
-    return phase != F_WALK;
-  elsif region = R_TO_HOST then
-    return !(phase = F_WALK & walked[l]);
+  return region = R_TO_DEVICE & phase != F_WALK;
+end;
+
+-- A device-to-host request waits for an MSHR of its line and for the demand
+-- flush of a device-bias copy, and is then decided again as host-bias
+function WaitsForOwnLine(l: LineId): boolean;
+begin
+  if region != R_TO_HOST then
+    return false;
   endif;
-  return false;
+  return LineHasMshr(l) | (DeviceCopy(l) & FAULT != F_SERVE_OVER_DEVICE_COPY);
 end;
 
 function EvictLaneBusy(): boolean;
 begin
   return exists l: LineId do wbb[l].valid & !wbb[l].memory & wbb[l].presented endexists;
+end;
+
+-- A miss of a line waits while the line is in the writeback buffer
+function WbbHolds(l: LineId): boolean;
+begin
+  return wbb[l].valid & !(FAULT = F_READ_BEFORE_FLUSH_WRITE & wbb[l].memory);
 end;
 
 function MergedValue(m: MshrId): Version;
@@ -228,8 +264,11 @@ var
   l: LineId;
 begin
   l := ports[p].line;
-  if Held(l) then
+  if Held(l) | WaitsForOwnLine(l) then
     return false;
+  endif;
+  if region = R_TO_HOST & DeviceCopy(l) then
+    return FreeMshr();
   endif;
   if region = R_DEVICE then
     return tags[l].state != TAG_I | !wbb[l].valid;
@@ -241,7 +280,7 @@ begin
     if tags[l].state = TAG_E | tags[l].state = TAG_M then
       return true;
     endif;
-    return (tags[l].state = TAG_S | !wbb[l].valid) & FreeMshr();
+    return (tags[l].state = TAG_S | !WbbHolds(l)) & FreeMshr();
   endif;
   if tags[l].state != TAG_I then
     return true;
@@ -252,7 +291,7 @@ begin
       & (mshrs[m].phase != M_DRAIN | FAULT = F_MERGE_INTO_DRAIN)
     endexists;
   endif;
-  return !wbb[l].valid & FreeMshr();
+  return !WbbHolds(l) & FreeMshr();
 end;
 
 -- Outside HOST the host snoops a line only for a device request not yet ordered
@@ -332,26 +371,25 @@ begin
   endfor;
 end;
 
+-- Tags
+
+-- Undefine the bias and data of an invalid line, or equal states split
+procedure Invalidate(l: LineId);
+begin
+  tags[l].state := TAG_I;
+  undefine tags[l].dev;
+  undefine tags[l].data;
+end;
+
 -- MSHR side
 
-procedure Allocate(p: PortId; op: ReadOp);
-var
-  m: MshrId;
-  found: boolean;
+procedure NewMshr(m: MshrId; l: LineId; op: ReadOp; write: boolean; walk: boolean);
 begin
-  found := false;
-  for k: MshrId do
-    if !found & mshrs[k].phase = M_FREE then
-      m := k;
-      found := true;
-    endif;
-  endfor;
-  assert found "no free MSHR";
   mshrs[m].phase := M_READY;
-  mshrs[m].line := ports[p].line;
+  mshrs[m].line := l;
   mshrs[m].op := op;
-  mshrs[m].write := ports[p].write;
-  mshrs[m].walk := false;
+  mshrs[m].write := write;
+  mshrs[m].walk := walk;
   mshrs[m].to_device := region = R_TO_DEVICE;
   mshrs[m].snap := false;
   mshrs[m].go := GO_NONE;
@@ -360,6 +398,14 @@ begin
   mshrs[m].poisoned := false;
   mshrs[m].attempt := 0;
   undefine mshrs[m].final;
+end;
+
+procedure Allocate(p: PortId; op: ReadOp);
+var
+  m: MshrId;
+begin
+  m := FirstFreeMshr();
+  NewMshr(m, ports[p].line, op, ports[p].write, false);
   ports[p].mshr := m;
   if ports[p].write then
     ports[p].state := P_WRITE_WAIT;
@@ -561,16 +607,14 @@ begin
   case TAG_S:
     if op = SNP_INV then
       snoops[i].rsp := RSP_I;
-      tags[l].state := TAG_I;
-      undefine tags[l].data;
+      Invalidate(l);
     else
       snoops[i].rsp := RSP_S;
     endif;
   case TAG_E:
     if op = SNP_INV then
       snoops[i].rsp := RSP_I;
-      tags[l].state := TAG_I;
-      undefine tags[l].data;
+      Invalidate(l);
     else
       snoops[i].rsp := RSP_S;
       if op = SNP_DATA then
@@ -582,8 +626,7 @@ begin
     snoops[i].data := tags[l].data;
     switch op
     case SNP_INV:
-      tags[l].state := TAG_I;
-      undefine tags[l].data;
+      Invalidate(l);
     case SNP_DATA:
       tags[l].state := TAG_S;
     case SNP_CUR:
@@ -609,8 +652,7 @@ begin
           snoops[i].rsp := RSP_I;
           Poison(m);
           if tags[l].state = TAG_S then
-            tags[l].state := TAG_I;
-            undefine tags[l].data;
+            Invalidate(l);
           endif;
         elsif tags[l].state = TAG_S then
           snoops[i].rsp := RSP_S;
@@ -791,7 +833,17 @@ var
   l: LineId;
 begin
   l := ports[p].line;
-  if region = R_DEVICE & tags[l].state = TAG_I then
+  if region = R_TO_HOST & DeviceCopy(l) then
+    -- Weakened rule only: a miss to the host over the device-bias copy
+    assert FAULT = F_SERVE_OVER_DEVICE_COPY "device-bias hit during a device-to-host flip";
+    if !ports[p].write then
+      Allocate(p, RD_SHARED);
+    elsif ports[p].full then
+      Allocate(p, RD_OWN_NO_DATA);
+    else
+      Allocate(p, RD_OWN);
+    endif;
+  elsif region = R_DEVICE & tags[l].state = TAG_I then
     DeviceMemoryMiss(p);
   elsif ports[p].write then
     if tags[l].state = TAG_E | tags[l].state = TAG_M then
@@ -845,38 +897,13 @@ begin
     endif;
     wbb[l].presented := false;
   endif;
-  tags[l].state := TAG_I;
-  undefine tags[l].dev;
-  undefine tags[l].data;
+  Invalidate(l);
 end;
 
 -- Walker miss of a host-to-device flip
 procedure WalkMiss(l: LineId);
-var
-  m: MshrId;
-  found: boolean;
 begin
-  found := false;
-  for k: MshrId do
-    if !found & mshrs[k].phase = M_FREE then
-      m := k;
-      found := true;
-    endif;
-  endfor;
-  assert found "no free MSHR";
-  mshrs[m].phase := M_READY;
-  mshrs[m].line := l;
-  mshrs[m].op := RD_OWN_NO_DATA;
-  mshrs[m].write := false;
-  mshrs[m].walk := true;
-  mshrs[m].to_device := true;
-  mshrs[m].snap := false;
-  mshrs[m].go := GO_NONE;
-  mshrs[m].data_in := false;
-  undefine mshrs[m].data;
-  mshrs[m].poisoned := false;
-  mshrs[m].attempt := 0;
-  undefine mshrs[m].final;
+  NewMshr(FirstFreeMshr(), l, RD_OWN_NO_DATA, false, true);
 end;
 
 procedure StartFlip(target: RegionState);
@@ -911,7 +938,11 @@ begin
     homes[l].latest := 0;
   endfor;
   budget := WRITE_LIMIT;
-  region := R_HOST;
+  if DEVICE_START then
+    region := R_DEVICE;
+  else
+    region := R_HOST;
+  endif;
   phase := F_IDLE;
   undefine walked;
   flips := FLIP_LIMIT;
@@ -1053,7 +1084,7 @@ endruleset;
 
 ruleset m: MshrId do
   rule "read lane presents"
-    mshrs[m].phase = M_READY & !ReadLaneBusy() & !wbb[mshrs[m].line].valid
+    mshrs[m].phase = M_READY & !ReadLaneBusy() & !WbbHolds(mshrs[m].line)
     & (!SnoopPending(mshrs[m].line) | FAULT = F_REQUEST_OVERTAKES_RSP)
     & (!InFlight(m) | FAULT = F_RESEND_WITH_FLIGHT)
   ==>
@@ -1121,7 +1152,7 @@ ruleset m: MshrId do
     if homes[l].req.active then
       error "second read-type request for a line";
     endif;
-    if region = R_DEVICE | (region = R_TO_HOST & !walked[l]) then
+    if region = R_DEVICE | DeviceCopy(l) | DeviceWrite(l) then
       error "device-bias request on the host request channel";
     endif;
     -- A device-bias line that the flip marked from E or M can be dropped silently
@@ -1268,15 +1299,27 @@ ruleset l: LineId do
     endif;
   endrule;
 
+  -- Host-bias lines and misses brought in during the flip are left alone
   rule "walk gives up a line"
     region = R_TO_HOST & phase = F_WALK & !walked[l]
   ==>
   begin
-    assert !LineHasMshr(l) "miss in a set not yet walked";
     walked[l] := true;
-    if tags[l].state != TAG_I then
+    if DeviceCopy(l) then
+      Evict(l);
+    elsif tags[l].state != TAG_I & FAULT = F_WALK_TAKES_HOST_LINE then
+      tags[l].dev := true;
       Evict(l);
     endif;
+  endrule;
+
+  -- A request that found a device-bias copy has it flushed ahead of the walk
+  rule "demand flush"
+    region = R_TO_HOST & DeviceCopy(l)
+    & exists p: PortId do ports[p].state = P_LOOKUP & ports[p].line = l endexists
+  ==>
+  begin
+    Evict(l);
   endrule;
 endruleset;
 
@@ -1287,9 +1330,13 @@ begin
   phase := F_FINAL_DRAIN;
 endrule;
 
+-- Host-bias misses and evicts do not hold back a device-to-host flip
 rule "flip ends"
   phase = F_FINAL_DRAIN
-  & forall l: LineId do !wbb[l].valid & (region = R_TO_HOST | !LineHasMshr(l)) endforall
+  & forall l: LineId do
+      (region = R_TO_HOST & (!DeviceWrite(l) | FAULT = F_END_BEFORE_FLUSH_WRITE))
+      | (region = R_TO_DEVICE & !wbb[l].valid & !LineHasMshr(l))
+    endforall
 ==>
 begin
   if region = R_TO_DEVICE then

@@ -24,14 +24,23 @@ for tool in rumur cc timeout nproc; do
   fi
 done
 
-jobs_max=$(nproc)
+# Cores to use: verifiers compiled at a time, and threads of each check
+jobs_max=${MODEL_JOBS:-2}
+threads_max=${MODEL_THREADS:-2}
 
-# Bias flips: one port, two requests and one write per run, see protocol_model.rst
-flip=(
+# Bias flips: one flip, two requests and one write per run, and one port in
+# the host-to-device run, see protocol_model.rst
+to_host=(
+  's/^  WRITE_LIMIT: 2;/  WRITE_LIMIT: 1;/'
+  's/^  REQUEST_LIMIT: 0;/  REQUEST_LIMIT: 2;/'
+  's/^  FLIP_LIMIT: 0;/  FLIP_LIMIT: 1;/'
+  's/^  DEVICE_START: false;/  DEVICE_START: true;/'
+)
+to_device=(
   's/^  PORT_COUNT: 2;/  PORT_COUNT: 1;/'
   's/^  WRITE_LIMIT: 2;/  WRITE_LIMIT: 1;/'
   's/^  REQUEST_LIMIT: 0;/  REQUEST_LIMIT: 2;/'
-  's/^  FLIP_LIMIT: 0;/  FLIP_LIMIT: 2;/'
+  's/^  FLIP_LIMIT: 0;/  FLIP_LIMIT: 1;/'
 )
 
 # Partial writes and host write-backs: two lines of the set
@@ -50,7 +59,8 @@ each_check() {
 
   # Rules as specified
   $action rdc_msg rdc_msg clean 1200
-  $action rdc_msg_flip rdc_msg clean 1200 "${flip[@]}"
+  $action rdc_msg_to_device rdc_msg clean 1200 "${to_device[@]}"
+  $action rdc_msg_to_host rdc_msg clean 1200 "${to_host[@]}"
   $action rdc_pipe rdc_pipe clean 1200
   $action rdc_pipe_upgrade rdc_pipe clean 1200 "${upgrade[@]}"
   if [ "$long" -eq 1 ]; then
@@ -61,8 +71,11 @@ each_check() {
   for f in 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15; do
     $action "rdc_msg_fault$f" rdc_msg error 600 "s/^  FAULT: 0;/  FAULT: $f;/"
   done
-  $action rdc_msg_fault16 rdc_msg error 600 "${flip[@]}" 's/^  FAULT: 0;/  FAULT: 16;/'
-  for f in 1 2 3 4 5 6 7; do
+  $action rdc_msg_fault16 rdc_msg error 600 "${to_device[@]}" 's/^  FAULT: 0;/  FAULT: 16;/'
+  for f in 17 18 19 20; do
+    $action "rdc_msg_fault$f" rdc_msg error 600 "${to_host[@]}" "s/^  FAULT: 0;/  FAULT: $f;/"
+  done
+  for f in 1 2 3 4 5 6 7 8; do
     $action "rdc_pipe_fault$f" rdc_pipe error 600 "s/^  FAULT: 0;/  FAULT: $f;/"
   done
 }
@@ -71,7 +84,7 @@ each_check() {
 build() {
   local name=$1 model=$2 expect=$3
   shift 4
-  local src="$build/$name.m" threads=0 expr
+  local src="$build/$name.m" threads=$threads_max expr
   # Weakened variants run on one thread, so their counterexample is repeatable
   if [ "$expect" = error ]; then
     threads=1
