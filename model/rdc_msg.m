@@ -1398,3 +1398,46 @@ invariant "spec IDs stay attached to their attempt"
 
 liveness "every request completes and the block drains"
   Quiet();
+
+-- Reachability of the device-to-host request rule, in the run that starts in
+-- DEVICE only
+cover "a host-bias miss of a line that the walk has not reached"
+  !DEVICE_START
+  | (region = R_TO_HOST
+     & exists m: MshrId do
+         mshrs[m].phase != M_FREE & !mshrs[m].walk & !walked[mshrs[m].line]
+       endexists);
+
+cover "the walk reaches a host-bias line of the flip"
+  !DEVICE_START
+  | (region = R_TO_HOST & phase = F_WALK
+     & exists l: LineId do !walked[l] & tags[l].state != TAG_I & !tags[l].dev endexists);
+
+cover "a request waits for the demand flush of a device-bias copy"
+  !DEVICE_START
+  | (region = R_TO_HOST
+     & exists p: PortId do
+         ports[p].state = P_LOOKUP & DeviceCopy(ports[p].line)
+       endexists);
+
+cover "a request waits for the device-memory write of its line"
+  !DEVICE_START
+  | (region = R_TO_HOST
+     & exists p: PortId do
+         ports[p].state = P_LOOKUP & DeviceWrite(ports[p].line)
+       endexists);
+
+cover "a snoop of a host-bias miss during the flip"
+  !DEVICE_START | (region = R_TO_HOST & snoop_count > 0);
+
+cover "a host-bias line of the flip is evicted to the host"
+  !DEVICE_START
+  | (region = R_TO_HOST & exists l: LineId do wbb[l].valid & !wbb[l].memory endexists);
+
+cover "a speculative delivery during the flip"
+  !DEVICE_START
+  | (region = R_TO_HOST & exists p: PortId do ports[p].state = P_FLIGHT endexists);
+
+cover "the flip ends with a host-bias miss outstanding"
+  !DEVICE_START
+  | (region = R_HOST & flips = 0 & exists m: MshrId do mshrs[m].phase != M_FREE endexists);
