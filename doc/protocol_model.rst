@@ -32,18 +32,20 @@ generates the C verifier with rumur, compiles it with ``cc -O2 -mcx16``, runs
 it and prints the result with the state count and the time. It exits non-zero
 if a model reports an error, if the checker does not finish within its time
 limit, or if a weakened variant (see `Weakened rules`_) is not caught. The
-verifiers are compiled in parallel before the checks run. Weakened variants
+verifiers are compiled before the checks run, two at a time, and each
+check as specified runs on two threads. You can change these with the
+environment variables ``MODEL_JOBS`` and ``MODEL_THREADS``. Weakened variants
 run on one thread, so each gives its shortest counterexample and gives the
-same one on every run. The regular run last took 36 minutes on an 8-core
-machine that other jobs kept at a load average of about 120, of which 22
-minutes were compilation. The time limits of the script (20 minutes for a
-model as specified, 10 for a weakened variant) allow for such a load.
+same one on every run. The time limits of the script (20 minutes for a model
+as specified, 10 for a weakened variant) leave room for a loaded machine. The
+target is five minutes for each check (see `Results`_).
 
-Each model is checked in two configurations. The message model runs once
-without bias flips and once with them (``rdc_msg_flip``), and the pipeline
-model once as described below and once with partial writes and host
-write-backs (``rdc_pipe_upgrade``). The script sets the constants of each
-configuration and stops if one of them is not found in the model.
+The message model is checked in three configurations: without bias flips
+(``rdc_msg``), with one host-to-device flip (``rdc_msg_to_device``) and with
+one device-to-host flip (``rdc_msg_to_host``). The pipeline model runs once
+as described below and once with partial writes and host write-backs
+(``rdc_pipe_upgrade``). The script sets the constants of each configuration
+and stops if one of them is not found in the model.
 
 ``model/run_models.sh --long`` also runs the pipeline model with two snoops in
 flight, which takes longer than five minutes (see `Results`_).
@@ -112,11 +114,12 @@ so the model covers every delay between decision and recording.
 Bias flips
 ~~~~~~~~~~
 
-In the flip configuration both lines lie in one region, which starts in
-HOST and flips to device bias and back once each (``FLIP_LIMIT``). Each tag
-entry carries a device-bias bit, and a writeback entry can be bound for
-device memory instead of the evict lane. A flip follows the three phases of
-the interface specification:
+In the flip configurations both lines lie in one region. The
+host-to-device run starts in HOST and the device-to-host run in DEVICE, and
+each flips the region once (``FLIP_LIMIT``, ``DEVICE_START``). Each tag entry
+carries a device-bias bit, and a writeback entry can be bound for device
+memory instead of the evict lane. A flip follows the three phases of the
+interface specification:
 
 * The commit marks every valid MSHR. The first phase ends when every marked
   MSHR has freed.
@@ -127,17 +130,32 @@ the interface specification:
   otherwise installs nothing. A line in the writeback buffer waits. Port
   misses of the walk phase send RdOwn or RdOwnNoData and install their line
   device-bias.
-* A device-to-host walk invalidates each line by its own bias, with a
-  device-memory write for a dirty device-bias line. A walked line is served
-  as host-bias.
-* The last phase waits for the region's writeback entries and, for a
-  host-to-device flip, its MSHRs.
+* A device-to-host walk takes one line per step. A device-bias copy is
+  flushed (a device-memory write when dirty, dropped when clean). Host-bias
+  lines and misses brought in during the flip are left alone.
+* The last phase of a host-to-device flip waits for the region's MSHRs and
+  writeback entries. That of a device-to-host flip waits only for its
+  device-memory writes, so host-bias misses and evicts do not hold it back.
 
-Requests are held in the phases that the interface specification gives. A
-miss in a DEVICE region reads device memory and installs the line in one
+A host-to-device flip holds requests to the region in its first and last
+phases, hits included. A request to a TO_HOST region is never held for the
+walk and waits only for its own line, in any phase:
+
+* If the line has an MSHR, the request waits until it frees and is decided
+  again.
+* If the line has a device-bias copy, the request waits, and a demand flush
+  takes the copy as the walk would. The request is then decided again.
+* Otherwise the request runs as in a HOST region. A miss of a line whose
+  device-memory write has not completed waits for it like any miss of a line
+  in the writeback buffer. A host-bias copy brought in during the flip is a
+  hit.
+
+A miss in a DEVICE region reads device memory and installs the line in one
 step. A device-memory write completes in a later step, and a miss of its line
 waits for it. Memory is one value per line, read and written by the host in
-host bias and by the device in device bias.
+host bias and by the device in device bias. A victim can leave at any step,
+so a device-bias line that leaves as a victim before its demand flush is
+covered too.
 
 The host in this configuration starts an access of its own only in HOST
 regions. In the other states it snoops a line only for a device request of
@@ -145,9 +163,10 @@ that line that it has not yet ordered, and it snoops nothing in a DEVICE
 region. At the commit of a device-to-host flip it records the device as
 holding no line of the region.
 
-To stay within five minutes the flip configuration has one port, 2 lines, 3
-MSHRs, 1 write and 2 port requests per run. When a run has used its requests
-and flips and the block is idle, it starts again from reset.
+Each flip configuration has 2 lines, 3 MSHRs, 1 write and 2 port requests
+per run. The device-to-host run has 2 ports. The host-to-device run has one
+port, because with two it ran past five minutes. When a run has used its
+requests and its flip and the block is idle, it starts again from reset.
 
 Pipeline model
 --------------
@@ -254,19 +273,40 @@ No deadlock.                           Liveness: from every reachable state, a
                                        unchanged.
 =====================================  ============================================
 
-The flip configuration adds these checks. The device holds E or M of a
+The flip configurations add these checks. The device holds E or M of a
 host-bias line only while the host records it as owner, and device-bias lines
 and device-memory writes exist only outside HOST regions. The host asserts
-that no read-type request reaches it for a line of a DEVICE region or of a
-TO_HOST region not yet walked, and no evict for a line of a DEVICE region or
-from an entry bound for device memory. A device-memory write carries
-the latest version, and a DEVICE region has no host copy and no device
-request at the home. The latest version may also be in a device-memory write
-that has not completed.
+that no read-type request reaches it for a line of a DEVICE region, for a
+line of which the device holds a device-bias copy, or for a line whose
+device-memory write has not completed. It also asserts that no evict reaches
+it for a line of a DEVICE region or from an entry bound for device memory. A
+request to a TO_HOST region never hits a device-bias copy (assertion). A
+device-memory write carries the latest version, and a DEVICE region has no
+host copy and no device request at the home. The latest version may also be
+in a device-memory write that has not completed.
+
+The device-to-host run has cover properties for the cases of the request
+rule: a host-bias miss of a line that the walk has not reached, the walk
+reaching a host-bias line of the flip, a request waiting for a demand flush
+and one waiting for the device-memory write of its line, a snoop, an evict
+to the host and a speculative delivery during the flip, and a flip that ends
+with a host-bias miss outstanding. rumur reports a cover that is never
+reached as an error.
 
 A snoop response must match the device's copy. A snoop answered RspS from
 the upgrade flag asserts, in the pipeline model, that the line is in S in
-the tags.
+the tags. The pipeline model also checks that an MSHR carries the upgrade
+flag only while its reserved way holds its line in S.
+
+The pipeline model has cover properties for the S upgrade: a write that
+upgrades an S line, a SnpInv that waits for the fill of an upgrade, a SnpInv
+that waits for a fill while a write is parked on that miss, and a SnpInv tag
+op that meets an upgrade allocated after its MSHR check. rumur reports a
+cover that is never reached as an error. Both configurations reach all of
+them except the SnpInv that waits for the fill of an upgrade, which only the
+upgrade configuration can reach. In the regular run the host sends SnpInv
+only to write, and the port's write has already used the one write of the
+run.
 
 The pipeline model adds invariants on its tables: a line is in at most one
 way and never both in the tags and in the writeback buffer, a line has at
@@ -276,12 +316,14 @@ delivered request belongs to a live MSHR of its line.
 Results
 -------
 
-Runs on an 8-core machine with rumur 2025.02.02, verifiers compiled with
-``--pack-state off``. The time is the checker's, without generation and
-compilation. The last four rows come from the last run, on a machine shared
-with other jobs at a load average of about 120, so their times are longer
-than on an idle machine. The other rows are from an earlier run on a less
-loaded machine, before the flip and upgrade additions.
+The figures below were measured by ``make model`` on this version with rumur
+2025.02.02, verifiers compiled with ``--pack-state off``, two at a time, and
+each check as specified on two threads. The machine has 8 cores and was
+shared with other jobs at a load average of about 50, so the times are
+longer than on an idle machine. The time is the checker's, without
+generation and compilation. The whole run took 31 minutes, about half of it
+compilation. The ``--long`` check was not run on this version, and its row
+is from an earlier one.
 
 .. list-table::
    :header-rows: 1
@@ -292,45 +334,54 @@ loaded machine, before the flip and upgrade additions.
      - States
      - Time
      - Result
-   * - ``rdc_pipe_two_snoops`` (``--long``)
-     - two snoops in flight
-     - 2,372,240
-     - 431 s
-     - no error
    * - ``rdc_msg``
-     - as above, no flips
-     - 4,233,503
-     - 545 s
+     - 2 lines, 2 ports, 3 MSHRs, 2 writes, no flips
+     - 2,876,512
+     - 305 s
      - no error
-   * - ``rdc_msg_flip``
-     - 1 port, 2 lines, 3 MSHRs, 1 write, 2 requests, 2 flips
-     - 782,973
-     - 75 s
+   * - ``rdc_msg_to_device``
+     - 1 port, 2 lines, 3 MSHRs, 1 write, 2 requests, one host-to-device
+       flip
+     - 537,464
+     - 49 s
      - no error
+   * - ``rdc_msg_to_host``
+     - 2 ports, 2 lines, 3 MSHRs, 1 write, 2 requests, one device-to-host
+       flip
+     - 1,135,984
+     - 115 s
+     - no error, every cover reached
    * - ``rdc_pipe``
      - as above, full-line writes
      - 757,122
-     - 230 s
-     - no error
+     - 200 s
+     - no error, every cover reached
    * - ``rdc_pipe_upgrade``
      - 2 lines, partial writes, host write-backs
-     - 798,817
-     - 180 s
-     - no error
-   * - 23 weakened variants
+     - 818,009
+     - 158 s
+     - no error, every cover reached
+   * - 28 weakened variants
      - see `Weakened rules`_
      - 105 to 579,369
-     - 0 to 72 s each
+     - 0 to 61 s each
      - each caught
+   * - ``rdc_pipe_two_snoops`` (``--long``)
+     - two snoops in flight, earlier version
+     - 2,372,240
+     - 431 s
+     - no error
+
+At this load ``rdc_msg`` missed the five-minute target by 5 s. It spent
+141 s exploring its states and the rest in the liveness check.
 
 Most of the time goes into the liveness check, which rumur runs on one thread
 after the states have been explored.
 
-Without flips the message model had 2,876,512 states before the bias bit was
-added. It now has more because a snoop that invalidates a line leaves the
-line's bias bit defined, so otherwise equal states with an invalid line are
-counted twice. Undefining the bit at those two invalidations should bring
-the count back, which has not been run yet.
+A snoop that invalidates a line undefines the line's bias bit, as an
+eviction does. Without this the message model without flips had 4,233,503
+states, because otherwise equal states with an invalid line were counted
+twice.
 
 Rules the models settled
 ------------------------
@@ -341,7 +392,8 @@ checker forced rules 4 to 6 and 10 to 13 when the models were first run with
 the rules as originally specified, and rule 3 when the host was allowed to
 snoop a line twice before one GO. Rules 7 to 9 fill gaps that the models had
 to decide. The bias flips forced rule 14 (counterexample V1), and rules 15 to
-17 fill gaps of the flip and partial-write additions.
+17 fill gaps of the flip and partial-write additions. Rules 18 to 20 state
+what the model of the device-to-host request rule had to decide.
 
 #. **GO-E or GO-M on a poisoned miss.** A poisoned attempt installs nothing.
    When it ends with GO-E or GO-M, the device places a CleanEvict for the line
@@ -416,6 +468,24 @@ to decide. The bias flips forced rule 14 (counterexample V1), and rules 15 to
 #. A read merged into a partial-line write miss (RdOwn) is delivered before
    GO with the write bytes over the host data and is speculative. The
    sentence of the interface specification that covered it read both ways.
+#. **Requests to a TO_HOST region.** A request is decided from its own line
+   alone, in every phase of the flip. It waits while the line has an MSHR or
+   a device-bias copy, and a device-bias copy is flushed on demand. A miss
+   of a line whose device-memory write has not had its response waits for
+   it, as for any line in the writeback buffer. Then the request runs as in
+   a HOST region, so a host-bias copy brought in during the flip is a hit.
+   A device-bias copy is never hit and never sent to the host as a miss
+   (weakened rules M17 and M18).
+#. The device-to-host walk flushes only device-bias copies. A host-bias
+   line brought in during the flip stays, and leaves later by its own bias.
+   Flushing it as device-bias takes it from the device without a message to
+   the host, which then receives a read-type request for a line that it
+   records as owned by the device (weakened rule M20).
+#. A device-to-host flip ends when every line has been walked and the
+   region has no device-memory write left. Host-bias misses and evicts of
+   the region are not waited for. Ending before the device-memory writes
+   have returned makes the region HOST with a device-bias write in flight
+   (weakened rule M19).
 
 What the models leave out
 -------------------------
@@ -432,13 +502,22 @@ The message model leaves out:
   backoff time.
 * Way masks, range flush and invalidate, and reset.
 
-In the flip configuration it also leaves out:
+In the flip configurations it also leaves out:
 
-* A second port, more than 2 port requests and more than 1 write per run, so
-  merges and spec IDs of two ports do not meet a flip.
+* More than 2 port requests, more than 1 write and more than one flip per
+  run, so the device-to-host run starts from an empty DEVICE region and the
+  host-to-device run ends in DEVICE. A line walked into device bias by one
+  flip and flushed by the next is therefore not covered in one run.
+* A second port in the host-to-device run, so merges and spec IDs of two
+  ports do not meet a host-to-device flip.
 * More than one region, sets other than one per line, the urgent-set list,
-  the walk quota and the wake-up of held requests (a held request is simply
-  looked up again when the hold ends).
+  the walk quota and the order of walk and demand flush ops in the tag
+  pipeline.
+* The wake-up of waiting requests. A waiting request is decided again as
+  soon as what it waits for is gone, so a wake-up that never comes (for
+  example after the demand flush of a clean line) cannot show.
+* Device-memory MSHRs. A device-bias miss installs its line in one step, so
+  the snapshot phase of a device-to-host flip has no misses to drain.
 * The time of device-memory reads and their errors, write errors and
   retries. A device-bias miss installs its line in one step.
 * Host accesses to a region that is not HOST, other than the snoops of rule
@@ -547,10 +626,10 @@ Weakened rules
 ~~~~~~~~~~~~~~
 
 Each variant below replaces one rule of the specification by a weaker one.
-The script checks that every variant gives a counterexample. M1 to M16 are
-message model variants (``rdc_msg.m``, M16 in the flip configuration), P1 to
-P7 pipeline variants
-(``rdc_pipe.m``). The number is the value of ``FAULT``. Each row is also a
+The script checks that every variant gives a counterexample. M1 to M20 are
+message model variants (``rdc_msg.m``, M16 in the host-to-device
+configuration and M17 to M20 in the device-to-host configuration), P1 to P8
+pipeline variants (``rdc_pipe.m``). The number is the value of ``FAULT``. Each row is also a
 directed test.
 
 .. list-table::
@@ -654,6 +733,37 @@ directed test.
      - As V1.
      - As V1.
      - As V1.
+   * - M17
+     - A request to a TO_HOST region that finds a device-bias copy is sent
+       to the host as a miss.
+     - DEVICE region, a read of X fills X device-bias. A device-to-host flip
+       is committed, and a read of X follows before the walk reaches X.
+     - X is flushed on demand, then RdShared for X.
+     - RdShared for X reached the host with X still held device-bias.
+   * - M18
+     - A miss does not wait for the device-memory write of its line.
+     - DEVICE region, a write of X installs X in M, and X leaves as a dirty
+       victim with a device-memory write. A device-to-host flip is committed
+       and a read of X follows before the write response.
+     - RdShared for X only after the write response.
+     - RdShared for X reached the host with the write of X in flight, so
+       the host could read the old line.
+   * - M19
+     - A device-to-host flip ends without waiting for its device-memory
+       writes.
+     - DEVICE region, X in M. A device-to-host flip is committed, and its
+       walk writes X to device memory.
+     - The region becomes HOST after the write response.
+     - The region became HOST with the device-bias write of X in flight.
+   * - M20
+     - The device-to-host walk flushes host-bias lines as device-bias.
+     - A device-to-host flip is committed on an empty region. A full-line
+       write of X misses to the host and installs X in M on GO-M. The walk
+       then reaches X. A read of X follows.
+     - The walk leaves X, and the read hits.
+     - The walk wrote X to device memory without a message to the host, and
+       the read sent RdShared for a line that the host recorded as owned by
+       the device.
    * - P1
      - No epoch check when an ID is recorded.
      - Read miss. Host data arrives and a delivery is decided. A SnpInv
@@ -691,3 +801,13 @@ directed test.
      - As C7.
      - As C7.
      - As C7.
+   * - P8
+     - A SnpInv tag op that invalidates an S line does not clear the upgrade
+       flag of an upgrade allocated after its MSHR check.
+     - Read miss on X, GO-S with data. A SnpInv for X in the next cycle
+       waits for the fill, and a full-line write of X in the cycle after
+       parks on the miss. The write hits the filled S line and allocates an
+       upgrade ahead of the snoop's tag op.
+     - The snoop invalidates X and clears the upgrade flag.
+     - The upgrade kept its flag with X invalid, so a later snoop before its
+       GO would be answered RspS for a line the device does not hold.
