@@ -17,7 +17,7 @@ if [ "${1:-}" = "--long" ]; then
   long=1
 fi
 
-for tool in rumur cc timeout nproc; do
+for tool in rumur cc timeout; do
   if ! command -v "$tool" > /dev/null; then
     echo "run_models: $tool not found (apt-get install -y rumur)" >&2
     exit 2
