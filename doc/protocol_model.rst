@@ -163,10 +163,11 @@ that line that it has not yet ordered, and it snoops nothing in a DEVICE
 region. At the commit of a device-to-host flip it records the device as
 holding no line of the region.
 
-Each flip configuration has 2 lines, 3 MSHRs, 1 write and 2 port requests
-per run. The device-to-host run has 2 ports. The host-to-device run has one
-port, because with two it ran past five minutes. When a run has used its
-requests and its flip and the block is idle, it starts again from reset.
+Each flip configuration has 2 lines, 3 MSHRs and 1 write per run. The
+device-to-host run has 2 ports and 3 port requests per run. The
+host-to-device run has one port and 2 port requests, because with two ports
+it ran past five minutes. When a run has used its requests and its flip and
+the block is idle, it starts again from reset.
 
 Pipeline model
 --------------
@@ -321,7 +322,7 @@ The figures below were measured by ``make model`` on this version with rumur
 each check as specified on two threads. The machine has 8 cores and was
 shared with other jobs at a load average of about 50, so the times are
 longer than on an idle machine. The time is the checker's, without
-generation and compilation. The whole run took 31 minutes, about half of it
+generation and compilation. The whole run took 25 minutes, of which 10 were
 compilation. The ``--long`` check was not run on this version, and its row
 is from an earlier one.
 
@@ -337,34 +338,34 @@ is from an earlier one.
    * - ``rdc_msg``
      - 2 lines, 2 ports, 3 MSHRs, 2 writes, no flips
      - 2,876,512
-     - 305 s
+     - 260 s
      - no error
    * - ``rdc_msg_to_device``
      - 1 port, 2 lines, 3 MSHRs, 1 write, 2 requests, one host-to-device
        flip
      - 537,464
-     - 49 s
+     - 39 s
      - no error
    * - ``rdc_msg_to_host``
-     - 2 ports, 2 lines, 3 MSHRs, 1 write, 2 requests, one device-to-host
+     - 2 ports, 2 lines, 3 MSHRs, 1 write, 3 requests, one device-to-host
        flip
-     - 1,135,984
-     - 115 s
+     - 2,832,302
+     - 235 s
      - no error, every cover reached
    * - ``rdc_pipe``
      - as above, full-line writes
      - 757,122
-     - 200 s
+     - 166 s
      - no error, every cover reached
    * - ``rdc_pipe_upgrade``
      - 2 lines, partial writes, host write-backs
      - 818,009
-     - 158 s
+     - 125 s
      - no error, every cover reached
    * - 28 weakened variants
      - see `Weakened rules`_
      - 105 to 579,369
-     - 0 to 61 s each
+     - 0 to 62 s each
      - each caught
    * - ``rdc_pipe_two_snoops`` (``--long``)
      - two snoops in flight, earlier version
@@ -372,8 +373,9 @@ is from an earlier one.
      - 431 s
      - no error
 
-At this load ``rdc_msg`` missed the five-minute target by 5 s. It spent
-141 s exploring its states and the rest in the liveness check.
+Every check finished within five minutes, ``rdc_msg`` with the least
+margin. In an earlier ``make model`` run of this version at a similar load
+it took 305 s, so a busier machine can take it past the target.
 
 Most of the time goes into the liveness check, which rumur runs on one thread
 after the states have been explored.
@@ -504,8 +506,8 @@ The message model leaves out:
 
 In the flip configurations it also leaves out:
 
-* More than 2 port requests, more than 1 write and more than one flip per
-  run, so the device-to-host run starts from an empty DEVICE region and the
+* More than 3 port requests (2 in the host-to-device run), more than 1
+  write and more than one flip per run, so the device-to-host run starts from an empty DEVICE region and the
   host-to-device run ends in DEVICE. A line walked into device bias by one
   flip and flushed by the next is therefore not covered in one run.
 * A second port in the host-to-device run, so merges and spec IDs of two

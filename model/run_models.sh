@@ -28,11 +28,12 @@ done
 jobs_max=${MODEL_JOBS:-2}
 threads_max=${MODEL_THREADS:-2}
 
-# Bias flips: one flip, two requests and one write per run, and one port in
-# the host-to-device run, see protocol_model.rst
+# Bias flips: one flip and one write per run, three requests in the
+# device-to-host run and one port and two requests in the host-to-device run,
+# see protocol_model.rst
 to_host=(
   's/^  WRITE_LIMIT: 2;/  WRITE_LIMIT: 1;/'
-  's/^  REQUEST_LIMIT: 0;/  REQUEST_LIMIT: 2;/'
+  's/^  REQUEST_LIMIT: 0;/  REQUEST_LIMIT: 3;/'
   's/^  FLIP_LIMIT: 0;/  FLIP_LIMIT: 1;/'
   's/^  DEVICE_START: false;/  DEVICE_START: true;/'
 )
