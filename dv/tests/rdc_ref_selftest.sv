@@ -14,6 +14,7 @@ module rdc_ref_selftest;
   localparam logic [45:0] LINE_B = 46'h204;
   localparam logic [45:0] LINE_C = 46'h308;
   localparam logic [45:0] LINE_D = 46'h40C;
+  localparam logic [45:0] LINE_E = 46'h510;
 
   function automatic logic [511:0] pattern(input int seed);
     logic [511:0] value;
@@ -76,6 +77,7 @@ module rdc_ref_selftest;
     model.mem_init(byte_addr(LINE_B), pattern(2));
     model.mem_init(byte_addr(LINE_C), pattern(3));
     model.mem_init(byte_addr(LINE_D), pattern(4));
+    model.mem_init(byte_addr(LINE_E), pattern(5));
     tick();
 
     // Miss, speculative delivery and commit
@@ -93,12 +95,18 @@ module rdc_ref_selftest;
     model.axi_r(2, 3, pattern(9), 2'd0, 1'b1, 7'd0);
     expect_errors("stale hit data is caught", errors_at_start, 1);
 
-    // Event in the cycle of its beat
+    // Commit in the cycle of its beat, which left after GO
     errors_at_start = model.error_count;
-    model.axi_ar(3, 4, byte_addr(LINE_A), 8'd0, 3'd6, 2'd1);
-    tick(6);
-    model.axi_r(3, 4, pattern(1), 2'd0, 1'b1, 7'h41);
-    model.spec_event(3, 6'd1, 1'b1);
+    model.axi_ar(3, 4, byte_addr(LINE_E), 8'd0, 3'd6, 2'd1);
+    tick();
+    model.host_rd_req(REF_RD_SHARED, LINE_E, 8'h0D);
+    tick(3);
+    model.host_data(8'h0D, pattern(5));
+    tick(2);
+    model.host_go(8'h0D, REF_GO_S);
+    tick(2);
+    model.axi_r(3, 4, pattern(5), 2'd0, 1'b1, 7'h41);
+    model.spec_event(3, 6'd1, 1'b0);
     tick();
     expect_errors("sideband event in the beat's cycle", errors_at_start, 1);
 
@@ -374,12 +382,16 @@ module rdc_ref_selftest;
     errors_at_start = model.error_count;
     hits = '{1, 0, 2, 0};
     misses = '{6, 5, 6, 4};
-    model.check_counters(hits, misses, 2, 1);
+    model.check_counters(hits, misses, 1, 1);
     model.check_end(1'b0);
     expect_errors("counters and end of test", errors_at_start, 1);
 
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $error("reference model self-test failed");
+    $display("selftest: %0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $display("FAIL rdc_ref_selftest: %0d of %0d cases", failed, passed + failed);
+    end else begin
+      $display("PASS rdc_ref_selftest: %0d cases", passed);
+    end
     $finish;
   end
 

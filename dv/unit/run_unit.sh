@@ -2,9 +2,10 @@
 # Run the unit testbenches in the simulator and in Verilator
 #
 # Usage: dv/unit/run_unit.sh [all|sim|verilator] [testbench ...]
-# Without testbench names every dv/unit/*_tb.f runs. SIM_RUN names the
-# simulator command (see tools/tools.mk). JOBS limits the runs at once and
-# VERILATOR_JOBS the compile jobs of each Verilator build.
+# Without testbench names every dv/unit/*_tb.f runs, and so does the reference
+# model self-test in dv/tests. SIM_RUN names the simulator command (see
+# tools/tools.mk). JOBS limits the runs at once and VERILATOR_JOBS the compile
+# jobs of each Verilator build.
 set -u
 cd "$(dirname "$0")/../.."
 mode=${1:-all}
@@ -32,7 +33,7 @@ tops=()
 if [ $# -gt 0 ]; then
   tops=("$@")
 else
-  for flist in dv/unit/*_tb.f; do
+  for flist in dv/unit/*_tb.f dv/tests/*.f; do
     tops+=("$(basename "$flist" .f)")
   done
 fi
@@ -80,6 +81,7 @@ run_verilator() {
 
 for top in "${tops[@]}"; do
   flist=dv/unit/$top.f
+  [ -f "$flist" ] || flist=dv/tests/$top.f
   for kind in "${kinds[@]}"; do
     rm -f "$build/$top.$kind.verdict"
     if [ ! -f "$flist" ]; then
