@@ -9,7 +9,10 @@ reads only the unit's ports, except where a property names an entry or ID
 that the ports do not show. Every property is written twice, as a
 single-expression clocked assertion that the formal reader takes, and as a
 concurrent assertion that the simulator checks when the harness runs under
-its random testbench (``formal/rdc_*_fv_tb.sv``).
+its random testbench (``formal/rdc_*_fv_tb.sv``). Each unit has one
+harness, and a property that needs a narrower contract (such as the
+progress checks of the snoop engine) is enabled by a harness parameter in
+a task of its own.
 
 Running the proofs
 ------------------
@@ -69,8 +72,14 @@ Proofs
        MSHR (from the epoch and outcomes of the allocation cycle, then the
        outcomes of later cycles, squash ahead of commit), and the ID is free
        in the unit afterwards. No commit goes out while the watched ID
-       waits to be squashed.
-     - Progress, which ``rdc_spec_port_progress`` covers.
+       waits to be squashed. From the cycle after the watched ID is
+       resolved (in use, R beat seen, outcome decided) until its own event,
+       an event goes out in every cycle, and a squash in every cycle while
+       the watched ID is to be squashed.
+     - That no other ID is emitted twice ahead of the watched one with the
+       same kind, which bounds the wait to 63 events of other IDs, is
+       checked in simulation only. A commit can be held back without limit
+       by a stream of squashes, because a squash goes first.
    * - ``rdc_wbb`` (full size: 4 entries, every line, bank 1)
      - Full proof (k-induction, depth 4)
      - An evict is taken once, only from a live evict entry that no snoop
@@ -102,7 +111,7 @@ Proofs
        pending lines are exactly the snoops in flight.
      - Data is checked on one bit (bit 0 in the proof, bit 301 in
        simulation), because every bit takes the same path. Progress, which
-       ``rdc_snoop_progress`` covers.
+       the ``progress`` task covers.
    * - ``rdc_own`` (full size: 256 regions)
      - Full proof (k-induction, depth 3)
      - One operation runs at a time: the unit is busy from the cycle after
@@ -118,19 +127,8 @@ Proofs
        region or the aligned range.
      - The failure flag. Operations started outside the register block's
        contract.
-
-   * - ``rdc_spec_port_progress`` (full size as ``rdc_spec_port``)
-     - Full proof (k-induction, depth 3)
-     - Everything ``rdc_spec_port`` shows, and from the cycle after the
-       watched ID is resolved (in use, R beat seen, outcome decided) until
-       its own event, an event goes out in every cycle, and a squash in every
-       cycle while the watched ID is to be squashed.
-     - That no other ID is emitted twice ahead of the watched one with the
-       same kind, which bounds the wait to 63 events of other IDs, is
-       checked in simulation only. A commit can be held back without limit by a stream
-       of squashes, because a squash goes first.
-   * - ``rdc_snoop_progress`` (8 trackers; snoops to lines 0 and 4 of bank
-       0, at most 2 in flight, ID 0, result data 0)
+   * - ``rdc_snoop`` task ``progress`` (8 trackers; snoops to lines 0 and
+       4 of bank 0, at most 2 in flight, ID 0, result data 0)
      - Cover only (depth 21)
      - The run reaches the watched tracker (any of the 8) waiting 9 cycles
        in a row for a bank operation with nothing offered to its bank, which
@@ -191,16 +189,14 @@ moved.
 
 * ``rdc_spec_port`` takes registered outcomes and a registered R beat, so
   its events leave one cycle later, and its current-cycle outcome ports are
-  gone. ``rdc_spec_port_fv`` and ``rdc_spec_port_progress_fv`` take the
-  outcomes after the allocation cycle and the R beats one cycle late in
-  their reference. The checks are unchanged against that reference, so the
+  gone. ``rdc_spec_port_fv`` takes the outcomes after the allocation cycle
+  and the R beats one cycle late in its reference. The checks are unchanged against that reference, so the
   cycle from which ``a_no_idle`` requires an event in every cycle is one
-  cycle later after the R beat or outcome. The progress cover task runs to
-  depth 10 instead of 9.
+  cycle later after the R beat or outcome. The cover task reaches a second
+  ID passing the watched one at step 10 instead of 9.
 * ``rdc_snoop`` registers the end of the reset walk before it drives the
-  check valids (design review, E9). ``rdc_snoop_fv`` and
-  ``rdc_snoop_progress_fv`` take the initialization flag through a register
-  as well, so ``a_chk`` and ``a_proto_err`` expect no check and no protocol
+  check valids (design review, E9). ``rdc_snoop_fv`` takes the
+  initialization flag through a register as well, so ``a_chk`` and ``a_proto_err`` expect no check and no protocol
   error, and the response check expects RspI, for a snoop checked in the
   first cycle after the walk.
 * ``rdc_port`` registers every result before the slot table, takes the
@@ -289,8 +285,8 @@ Run time
 The proofs and simulations need about 13 CPU minutes in all. The port read
 proof takes about 250 s of CPU time, the port cover task about 140 s, the
 snoop engine proof about 135 s, the port write proof about 60 s, the snoop
-progress cover task about 40 s and the speculation progress proof about
-25 s. The other speculation ID, writeback buffer and ownership unit proofs
+engine ``progress`` task about 40 s and the speculation ID proof about
+25 s. The writeback buffer and ownership unit proofs
 and the FIFO proof of depth 3 take about 20 s each, the other cover tasks up
 to 15 s, and every other task a few seconds. With two proofs at a time the
 whole run took 17 minutes on a shared 8-core machine with a load
@@ -321,7 +317,8 @@ Each harness starts in reset and may reset again at any time.
        squash of the same MSHR in one cycle. The earlier-cycle outcomes and
        epochs are delayed in the harness as ``rdc_spec`` does, and the
        reference takes the outcomes after the allocation cycle and the R
-       beats one cycle late, as the unit does.
+       beats one cycle late, as the unit does. In ``cover``, an allocation
+       only while fewer than 3 IDs are in use (``LIVE_IDS``).
    * - ``rdc_wbb_fv``
      - Victims only into entries that are not live, with a line no live
        entry holds. Victim data once for a dirty or device-memory entry, not
@@ -340,17 +337,12 @@ Each harness starts in reset and may reset again at any time.
      - A bank result only for an operation that bank has taken and not yet
        answered. A check answer never carries data (RspFwdM). Every other
        input, the initialization flag, the region bias, the check answers,
-       fills and wake events included, is free.
-   * - ``rdc_spec_port_progress_fv``
-     - As ``rdc_spec_port_fv``, with the outcomes and R beats taken one
-       cycle late in the same way. In ``cover``, an allocation only while
-       fewer than 3 IDs are in use.
-   * - ``rdc_snoop_progress_fv``
-     - As ``rdc_snoop_fv``, and in ``cover`` only snoops to lines 0 and 4
-       while fewer than 2 are in flight, ID 0 and result data 0. Both
-       references take the initialization flag one cycle late, as the unit
-       registers it, so a snoop checked in the first cycle after the walk
-       is expected to be answered RspI without a check.
+       fills and wake events included, is free. In ``progress`` (``SMALL``
+       and ``PROGRESS``), only snoops to lines 0 and 4 while fewer than 2
+       are in flight, ID 0 and result data 0. The reference takes the
+       initialization flag one cycle late, as the unit registers it, so a
+       snoop checked in the first cycle after the walk is expected to be
+       answered RspI without a check.
    * - ``rdc_port_fv``
      - AR, AW and W held until taken, with stable payloads. Size 6, INCR,
        one or two beats, first line 0 to 3, at most 2 bursts per ID and

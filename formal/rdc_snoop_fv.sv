@@ -4,7 +4,10 @@ module rdc_snoop_fv
   import rdc_pkg::*;
 #(
     // Watched data bit; every bit takes the same path
-    parameter int WATCH_BIT = 0
+    parameter int WATCH_BIT  = 0,
+    parameter int IDLE_BOUND = 10,
+    parameter bit SMALL      = 1'b0,
+    parameter bit PROGRESS   = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -27,7 +30,10 @@ module rdc_snoop_fv
 
     input logic  [NUM_BANKS-1:0]             i_fill_done_valid,
     input logic  [NUM_BANKS-1:0][MSHR_W-1:0] i_fill_done_idx,
-    input wake_t [NUM_BANKS-1:0]             i_wake
+    input wake_t [NUM_BANKS-1:0]             i_wake,
+
+    // Watched tracker, held for the whole run
+    input logic [SNOOP_W-1:0] i_watch
 );
 
   localparam int COUNT_W = $clog2(SNOOPS + 1);
@@ -89,6 +95,9 @@ module rdc_snoop_fv
   logic     [     SNOOPS-1:0]                  older_same;
   logic     [  NUM_BANKS-1:0]                  res_taken;
 
+  // Watched tracker of the progress checks
+  logic     [    SNOOP_W-1:0]                  watch_r;
+
   rdc_snoop u_dut (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -134,6 +143,14 @@ module rdc_snoop_fv
   am_reset_first :
   assume property (@(posedge i_clk) started_r || !i_rst_n);
 
+  // Keep the watched tracker
+  always_ff @(posedge i_clk) begin
+    watch_r <= i_watch;
+  end
+
+  am_watch_stable :
+  assume property (@(posedge i_clk) !started_r || (i_watch == watch_r));
+
   // Follow the banks' contract: a result only for an operation taken by that
   // bank and not yet answered, and a check answer never with data
   always_comb begin
@@ -150,11 +167,26 @@ module rdc_snoop_fv
     assume property (@(posedge i_clk) i_chk[b].rsp != RSP_FWD_M);
   end
 
+  // Narrow the run to two lines of bank 0, two snoops in flight, one ID and
+  // zero data, which leaves the collisions on one bank in place
+  if (SMALL) begin : g_small
+    am_lines :
+    assume property (@(posedge i_clk)
+      (i_snp_addr == LINE_ADDR_W'(0)) || (i_snp_addr == LINE_ADDR_W'(4)));
+    am_in_flight :
+    assume property (@(posedge i_clk) !i_snp_valid || (count_r < COUNT_W'(2)));
+    am_ids :
+    assume property (@(posedge i_clk) i_snp_id == '0);
+    am_data :
+    assume property (@(posedge i_clk) i_res_data == '0);
+  end
+
   // Name the events of this cycle
   assign accept    = i_snp_valid && snp_ready;
   assign rsp_take  = snprsp_valid && i_snprsp_ready;
   assign chk_bank  = line_bank(line_r[chk_slot_r]);
   assign chk_now   = i_chk[chk_bank];
+  // The unit sees the end of the reset walk one cycle late
   assign chk_issue = chk_r && init_done_r && !chk_device_r && (opcode_r[chk_slot_r] != 2'd3);
 
   // Mark the live snoops that are older than a given one and share its line
@@ -440,6 +472,57 @@ module rdc_snoop_fv
   cover property (@(posedge i_clk) disable iff (!i_rst_n) rsp_take && (snprsp_opcode == RSP_FWD_M));
   c_same_line :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) op_valid[0] && (older_same != '0));
+
+  // Check progress only in the progress run, because the idle bound is not
+  // inductive at the depth of the proof
+  if (PROGRESS) begin : g_progress
+    logic [BANK_W-1:0] w_bank;
+    logic              w_ready;
+    logic              w_taken;
+    logic              w_pass;
+    logic [       3:0] w_idle_r;
+
+    // Follow the watched tracker while it needs a bank operation that has not
+    // been taken, after its check and once every older snoop of its line is
+    // applied; a retry or a finished fill wait brings it back here
+    assign w_bank = line_bank(line_r[watch_r]);
+    assign w_ready = live_r[watch_r] && need_op_r[watch_r] && !op_out_r[watch_r]
+        && !(bias_r && (bias_slot_r == watch_r)) && !(chk_r && (chk_slot_r == watch_r))
+        && ((older_of(
+        watch_r
+    ) & ~applied_r) == '0);
+    assign w_taken = op_valid[w_bank] && i_op_ready[w_bank] && (op[w_bank].tracker == watch_r);
+    assign w_pass = w_ready && op_valid[w_bank] && i_op_ready[w_bank] && !w_taken;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        w_idle_r <= '0;
+      end else begin
+        if (!w_ready || op_valid[w_bank]) begin
+          w_idle_r <= '0;
+        end else if (w_idle_r != '1) begin
+          w_idle_r <= w_idle_r + 1'b1;
+        end
+      end
+    end
+
+    // Check that the bank is not left without an operation for IDLE_BOUND
+    // cycles in a row while the watched tracker waits for one
+    a_no_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) w_idle_r < 4'(IDLE_BOUND));
+
+    // Reach the longest idle wait, and the watched tracker passed over
+    c_idle_longest :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) w_idle_r == 4'(IDLE_BOUND - 1));
+    c_passed :
+    cover property (@(posedge i_clk) disable iff (!i_rst_n) w_pass);
+
+`ifndef SYNTHESIS
+    a_no_idle_seq :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (w_ready && !op_valid[w_bank]) [* IDLE_BOUND - 1] |=> !w_ready || op_valid[w_bank]);
+`endif
+  end
 
 `ifndef SYNTHESIS
   // Reach a full queue, which takes more cycles than the bounded run

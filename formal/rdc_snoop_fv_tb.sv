@@ -31,9 +31,13 @@ module rdc_snoop_fv_tb;
   int                                     retries = 0;
   int                                     ordered = 0;
   int                                     full = 0;
+  int                                     passed = 0;
+  int                                     idle = 0;
+  logic     [    SNOOP_W-1:0]             watch;
 
   rdc_snoop_fv #(
-      .WATCH_BIT(301)
+      .WATCH_BIT(301),
+      .PROGRESS (1'b1)
   ) u_fv (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
@@ -51,7 +55,8 @@ module rdc_snoop_fv_tb;
       .i_res_data       (res_data),
       .i_fill_done_valid(fill_done_valid),
       .i_fill_done_idx  (fill_done_idx),
-      .i_wake           (wake)
+      .i_wake           (wake),
+      .i_watch          (watch)
   );
 
   initial begin
@@ -65,6 +70,10 @@ module rdc_snoop_fv_tb;
       responses += int'(u_fv.rsp_take);
       forwards += int'(u_fv.rsp_take && (u_fv.snprsp_opcode == RSP_FWD_M));
       full += int'(u_fv.count_r == SNOOPS);
+      passed += int'(u_fv.g_progress.w_pass);
+      if (int'(u_fv.g_progress.w_idle_r) > idle) begin
+        idle = int'(u_fv.g_progress.w_idle_r);
+      end
       for (int b = 0; b < NUM_BANKS; b++) begin
         retries += int'(res_valid[b] && res[b].retry);
         ordered += int'(u_fv.op_valid[b] && op_ready[b] && (u_fv.older_of(
@@ -92,6 +101,7 @@ module rdc_snoop_fv_tb;
     fill_done_valid = '0;
     fill_done_idx   = '0;
     wake            = '0;
+    watch           = SNOOP_W'($urandom_range(SNOOPS - 1));
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
@@ -140,9 +150,10 @@ module rdc_snoop_fv_tb;
       end
     end
     $display(
-        "rdc_snoop_fv_tb: %0d responses, %0d forwarded, %0d retries, %0d held behind an older snoop, %0d cycles full",
-        responses, forwards, retries, ordered, full);
-    if ((responses == 0) || (forwards == 0) || (retries == 0) || (ordered == 0) || (full == 0)) begin
+        "rdc_snoop_fv_tb: %0d responses, %0d forwarded, %0d retries, %0d held behind an older snoop, %0d cycles full, %0d passed the watched tracker, %0d idle",
+        responses, forwards, retries, ordered, full, passed, idle);
+    if ((responses == 0) || (forwards == 0) || (retries == 0) || (ordered == 0) || (full == 0)
+        || (passed == 0)) begin
       $display("FAIL rdc_snoop_fv_tb: an event kind never occurred");
     end else begin
       $display("PASS rdc_snoop_fv_tb: %0d cycles", CYCLES);

@@ -13,7 +13,8 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL rdc_pkg.sv rdc_rr_arb.sv rdc_spec_port.sv rdc_spec_port_fv.sv --top rdc_spec_port_fv
+prove: read_slang -DFORMAL rdc_pkg.sv rdc_rr_arb.sv rdc_spec_port.sv rdc_spec_port_fv.sv --top rdc_spec_port_fv
+cover: read_slang -DFORMAL rdc_pkg.sv rdc_rr_arb.sv rdc_spec_port.sv rdc_spec_port_fv.sv --top rdc_spec_port_fv -G LIVE_IDS=3
 prep -top rdc_spec_port_fv
 
 [files]

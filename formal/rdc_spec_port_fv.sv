@@ -2,7 +2,9 @@
 
 module rdc_spec_port_fv
   import rdc_pkg::*;
-(
+#(
+    parameter int LIVE_IDS = SPEC_IDS
+) (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -62,6 +64,12 @@ module rdc_spec_port_fv
   logic                                 w_beat_d;
   outcome_e                             w_out_d;
   logic                                 w_squash_ready_d;
+
+  // Resolved watched ID and the IDs that passed it
+  logic                                 w_ready;
+  logic                                 w_waited_r;
+  logic                                 w_pass;
+  logic     [ SPEC_IDS-1:0]             w_passed_r;
   logic                                 beat_late_valid_r;
   logic     [SPEC_ID_W-1:0]             beat_late_id_r;
 
@@ -153,6 +161,10 @@ module rdc_spec_port_fv
   am_rbeat_once :
   assume property (@(posedge i_clk)
     !i_rst_n || !i_rbeat_valid || (busy_r[i_rbeat_id] && !beat_r[i_rbeat_id]));
+  // Keep at most LIVE_IDS IDs in use, so that a few IDs contend for the sideband
+  am_live_ids :
+  assume property (@(posedge i_clk) !i_rst_n || !i_alloc_valid || ($countones(busy_r) < LIVE_IDS));
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_sweep_contract
     am_sweep_exclusive :
     assume property (@(posedge i_clk)
@@ -328,6 +340,35 @@ module rdc_spec_port_fv
   c_watch_squash :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) w_emit && spec_squash);
 
+  // Follow the resolved watched ID and the IDs of its kind emitted ahead of it
+  assign w_ready = w_busy_r && w_beat_r && (w_out_r != OUT_NONE);
+  assign w_pass  = w_ready && spec_valid && !w_emit && (spec_squash == (w_out_r == OUT_SQUASH));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      w_waited_r <= 1'b0;
+      w_passed_r <= '0;
+    end else begin
+      w_waited_r <= w_ready && !w_emit;
+      if (!w_ready || w_emit) begin
+        w_passed_r <= '0;
+      end else if (w_pass) begin
+        w_passed_r[spec_id] <= 1'b1;
+      end
+    end
+  end
+
+  // Check that no cycle is lost: one cycle after the watched ID is resolved,
+  // an event goes out in every cycle until its own, and a squash wherever
+  // the watched ID is to be squashed
+  a_no_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !w_waited_r || (spec_valid && (spec_squash || (w_out_r == OUT_COMMIT))));
+
+  // Reach a second ID passing the watched one
+  c_two_passed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) w_pass && ($countones(w_passed_r) == 1));
+
 `ifndef SYNTHESIS
   // Check the same in implication form
   a_offer_free_seq :
@@ -345,6 +386,15 @@ module rdc_spec_port_fv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) w_emit |-> $past(
       w_busy_r && w_beat_r && (w_out_r != OUT_NONE)
   ));
+  a_no_idle_seq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    w_ready && !w_emit |=> spec_valid && (spec_squash || (w_out_r == OUT_COMMIT)));
+  // Check that no ID of the same kind is emitted twice ahead of the watched
+  // ID, so that it waits for at most 63 events of its kind. This is checked
+  // only here, because a second pass by one ID takes more cycles than a
+  // bounded run of the unit can reach.
+  a_pass_once_seq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_pass |-> !w_passed_r[spec_id]);
   a_squash_first_seq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     w_busy_r && w_beat_r && (w_out_r == OUT_SQUASH) && !w_emit |=> spec_valid && spec_squash);

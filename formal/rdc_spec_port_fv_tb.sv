@@ -39,6 +39,7 @@ module rdc_spec_port_fv_tb;
   int squashes = 0;
   int commits = 0;
   int watched = 0;
+  int passes = 0;
 
   // Count the events seen
   always @(posedge clk) begin
@@ -46,6 +47,7 @@ module rdc_spec_port_fv_tb;
       squashes += int'(u_fv.spec_squash);
       commits += int'(!u_fv.spec_squash);
       watched += int'(u_fv.w_emit);
+      passes += int'(u_fv.w_pass);
     end
   end
 
@@ -118,9 +120,10 @@ module rdc_spec_port_fv_tb;
         end
       end
     end
-    $display("rdc_spec_port_fv_tb: %0d squashes, %0d commits, %0d of the watched ID", squashes,
-             commits, watched);
-    if ((squashes == 0) || (commits == 0) || (watched == 0)) begin
+    $display(
+        "rdc_spec_port_fv_tb: %0d squashes, %0d commits, %0d of the watched ID, %0d ahead of it",
+        squashes, commits, watched, passes);
+    if ((squashes == 0) || (commits == 0) || (watched == 0) || (passes == 0)) begin
       $display("FAIL rdc_spec_port_fv_tb: an event kind never occurred");
     end else begin
       $display("PASS rdc_spec_port_fv_tb: %0d cycles", CYCLES);

@@ -18,12 +18,10 @@ proofs=(
   rdc_snoop:prove
   rdc_port:cover
   rdc_port:writes
-  rdc_spec_port_progress:prove
   rdc_spec_port:prove
   rdc_wbb:prove
   rdc_own:prove
-  rdc_snoop_progress:cover
-  rdc_spec_port_progress:cover
+  rdc_snoop:progress
   rdc_spec_port:cover
   rdc_wbb:cover
   rdc_snoop:cover
