@@ -66,6 +66,7 @@ package rdc_host_pkg;
       bit evicted;
       bit evicted_dirty;
       bit to_device_flip;
+      bit host_own;
       int grants_before;
       longint accept_cycle;
     } snoop_t;
@@ -144,6 +145,7 @@ package rdc_host_pkg;
     longint poison_count;
     longint gap_snoop_place[4];
     longint snoop_count;
+    longint dropped_snoop_count;
     longint core_write_count;
     longint data_cycle_of[tb_laddr_t];
     longint go_cycle_of[tb_laddr_t];
@@ -254,7 +256,7 @@ package rdc_host_pkg;
     // Queue a snoop; a core write or read completes with its response
     function void queue_snoop(logic [1:0] opcode, tb_laddr_t line, core_op_e core_op,
                               tb_line_t core_data, tb_strb_t core_strobe, longint due_cycle,
-                              int sync_tag, int hold_tag);
+                              int sync_tag, int hold_tag, bit host_own = 1'b0);
       snoop_t snoop;
       snoop.opcode = opcode;
       snoop.line = line;
@@ -274,6 +276,7 @@ package rdc_host_pkg;
       snoop.evicted_dirty = 1'b0;
       snoop.grants_before = 0;
       snoop.to_device_flip = 1'b0;
+      snoop.host_own = host_own;
       snoop.accept_cycle = 0;
       core_busy[line] = 1'b1;
       snoop_tx_q.push_back(snoop);
@@ -351,6 +354,20 @@ package rdc_host_pkg;
       return view_of(line) != VIEW_I;
     endfunction
 
+    // True for a line of a HOST region. The host starts no access of its own to
+    // a line of any other region, and snoops it only for a request of the line
+    // that it has not ordered yet.
+    function bit host_region(tb_laddr_t line);
+      if (in_to_device_region(line) || is_device_bias(line)) return 1'b0;
+      return ref_model == null || ref_model.bias_of(line) == rdc_ref_pkg::REF_BIAS_HOST;
+    endfunction
+
+    // True while the snoop holds back the GO of the request it was timed against
+    function bit holds_unordered(snoop_t snoop);
+      return snoop.hold_tag >= 0 && attempt_serial[snoop.hold_tag] == snoop.serial &&
+          attempts[snoop.hold_tag].active && !attempts[snoop.hold_tag].go_sent;
+    endfunction
+
     // The device hands a region back to the host; its device-bias lines were
     // never the host's, so the host forgets every grant of the region
     function void forget_lines(tb_laddr_t first, int count);
@@ -426,8 +443,10 @@ package rdc_host_pkg;
         if (attempt.snooped && !attempt.go_sent) return 1'b0;
         if (attempt.data_sent || attempt.go_sent) needs_snoop = 1'b1;
       end
-      if (needs_snoop) begin
-        queue_snoop(SNP_INV, line, CORE_WRITE, data, strobe, tb_cycle, -1, -1);
+      if (needs_snoop && !host_region(line)) begin
+        return 1'b1;
+      end else if (needs_snoop) begin
+        queue_snoop(SNP_INV, line, CORE_WRITE, data, strobe, tb_cycle, -1, -1, 1'b1);
       end else begin
         host_mem_write(line, data, strobe);
         sb_host_write(line, data, strobe, tb_cycle);
@@ -440,8 +459,10 @@ package rdc_host_pkg;
     function bit core_read(tb_laddr_t line, bit current);
       if (core_busy.exists(line)) return 1'b0;
       if (line_tag.exists(line)) return 1'b0;
-      if (view_of(line) == VIEW_OWNED) begin
-        queue_snoop(current ? SNP_CUR : SNP_DATA, line, CORE_READ, '0, '0, tb_cycle, -1, -1);
+      if (view_of(line) == VIEW_OWNED && !host_region(line)) begin
+        return 1'b1;
+      end else if (view_of(line) == VIEW_OWNED) begin
+        queue_snoop(current ? SNP_CUR : SNP_DATA, line, CORE_READ, '0, '0, tb_cycle, -1, -1, 1'b1);
       end else begin
         take_core_copy(line, tb_cycle);
       end
@@ -585,7 +606,7 @@ package rdc_host_pkg;
           )) begin
         return;
       end
-      with_go = chance(same_cycle_snoop_percent);
+      with_go = chance(same_cycle_snoop_percent) && host_region(line);
       due = tb_cycle;
       if (!chance(gap_snoop_with_data_percent) && attempts[tag].go_due > tb_cycle) begin
         due = tb_cycle + longint'(random_below(32'(attempts[tag].go_due - tb_cycle)));
@@ -599,7 +620,7 @@ package rdc_host_pkg;
         op = CORE_READ;
         opcode = chance(50) ? SNP_DATA : SNP_CUR;
       end
-      queue_snoop(opcode, line, op, data, strobe, due, with_go ? tag : -1, with_go ? -1 : tag);
+      queue_snoop(opcode, line, op, data, strobe, due, with_go ? tag : -1, with_go ? -1 : tag, 1'b1);
       if (gap_snoop_budget > 0) gap_snoop_budget--;
     endfunction
 
@@ -857,8 +878,30 @@ package rdc_host_pkg;
       ) && core_shared[attempts[tag].line]) ? GO_S : GO_E;
     endfunction
 
+    // Drop a host core or gap snoop that the host rules no longer allow, because
+    // its line's region has left HOST since it was queued
+    function void drop_snoop(int index);
+      snoop_t snoop;
+      snoop = snoop_tx_q[index];
+      if (snoop.hold_tag >= 0 && attempt_serial[snoop.hold_tag] == snoop.serial) begin
+        attempts[snoop.hold_tag].hold_go = 1'b0;
+      end
+      core_busy.delete(snoop.line);
+      snoop_tx_q.delete(index);
+      dropped_snoop_count++;
+      if (verbose)
+        $display("%0d host: snoop %0d of line 0x%0h dropped, region not HOST", tb_cycle,
+                 snoop.opcode, snoop.line);
+    endfunction
+
     // Choose a snoop to present
     function int pick_snoop();
+      for (int index = snoop_tx_q.size() - 1; index >= 0; index--) begin
+        if (snoop_tx_q[index].host_own && !host_region(snoop_tx_q[index].line) &&
+            !holds_unordered(snoop_tx_q[index])) begin
+          drop_snoop(index);
+        end
+      end
       foreach (snoop_tx_q[index]) begin
         if (snoop_tx_q[index].due_cycle <= tb_cycle) begin
           if (snoop_tx_q[index].sync_tag < 0) return index;

@@ -1438,7 +1438,10 @@ package rdc_ref_pkg;
         ls.owe_clean = 1;
       end
     end else begin
-      set_state(ls, kind == REF_GO_S ? REF_ST_S : (kind == REF_GO_M ? REF_ST_M : REF_ST_E));
+      // A walk upgrade is installed in E whatever its GO
+      if (kind == REF_GO_S) set_state(ls, REF_ST_S);
+      else if (kind == REF_GO_M && !walk_grant(a)) set_state(ls, REF_ST_M);
+      else set_state(ls, REF_ST_E);
       mark_clean(ls);
       ls.dirty = (kind == REF_GO_M) && !walk_grant(a);
       flip_go(a);
@@ -1498,6 +1501,13 @@ package rdc_ref_pkg;
     s.upgrade = s.pending && ls.cur.upgrade;
     s.device_bias = bias_of(line) == REF_BIAS_DEVICE;
     s.to_device = bias_of(line) == REF_BIAS_TO_DEVICE;
+
+    // Check the host rule for flipping regions, past the cycles in which a snoop
+    // sent before the commit can still be accepted
+    if ((s.to_device || bias_of(line) == REF_BIAS_TO_HOST) && !s.pending &&
+        now() > op_start_t + REF_OLD_STATE)
+      fail($sformatf("testbench: snoop %0d of %s during a flip with no request of the line open",
+                     opcode, line_str(line)));
 
     // SnpInv before GO poisons the attempt
     if (s.pending && opcode == REF_SNP_INV) ls.cur.poisoned = 1;
