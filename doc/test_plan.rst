@@ -17,6 +17,18 @@ requirement it serves. Tests are named as in the test list of
 ``dv/run_tests.sh``. A row marked **no test** has no test that reaches the
 case yet.
 
+Reference model self-test
+-------------------------
+
+``dv/tests/rdc_ref_selftest.sv`` drives the reference model alone through 22
+cases, each a short message sequence with the number of faults the model
+must report (none for a legal sequence, one per broken rule otherwise). It
+runs with the unit testbenches (``make test-unit``) in both simulators.
+Each case must break exactly the rule it is named after. For example, the
+case of a sideband event in the cycle of its R beat commits a beat that left
+after GO, because a squash with no SnpInv or GO-Retry behind it would break
+a second rule (Commit and squash sideband in the interface specification).
+
 Cover points
 ------------
 
@@ -309,6 +321,14 @@ Bias flips
        quiet, SnpCur held 1,000 cycles past the line)
      - ``cp_snpcur_rspfwdm``, ``cp_snpdata_rspfwdm``, ``cp_snprsp_stalled``
      - Safe reconfiguration (bias flips)
+   * - A walk upgrade of an S line granted GO-M is installed device-bias E.
+       While the region flips, the host snoops only lines whose request it
+       has not ordered (SnpInv, SnpData and SnpCur, each before its miss's
+       GO), and lines of HOST regions. The line reads its S value after the
+       flip and leaves without a write or a message on a flip back to host.
+     - ``flip_walk_upgrade_go_m``, ``reconf_random``
+     - ``cp_flip_walk_rdownnodata``
+     - Safe reconfiguration (bias flips)
    * - Evict lane stalled during a flip
      - ``flip_to_device``
      - ``cp_flip_evict_stalled``
@@ -463,11 +483,11 @@ Lookup ports and device memory
      - Data array and eviction path
    * - Back-pressure on every device-memory channel
      - ``device_bias``, ``random``, ``reset_mid_traffic``,
-       ``reconfig_random``
+       ``reconfig_random``, ``dm_r_stalled`` (read data released in bursts
+       into bank 0 while all four ports keep bank 0 busy with hits and
+       fills)
      - ``cp_dm_ar_stalled``, ``cp_dm_aw_stalled``, ``cp_dm_w_stalled``,
-       ``cp_dm_r_stalled`` (not hit since the device-memory master gained a
-       skid register behind its read data, which drops RREADY only when a
-       bank leaves two read beats untaken). The block never stalls the B
+       ``cp_dm_r_stalled``. The block never stalls the B
        channel, so an
        assertion of the testbench (``a_dm_bready``) checks ``o_dm_bready``
        in every test instead of a cover point.

@@ -34,6 +34,7 @@ tests=(
   snoop_interlock:1 measure_hit_latency:1 spec_ids_exhausted:1 measure_merged_first_beat:1
   merge_ports:1 unsupported_bursts:1 snoop_wbb_stalled:1 model_c7:1 host_data_burst:1
   measure_squash_replay_hot:1 retry_repeat:1 protocol_errors:1 model_c2:1 measure_miss_first_beat:1
+  flip_walk_upgrade_go_m:1 dm_r_stalled:1
 )
 
 # Failing tests listed as known issues in the README: they run, and their

@@ -17,11 +17,7 @@ COVER_PREFIX = "cp_"
 # Figures below their target that are known issues, each with its reason and
 # a line in the README's known issues. They are reported without failing the
 # run. The keys are line, branch and cover.
-known_unmet = {
-    "cover": "cp_dm_r_stalled is no longer hit: the device-memory master now keeps "
-             "a skid register behind its read data register, so RREADY only drops when "
-             "a bank leaves two read beats untaken, which no test causes yet",
-}
+known_unmet = {}
 
 # Units of the design by file, as the microarchitecture lists them
 UNITS = [

@@ -2275,6 +2275,14 @@ task automatic run_test(string name);
     fork
       test_flip_region_traffic();
     join
+    "flip_walk_upgrade_go_m":
+    fork
+      test_flip_walk_upgrade_go_m();
+    join
+    "dm_r_stalled":
+    fork
+      test_dm_r_stalled();
+    join
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask

@@ -2070,3 +2070,189 @@ task automatic test_snpinv_fill_upgrade();
   for (int delay = 0; delay < 10; delay++) race_snpinv_fill_upgrade(delay, delay);
   race_end_checks();
 endtask
+
+// Walk upgrade granted GO-M, then the snoops the host may still send
+
+// Wait for a line's walk request of a host-to-device flip and for its GO
+task automatic walk_granted(tb_addr_t address, int limit, output bit seen);
+  seen = 1'b0;
+  for (int waited = 0; waited < limit && !seen; waited++) begin
+    @(posedge clk);
+    seen = walk_request.exists(line_of(address)) && !host.attempt_open(line_of(address));
+  end
+endtask
+
+task automatic test_flip_walk_upgrade_go_m();
+  int region;
+  tb_addr_t upgraded;
+  tb_addr_t region_lines[$];
+  tb_addr_t host_lines[$];
+  logic [1:0] opcodes[3];
+  int handles[$];
+  int answered[$];
+  int dm_index;
+  int evict_index;
+  tb_line_t original;
+  tb_line_t data;
+  longint flip_cycles;
+  bit seen;
+  start(600000);
+  region = 9;
+  op_setup(4);
+  set_host_latency(2, 6, 2, 50);
+  host.retry_percent = 0;
+  opcodes = '{SNP_INV, SNP_DATA, SNP_CUR};
+
+  // Install an S line early in the walk of bank 0, and E lines of a HOST region
+  upgraded = region_addr(region, 8);
+  host.give_host_copy(line_of(upgraded));
+  read_line(0, upgraded, original);
+  if (host.device_owns(line_of(upgraded))) tb_error("the region line was not granted in S");
+  for (int index = 0; index < 3; index++) begin
+    host_lines.push_back(make_addr(500 + index, 20 + index, index));
+    read_line(1, host_lines[index], data);
+    region_lines.push_back(region_addr(region, 20000 + 4 * index + 1));
+  end
+
+  // Flip; the walk upgrades the S line with RdOwnNoData, which the host answers GO-M
+  flip_start(region, 1'b1);
+  walk_granted(upgraded, 50000, seen);
+  if (!seen) tb_error("the walk never had its upgrade of the S line granted");
+  expect_count("RdOwnNoData of the S line", count_requests(upgraded, int'(REQ_RD_OWN_NO_DATA)),
+               1);
+  if (!host.device_owns(line_of(upgraded))) tb_error("the walk upgrade was not granted");
+  $display("%0d: walk upgrade of line 0x%0h granted GO-M", cycle, line_of(upgraded));
+
+  // Snoop lines of the region, each while its own miss waits for GO
+  host.hold_responses = 1'b1;
+  foreach (region_lines[index]) begin
+    handles.push_back(read_req(index, 10 + index, region_lines[index]));
+  end
+  foreach (region_lines[index]) begin
+    for (int waited = 0; waited < 2000 && !host.attempt_open(line_of(region_lines[index]));
+         waited++) begin
+      @(posedge clk);
+    end
+    if (!host.attempt_open(line_of(region_lines[index]))) begin
+      tb_error($sformatf("miss of region line 0x%0h never reached the host", line_of(
+                         region_lines[index])));
+    end
+    answered.push_back(count_snoop_responses(region_lines[index]));
+    host.snoop_due(opcodes[index], line_of(region_lines[index]), tb_cycle, 1'b1);
+  end
+  host.hold_responses = 1'b0;
+  foreach (region_lines[index]) begin
+    wait_snoop_answered(region_lines[index], answered[index], 3000, seen);
+    if (!seen) tb_error($sformatf("snoop %0d of a region line not answered", opcodes[index]));
+    else if (last_snoop_response(region_lines[index]) != int'(RSP_I)) begin
+      tb_error($sformatf("snoop %0d of a region line before its GO answered %0d, expected RspI",
+                         opcodes[index], last_snoop_response(region_lines[index])));
+    end
+    wait_txn(index, handles[index]);
+  end
+  $display("%0d: snoops of the region's open misses answered", cycle);
+
+  // Snoop lines of a HOST region, which the flip leaves unrestricted
+  foreach (host_lines[index]) begin
+    int expected;
+    expected = (opcodes[index] == SNP_INV) ? int'(RSP_I) : int'(RSP_S);
+    answered[index] = count_snoop_responses(host_lines[index]);
+    if (!host.send_snoop(opcodes[index], line_of(host_lines[index]))) begin
+      tb_error("snoop of a HOST region line not queued");
+    end
+    wait_snoop_answered(host_lines[index], answered[index], 3000, seen);
+    if (!seen) tb_error($sformatf("snoop %0d of a HOST region line not answered", opcodes[index]));
+    else if (last_snoop_response(host_lines[index]) != expected) begin
+      tb_error($sformatf("snoop %0d of an E line answered %0d, expected %0d", opcodes[index],
+                         last_snoop_response(host_lines[index]), expected));
+    end
+  end
+  $display("%0d: snoops of the HOST region answered", cycle);
+
+  // The upgraded line is device-bias E: it keeps its S value
+  op_wait(flip_cycles);
+  expect_line(2, upgraded, original, "upgraded line after the flip");
+
+  // A flip back to host drops the clean line without a message or a write
+  dm_index = u_dmem.log_q.size();
+  evict_index = host.evict_log.size();
+  flip_start(region, 1'b0);
+  op_wait(flip_cycles);
+  expect_count("device-memory writes of the upgraded line",
+               dm_since(line_of(upgraded), dm_index, 1'b1, 1'b1), 0);
+  expect_count("evicts of the upgraded line", evicts_since(line_of(upgraded), evict_index), 0);
+  expect_line(3, upgraded, original, "upgraded line back in a HOST region");
+  wait_quiet();
+endtask
+
+// Device-memory read data left waiting by a saturated bank
+
+// Keep a port's slots full of requests to bank 0: a device-bias fill and a host
+// fill in every four, hits in the rest
+task automatic dm_stall_stream(int port, tb_addr_t hits[$], tb_addr_t fills[$]);
+  for (int index = 0; index < 2048; index++) begin
+    tb_addr_t address;
+    while (port_outstanding(port) >= 60) @(posedge clk);
+    case (index % 4)
+      0: address = fills[index / 4 + 512 * port];
+      1: address = make_addr(2000 + index / 4 + 512 * port, (index / 4) % 256, 0);
+      default: address = hits[(index * 7 + port) % 32];
+    endcase
+    void'(read_req(port, index % 16, address));
+  end
+endtask
+
+task automatic test_dm_r_stalled();
+  tb_addr_t hits[$];
+  tb_addr_t fills[$];
+  tb_line_t data;
+  longint stalls;
+  longint beats;
+  bit stop;
+  start(200000);
+  setup_device_region(3);
+  set_host_latency(2, 4, 1, 100);
+  u_dmem.min_latency = 1;
+  u_dmem.max_latency = 2;
+
+  // Lines of bank 0: host lines to hit, device-bias lines to fill
+  for (int index = 0; index < 32; index++) begin
+    hits.push_back(make_addr(100 + index, index, 0));
+    read_line(index % 4, hits[index], data);
+  end
+  for (int index = 0; index < 2048; index++) fills.push_back(region_addr(3, 4 * index));
+  wait_quiet();
+
+  // Count read beats offered and not taken while the four ports run
+  stalls = 0;
+  beats  = 0;
+  stop   = 1'b0;
+  fork
+    while (!stop) begin
+      @(posedge clk);
+      if (dm_rvalid === 1'b1 && dm_rready !== 1'b1) stalls++;
+      if (dm_rvalid === 1'b1 && dm_rready === 1'b1) beats++;
+    end
+
+    // Hold the read data back and release it in bursts of back-to-back beats
+    while (!stop) begin
+      u_dmem.response_ready_percent = 0;
+      repeat (150) @(posedge clk);
+      u_dmem.response_ready_percent = 100;
+      repeat (50) @(posedge clk);
+    end
+    begin
+      fork
+        dm_stall_stream(0, hits, fills);
+        dm_stall_stream(1, hits, fills);
+        dm_stall_stream(2, hits, fills);
+        dm_stall_stream(3, hits, fills);
+      join
+      wait_quiet();
+      stop = 1'b1;
+    end
+  join
+  $display("%0d: %0d device-memory read beats, %0d cycles with RREADY low and a beat offered",
+           cycle, beats, stalls);
+  if (stalls == 0) tb_error("device-memory RREADY never dropped with a read beat offered");
+endtask
