@@ -296,6 +296,13 @@ deeper port bounds, with one other proof beside it, the read proof to depth
 12 took 570 s, the write proof to depth 13 157 s and the port cover task
 175 s.
 
+With the progress checks in the snoop engine and speculation ID harnesses,
+``formal/run_formal.sh rdc_snoop rdc_spec_port`` passed all five tasks, two
+at a time: the snoop engine proof in 144 s, its cover task in 9 s and its
+``progress`` task in 28 s, and the speculation ID proof in 26 s and its
+cover task in 15 s. Both harnesses also passed under their random
+testbenches in the simulator.
+
 Contracts assumed
 -----------------
 
