@@ -283,10 +283,22 @@ package rdc_host_pkg;
       if (hold_tag >= 0) attempts[hold_tag].hold_go = 1'b1;
     endfunction
 
-    // Send a snoop from a test; returns 0 when the line is busy with another snoop
+    // Send a snoop from a test; returns 0 when the line is busy with another
+    // snoop, or when the line's region flips and the line has no open request
+    // whose GO can still wait for the snoop
     function bit send_snoop(logic [1:0] opcode, tb_laddr_t line);
+      int hold_tag;
       if (core_busy.exists(line)) return 1'b0;
-      queue_snoop(opcode, line, CORE_NONE, '0, '0, tb_cycle, -1, -1);
+      hold_tag = -1;
+      if (region_flipping(line)) begin
+        if (!line_tag.exists(line)) return 1'b0;
+        hold_tag = line_tag[line];
+        if (attempts[hold_tag].go_sent || attempts[hold_tag].snooped ||
+            sending_go_tag == hold_tag) begin
+          return 1'b0;
+        end
+      end
+      queue_snoop(opcode, line, CORE_NONE, '0, '0, tb_cycle, -1, hold_tag);
       return 1'b1;
     endfunction
 
@@ -360,6 +372,12 @@ package rdc_host_pkg;
     function bit host_region(tb_laddr_t line);
       if (in_to_device_region(line) || is_device_bias(line)) return 1'b0;
       return ref_model == null || ref_model.bias_of(line) == rdc_ref_pkg::REF_BIAS_HOST;
+    endfunction
+
+    // True for a line of a TO_DEVICE or TO_HOST region
+    function bit region_flipping(tb_laddr_t line);
+      if (in_to_device_region(line)) return 1'b1;
+      return ref_model != null && ref_model.bias_of(line)[1];
     endfunction
 
     // True while the snoop holds back the GO of the request it was timed against
