@@ -650,8 +650,8 @@ task automatic reconf_range_all();
   reconf_wait(-1, "final whole-space invalidate", start_cycle);
 endtask
 
-// A line filled by a miss during a host-to-device flip, shared with the
-// host by SnpData, then written in full while the flip still runs
+// A line filled by a miss during a host-to-device flip, read by a host core
+// without a snoop, then written in full while the flip still runs
 task automatic test_reconf_case_1();
   tb_addr_t line;
   tb_line_t data;
@@ -681,13 +681,13 @@ task automatic test_reconf_case_1();
   expect_count("RdOwn for the read miss of the flipping region", requests_since(
                line_of(line), requests_before, int'(REQ_RD_OWN)), 1);
 
-  // A host core reads it: SnpData, and the host keeps a shared copy
+  // A host core read sends no SnpData, because the host snoops a line of a
+  // flipping region only for a request it has not ordered
   snoops_before = count_snoop_responses(line);
-  if (!host.core_read(line_of(line), 1'b0)) tb_error("host core read not queued");
+  if (!host.core_read(line_of(line), 1'b0)) tb_error("host core read not taken");
   wait_snoop_answered(line, snoops_before, 200, seen);
-  if (!seen) tb_error("SnpData never answered");
-  $display("%0d: SnpData answered %0d, host copy %0b", cycle, last_snoop_response(line),
-           host.host_has_copy(line_of(line)));
+  if (seen) tb_error("host core read of a line of a flipping region snooped the device");
+  $display("%0d: host core read done, host copy %0b", cycle, host.host_has_copy(line_of(line)));
 
   // A full-line write must take ownership back before its B
   requests_before = host.request_log.size();
