@@ -585,6 +585,19 @@ The six new tests were also run in the Verilator model (``JOBS=2
 dv/run_tests.sh verilator`` with their names), whose C++ was compiled without
 optimisation for this run. All six passed and hit the same five cover points.
 
+The host agent keeps to the host rules for flipping regions. It drops a host
+core or gap snoop to a line of a region that is not HOST, and refuses a test
+snoop to a line of a TO_DEVICE or TO_HOST region, unless the line has an open
+request whose GO waits for the snoop. The reference model reports any other
+snoop of a flipping region that is accepted more than 256 cycles after the
+flip's commit, and it installs a walk upgrade in E whatever its GO.
+``reconf_case_1`` therefore checks that its host core read sends no snoop.
+With these changes the whole list (85 runs, ``flip_walk_upgrade_go_m`` and
+``dm_r_stalled`` included) passed in the four-state simulator
+(``JOBS=2 dv/run_tests.sh sim``, run in two parts), among them
+``reconf_random`` seeds 1 to 6 and ``reconfig_random`` seeds 1 and 2.
+``dm_r_stalled`` hit ``cp_dm_r_stalled`` in 197 cycles of seed 1.
+
 ``flip_region_traffic`` sends one request in eight to the flipping region
 from every port and measures the hit rate to other regions as
 ``measure_flip_impact_to_device`` and ``measure_flip_impact_to_host`` do.
