@@ -597,6 +597,10 @@ With these changes the whole list (85 runs, ``flip_walk_upgrade_go_m`` and
 (``JOBS=2 dv/run_tests.sh sim``, run in two parts), among them
 ``reconf_random`` seeds 1 to 6 and ``reconfig_random`` seeds 1 and 2.
 ``dm_r_stalled`` hit ``cp_dm_r_stalled`` in 197 cycles of seed 1.
+``flip_walk_upgrade_go_m``, ``dm_r_stalled`` and ``reconf_case_1`` also
+passed in the Verilator model (``JOBS=2 dv/run_tests.sh verilator`` with
+their names), where ``dm_r_stalled`` hit ``cp_dm_r_stalled`` in 195 cycles.
+The rest of the list was not run in Verilator with these changes.
 
 ``flip_region_traffic`` sends one request in eight to the flipping region
 from every port and measures the hit rate to other regions as
