@@ -599,8 +599,9 @@ With these changes the whole list (85 runs, ``flip_walk_upgrade_go_m`` and
 ``dm_r_stalled`` hit ``cp_dm_r_stalled`` in 197 cycles of seed 1.
 ``flip_walk_upgrade_go_m``, ``dm_r_stalled`` and ``reconf_case_1`` also
 passed in the Verilator model (``JOBS=2 dv/run_tests.sh verilator`` with
-their names), where ``dm_r_stalled`` hit ``cp_dm_r_stalled`` in 195 cycles.
-The rest of the list was not run in Verilator with these changes.
+their names), where ``dm_r_stalled`` hit ``cp_dm_r_stalled`` in 195 cycles,
+and so did ``reconf_random`` seeds 3 and 6. The rest of the list was not run
+in Verilator with these changes.
 
 ``flip_region_traffic`` sends one request in eight to the flipping region
 from every port and measures the hit rate to other regions as
