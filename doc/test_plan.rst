@@ -17,6 +17,18 @@ requirement it serves. Tests are named as in the test list of
 ``dv/run_tests.sh``. A row marked **no test** has no test that reaches the
 case yet.
 
+Reference model self-test
+-------------------------
+
+``dv/tests/rdc_ref_selftest.sv`` drives the reference model alone through 22
+cases, each a short message sequence with the number of faults the model
+must report (none for a legal sequence, one per broken rule otherwise). It
+runs with the unit testbenches (``make test-unit``) in both simulators.
+Each case must break exactly the rule it is named after. For example, the
+case of a sideband event in the cycle of its R beat commits a beat that left
+after GO, because a squash with no SnpInv or GO-Retry behind it would break
+a second rule (Commit and squash sideband in the interface specification).
+
 Cover points
 ------------
 
@@ -337,6 +349,14 @@ Bias flips
        quiet, SnpCur held 1,000 cycles past the line)
      - ``cp_snpcur_rspfwdm``, ``cp_snpdata_rspfwdm``, ``cp_snprsp_stalled``
      - Safe reconfiguration (bias flips)
+   * - A walk upgrade of an S line granted GO-M is installed device-bias E.
+       While the region flips, the host snoops only lines whose request it
+       has not ordered (SnpInv, SnpData and SnpCur, each before its miss's
+       GO), and lines of HOST regions. The line reads its S value after the
+       flip and leaves without a write or a message on a flip back to host.
+     - ``flip_walk_upgrade_go_m``, ``reconf_random``
+     - ``cp_flip_walk_rdownnodata``
+     - Safe reconfiguration (bias flips)
    * - Evict lane stalled during a flip
      - ``flip_to_device``
      - ``cp_flip_evict_stalled``
@@ -491,11 +511,11 @@ Lookup ports and device memory
      - Data array and eviction path
    * - Back-pressure on every device-memory channel
      - ``device_bias``, ``random``, ``reset_mid_traffic``,
-       ``reconfig_random``
+       ``reconfig_random``, ``dm_r_stalled`` (read data released in bursts
+       into bank 0 while all four ports keep bank 0 busy with hits and
+       fills)
      - ``cp_dm_ar_stalled``, ``cp_dm_aw_stalled``, ``cp_dm_w_stalled``,
-       ``cp_dm_r_stalled`` (not hit since the device-memory master gained a
-       skid register behind its read data, which drops RREADY only when a
-       bank leaves two read beats untaken). The block never stalls the B
+       ``cp_dm_r_stalled``. The block never stalls the B
        channel, so an
        assertion of the testbench (``a_dm_bready``) checks ``o_dm_bready``
        in every test instead of a cover point.
@@ -594,6 +614,24 @@ places gap snoops in the cycle of the data too.
 The six new tests were also run in the Verilator model (``JOBS=2
 dv/run_tests.sh verilator`` with their names), whose C++ was compiled without
 optimisation for this run. All six passed and hit the same five cover points.
+
+The host agent keeps to the host rules for flipping regions. It drops a host
+core or gap snoop to a line of a region that is not HOST, and refuses a test
+snoop to a line of a TO_DEVICE or TO_HOST region, unless the line has an open
+request whose GO waits for the snoop. The reference model reports any other
+snoop of a flipping region that is accepted more than 256 cycles after the
+flip's commit, and it installs a walk upgrade in E whatever its GO.
+``reconf_case_1`` therefore checks that its host core read sends no snoop.
+With these changes the whole list (85 runs, ``flip_walk_upgrade_go_m`` and
+``dm_r_stalled`` included) passed in the four-state simulator
+(``JOBS=2 dv/run_tests.sh sim``, run in two parts), among them
+``reconf_random`` seeds 1 to 6 and ``reconfig_random`` seeds 1 and 2.
+``dm_r_stalled`` hit ``cp_dm_r_stalled`` in 197 cycles of seed 1.
+``flip_walk_upgrade_go_m``, ``dm_r_stalled`` and ``reconf_case_1`` also
+passed in the Verilator model (``JOBS=2 dv/run_tests.sh verilator`` with
+their names), where ``dm_r_stalled`` hit ``cp_dm_r_stalled`` in 195 cycles,
+and so did ``reconf_random`` seeds 3 and 6. The rest of the list was not run
+in Verilator with these changes.
 
 ``flip_region_traffic`` sends one request in eight to the flipping region
 from every port and measures the hit rate to other regions as
