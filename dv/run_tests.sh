@@ -43,8 +43,6 @@ tests=(
 # Failing tests listed as known issues in the README: they run, and their
 # failure is reported without failing the run
 known=(
-  flip_req_absent:1 flip_req_clean:1 flip_req_dirty:1 flip_req_victim:1 flip_req_dm_fill:1
-  flip_req_wbb:1 flip_hostbias_walked:1 flip_req_phases:1
 )
 
 if [ $# -gt 0 ]; then

@@ -2204,6 +2204,8 @@ task automatic test_flip_hostbias_walked();
   filled = txn_done_cycle(1, handles[1]);
 
   // The walk of the set was still writing lines back after both fills
+  op_wait(flip_cycles);
+  wait_quiet();
   last_walk_write = -1;
   for (int slot = 0; slot < FLIP_SLOW_DIRTY; slot++) begin
     tb_laddr_t line;
@@ -2212,8 +2214,6 @@ task automatic test_flip_hostbias_walked();
       last_walk_write = flip_dm_aw_cycle[line];
     end
   end
-  op_wait(flip_cycles);
-  wait_quiet();
   $display(
       "flip_hostbias_walked: host-bias lines filled by %0d, last write-back of the set presented at %0d",
       filled, last_walk_write);
