@@ -10,6 +10,7 @@ module rdc_dispatch
     input  logic      [NUM_PORTS-1:0][NUM_BANKS-1:0] i_port_req_valid,
     input  bank_req_t [NUM_PORTS-1:0][NUM_BANKS-1:0] i_port_req,
     output logic      [NUM_PORTS-1:0][NUM_BANKS-1:0] o_port_grant,
+    input  logic      [NUM_PORTS-1:0]                i_port_cancel,
     input  logic      [NUM_PORTS-1:0]                i_port_wdata_valid,
     input  wdata_t    [NUM_PORTS-1:0]                i_port_wdata,
 
@@ -17,6 +18,7 @@ module rdc_dispatch
     output logic      [NUM_BANKS-1:0] o_bank_req_valid,
     output bank_req_t [NUM_BANKS-1:0] o_bank_req,
     input  logic      [NUM_BANKS-1:0] i_bank_req_ready,
+    output logic      [NUM_BANKS-1:0] o_bank_cancel,
     output wdata_t    [NUM_BANKS-1:0] o_bank_wdata,
 
     // Pipeline results
@@ -58,6 +60,7 @@ module rdc_dispatch
   logic      [NUM_BANKS-1:0][ NUM_BANKS-1:0]                wave_bank_used;
   logic      [   BANK_W-1:0]                                cell_bank;
   logic      [NUM_PORTS-1:0]                                hole;
+  logic      [NUM_PORTS-1:0][ NUM_BANKS-1:0]                grant_r;
   logic      [NUM_BANKS-1:0][    PORT_W-1:0]                wdata_sel_r;
   logic      [NUM_BANKS-1:0]                                wdata_due_r;
 
@@ -136,6 +139,23 @@ module rdc_dispatch
           o_bank_req[b].port = PORT_W'(p);
         end
       end
+    end
+  end
+
+  // Steer each port's cancel to the bank that granted it in the cycle before. The cancel
+  // and the grant both come from registers, so the bank sees one AND-OR level.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      grant_r <= '0;
+    end else begin
+      grant_r <= grant;
+    end
+  end
+
+  always_comb begin
+    o_bank_cancel = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      o_bank_cancel |= i_port_cancel[p] ? grant_r[p] : '0;
     end
   end
 
@@ -290,6 +310,21 @@ module rdc_dispatch
 
 `ifndef SYNTHESIS
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] grant_by_bank;
+  logic [NUM_PORTS-1:0]                grant_write;
+  logic [NUM_PORTS-1:0]                grant_write_r;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      grant_write[p] = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        grant_write[p] |= grant[p][b] && i_port_req[p][b].write;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    grant_write_r <= grant_write;
+  end
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -312,6 +347,10 @@ module rdc_dispatch
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant[p] & ~i_port_req_valid[p]) == '0);
     a_one_pipe_result :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pipe_hit[p]));
+    a_cancel_after_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_port_cancel[p] |-> $onehot(grant_r[p]));
+    a_cancel_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_port_cancel[p] |-> !grant_write_r[p]);
     a_spec_alloc_avail :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_spec_alloc_valid[p] |-> i_spec_avail[p]);

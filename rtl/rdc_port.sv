@@ -3,7 +3,10 @@
 module rdc_port
   import rdc_pkg::*;
 #(
-    parameter int AXI_ID_W = 8
+    parameter int AXI_ID_W    = 8,
+    // Offer a new read to its bank before its same-line search ends. The bank must then
+    // drop the request on o_req_cancel.
+    parameter bit EARLY_OFFER = 1'b1
 ) (
     input logic              i_clk,
     input logic              i_rst_n,
@@ -53,6 +56,9 @@ module rdc_port
     output logic      [NUM_BANKS-1:0] o_req_valid,
     output bank_req_t [NUM_BANKS-1:0] o_req,
     input  logic      [NUM_BANKS-1:0] i_req_grant,
+
+    // Drop the request granted in the cycle before, now in the bank's C2
+    output logic o_req_cancel,
 
     // Write data, the cycle after a write is granted
     output logic   o_wdata_valid,
@@ -129,9 +135,10 @@ module rdc_port
   logic                                        alloc;
   logic      [      SLOTS-1:0]                 alloc_vec;
   logic      [     BANK_W-1:0]                 alloc_bank;
-  logic                                        id_pred_live;
-  logic                                        line_pred_live;
-  logic                                        line_pred_found;
+  logic      [      SLOTS-1:0]                 finish_vec;
+  logic                                        id_live;
+  logic                                        line_live;
+  logic                                        line_found;
   slot_t                                       new_slot;
 
   // Line in the split register
@@ -142,15 +149,16 @@ module rdc_port
   logic      [LINE_ADDR_W-1:0]                 beat_line;
   logic      [ LINE_KEY_W-1:0]                 beat_key;
   logic                                        beat_last;
-  logic                                        line_pred_valid;
+  logic      [      SLOTS-1:0]                 line_hit;
   logic      [     SLOT_W-1:0]                 line_pred;
-  logic                                        id_pred_valid;
+  logic      [      SLOTS-1:0]                 id_hit;
   logic      [     SLOT_W-1:0]                 id_pred;
 
   // Dispatch
   logic                                        bypass_ok;
   logic      [  NUM_BANKS-1:0]                 bypass_req;
   logic                                        bypass_grant;
+  logic                                        cancel_r;
   logic      [  NUM_BANKS-1:0]                 head_valid;
   bank_req_t [  NUM_BANKS-1:0]                 head;
   logic      [  NUM_BANKS-1:0][     SLOTS-1:0] bank_ready;
@@ -299,7 +307,6 @@ module rdc_port
       .i_axi_awsize     (i_axi_awsize),
       .i_axi_awburst    (i_axi_awburst),
       .i_free_avail     (free_avail_r),
-      .i_free_idx       (free_idx_r),
       .o_alloc          (alloc),
       .i_unfinished     (unfinished),
       .i_occupied       (occupied),
@@ -316,32 +323,45 @@ module rdc_port
       .o_beat_line      (beat_line),
       .o_beat_key       (beat_key),
       .o_beat_last      (beat_last),
-      .o_line_pred_valid(line_pred_valid),
+      .o_line_hit       (line_hit),
       .o_line_pred      (line_pred),
-      .o_id_pred_valid  (id_pred_valid),
+      .o_id_hit         (id_hit),
       .o_id_pred        (id_pred)
   );
 
-  // Check that the predecessors are still live
+  // Keep the predecessors that do not finish or retire in this cycle
   assign alloc_vec = slot_onehot(alloc, free_idx_r);
   assign alloc_bank = line_bank(beat_line);
-  assign id_pred_live = id_pred_valid && occupied[id_pred] && !retire_vec[id_pred];
-  assign line_pred_found = !beat_err && line_pred_valid && unfinished[line_pred];
-  assign line_pred_live = line_pred_found && !(res_final && (res_r.slot == line_pred));
+  assign finish_vec = res_final ? res_vec : '0;
+  assign line_found = |line_hit;
+  assign line_live = |(line_hit & ~finish_vec);
+  assign id_live = |(id_hit & ~retire_vec);
 
-  // Dispatch straight from the split register when the bank queue is empty
-  assign bypass_ok = alloc && !beat_err && !beat_write && !line_pred_valid;
+  // Dispatch straight from the split register when the bank queue is empty. Without
+  // EARLY_OFFER the offer waits for the search in the same cycle.
+  assign bypass_ok = alloc && !beat_err && !beat_write && (EARLY_OFFER || !line_found);
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       bypass_req[b] = bypass_ok && queue_empty[b] && (alloc_bank == BANK_W'(b));
-      new_valid[b] = alloc && !beat_err && !beat_write && !line_pred_found
+      new_valid[b] = alloc && !beat_err && !beat_write && !line_found
                      && (alloc_bank == BANK_W'(b));
       alloc_here[b] = alloc && !beat_err && (alloc_bank == BANK_W'(b));
     end
   end
 
   assign bypass_grant = |(bypass_req & i_req_grant);
+
+  // Cancel a granted read that has an unfinished request of its line ahead of it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cancel_r <= 1'b0;
+    end else begin
+      cancel_r <= bypass_grant && line_found;
+    end
+  end
+
+  assign o_req_cancel = cancel_r;
 
   always_comb begin
     new_req = '0;
@@ -360,18 +380,18 @@ module rdc_port
     new_slot.last = beat_last;
     new_slot.id = beat_id;
     new_slot.resp = (beat_err || (beat_write && beat_err_acc)) ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-    new_slot.line_blocked = line_pred_live;
+    new_slot.line_blocked = line_live;
     new_slot.line_tail = !beat_err;
     new_slot.line_pred = line_pred;
-    new_slot.id_head = !id_pred_live;
+    new_slot.id_head = !id_live;
     new_slot.id_pred = id_pred;
     new_slot.id_tail = 1'b1;
     new_slot.wait_kind = WAIT_NOW;
     if (beat_err) begin
       new_slot.state = beat_write ? SLOT_WAIT : SLOT_DONE;
-    end else if (bypass_grant) begin
+    end else if (bypass_grant && !line_found) begin
       new_slot.state = SLOT_BANK;
-    end else if (beat_write || line_pred_found) begin
+    end else if (beat_write || line_found) begin
       // Keep a read whose predecessor finishes in this cycle out of the queue; it waits
       // unblocked and dispatches from its slot, so queueing never waits for the result
       new_slot.state = SLOT_WAIT;
@@ -651,11 +671,11 @@ module rdc_port
         end
 
         // Link the new slot behind its predecessors
-        if (alloc && id_pred_live && (id_pred == SLOT_W'(s))) begin
+        if (alloc && id_hit[s] && !retire_vec[s]) begin
           slot_nxt[s].id_tail = 1'b0;
           slot_nxt[s].id_succ_valid = 1'b1;
         end
-        if (alloc && line_pred_live && (line_pred == SLOT_W'(s))) begin
+        if (alloc && line_hit[s]) begin
           slot_nxt[s].line_tail = 1'b0;
         end
       end
@@ -713,6 +733,15 @@ module rdc_port
   end
   a_head_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_valid & ~head_ok) == '0);
+  if (!EARLY_OFFER) begin : g_no_cancel
+    a_no_cancel :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !cancel_r);
+  end
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
+    a_bank_unblocked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_r[s].state == SLOT_BANK |-> !slot_r[s].line_blocked);
+  end
 `endif
 
 endmodule

@@ -13,7 +13,8 @@ module rdc_port_queue
     input logic      i_alloc_valid,
     input bank_req_t i_alloc_req,
 
-    // New read that may queue, and whether the bank took it straight from the split register
+    // New read that may queue, and whether the bank took it straight from the split register;
+    // a read granted that way and then cancelled does not queue
     input  logic      i_new_valid,
     input  bank_req_t i_new_req,
     input  logic      i_bypass_grant,
@@ -168,7 +169,7 @@ module rdc_port_queue
   a_grant_needs_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> head_valid_r || i_bypass_grant);
   a_bypass_when_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bypass_grant |-> o_empty && i_new_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bypass_grant |-> o_empty);
   a_new_not_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_new_valid |-> !i_ready[i_new_req.slot]);
   a_read_after_alloc :

@@ -32,9 +32,8 @@ module rdc_port_split
     input  logic [         1:0] i_axi_awburst,
 
     // Free slot for the line in the split register
-    input  logic              i_free_avail,
-    input  logic [SLOT_W-1:0] i_free_idx,
-    output logic              o_alloc,
+    input  logic i_free_avail,
+    output logic o_alloc,
 
     // Slot table view for the predecessor search
     input logic [SLOTS-1:0]                 i_unfinished,
@@ -56,78 +55,63 @@ module rdc_port_split
     output logic [LINE_ADDR_W-1:0] o_beat_line,
     output logic [ LINE_KEY_W-1:0] o_beat_key,
     output logic                   o_beat_last,
-    output logic                   o_line_pred_valid,
-    output logic [     SLOT_W-1:0] o_line_pred,
-    output logic                   o_id_pred_valid,
-    output logic [     SLOT_W-1:0] o_id_pred
+
+    // Youngest unfinished request of the line and the ID tail, searched from the split register
+    output logic [ SLOTS-1:0] o_line_hit,
+    output logic [SLOT_W-1:0] o_line_pred,
+    output logic [ SLOTS-1:0] o_id_hit,
+    output logic [SLOT_W-1:0] o_id_pred
 );
 
   localparam int LEN_W = 8;
   localparam int WRAP_W = 4;
 
-  // Next line request of the burst being split
+  // Address request as taken from AR or AW
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]    id;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [LEN_W-1:0]       len;
+    logic [2:0]             size;
+    logic [1:0]             burst;
+  } addr_t;
+
+  // Line request of the burst being split
   typedef struct packed {
     logic                   write;
     logic                   err;
     logic [AXI_ID_W-1:0]    id;
     logic [LINE_ADDR_W-1:0] line;
-    logic [LINE_ADDR_W-1:0] next_line;
+    logic [LINE_KEY_W-1:0]  key;
     logic [LEN_W-1:0]       left;
+    logic                   last;
     logic                   wrap;
     logic [WRAP_W-1:0]      wrap_mask;
     logic                   err_acc;
-    logic                   line_pred_valid;
-    logic [SLOT_W-1:0]      line_pred;
-    logic                   id_pred_valid;
-    logic [SLOT_W-1:0]      id_pred;
   } beat_t;
 
-  logic                    beat_valid_r;
-  beat_t                   beat_r;
-  beat_t                   beat_nxt;
-  logic                    beat_valid_nxt;
-  logic                    beat_last;
-  logic                    alloc;
+  logic                   beat_valid_r;
+  beat_t                  beat_r;
+  beat_t                  beat_nxt;
+  logic                   beat_valid_nxt;
+  logic                   alloc;
+  logic [LINE_ADDR_W-1:0] step_line;
 
   // Address channels
-  logic                    prefer_write_r;
-  logic                    accept_ok;
-  logic                    take_write;
-  logic                    ar_fire;
-  logic                    aw_fire;
-  logic                    in_write;
-  logic  [   AXI_ID_W-1:0] in_id;
-  logic  [LINE_ADDR_W-1:0] in_line;
-  logic  [      LEN_W-1:0] in_len;
-  logic  [            2:0] in_size;
-  logic  [            1:0] in_burst;
-  logic                    in_legal;
+  logic                   aw_valid_r;
+  addr_t                  aw_r;
+  logic                   ar_wait_r;
+  logic                   split_free;
+  logic                   ar_fire;
+  logic                   aw_fire;
+  logic                   aw_load;
+  addr_t                  ar_in;
+  addr_t                  in;
+  logic                   in_legal;
 
-  // Predecessor search, one for each source of the next line
-  logic  [LINE_ADDR_W-1:0] ar_line;
-  logic  [LINE_ADDR_W-1:0] aw_line;
-  logic  [LINE_ADDR_W-1:0] own_line;
-  logic  [ LINE_KEY_W-1:0] beat_key;
-  logic  [ LINE_KEY_W-1:0] ar_key;
-  logic  [ LINE_KEY_W-1:0] aw_key;
-  logic  [ LINE_KEY_W-1:0] own_key;
-  logic  [      SLOTS-1:0] line_cand;
-  logic  [      SLOTS-1:0] ar_line_hit;
-  logic  [      SLOTS-1:0] aw_line_hit;
-  logic  [      SLOTS-1:0] own_line_hit;
-  logic  [      SLOTS-1:0] ar_id_hit;
-  logic  [      SLOTS-1:0] aw_id_hit;
-  logic                    ar_line_alloc;
-  logic                    aw_line_alloc;
-  logic                    own_line_alloc;
-  logic                    ar_id_alloc;
-  logic                    aw_id_alloc;
-  logic                    line_found;
-  logic                    line_hit_alloc;
-  logic  [     SLOT_W-1:0] line_hit_idx;
-  logic                    id_found;
-  logic                    id_hit_alloc;
-  logic  [     SLOT_W-1:0] id_hit_idx;
+  // Predecessor search
+  logic [      SLOTS-1:0] line_cand;
+  logic [      SLOTS-1:0] line_hit;
+  logic [      SLOTS-1:0] id_hit;
 
   // Fold the line into the key of the same-line search. Lines that share a key are
   // kept in order as if they were one line, which costs only a little overlap.
@@ -136,36 +120,7 @@ module rdc_port_split
         ^ LINE_KEY_W'(line[LINE_ADDR_W-1:2*LINE_KEY_W]);
   endfunction
 
-  // Accept AR or AW when the split register frees
-  assign alloc = beat_valid_r && i_free_avail;
-  assign beat_last = beat_r.left == '0;
-  assign accept_ok = i_init_done && i_free_avail && (!beat_valid_r || (alloc && beat_last));
-  assign take_write = i_axi_awvalid && (!i_axi_arvalid || prefer_write_r);
-  assign o_axi_arready = accept_ok && !take_write;
-  assign o_axi_awready = accept_ok && take_write;
-  assign ar_fire = i_axi_arvalid && o_axi_arready;
-  assign aw_fire = i_axi_awvalid && o_axi_awready;
-
-  assign in_write = take_write;
-  assign in_id = take_write ? i_axi_awid : i_axi_arid;
-  assign in_line  = take_write ? i_axi_awaddr[ADDR_W-1:LINE_OFFSET_W] : i_axi_araddr[ADDR_W-1:LINE_OFFSET_W];
-  assign in_len = take_write ? i_axi_awlen : i_axi_arlen;
-  assign in_size = take_write ? i_axi_awsize : i_axi_arsize;
-  assign in_burst = take_write ? i_axi_awburst : i_axi_arburst;
-  assign in_legal = (in_size == AXI_SIZE_LINE)
-                    && ((in_burst == AXI_BURST_INCR)
-                        || ((in_burst == AXI_BURST_WRAP) && (in_len inside {8'd1, 8'd3, 8'd7, 8'd15})));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      prefer_write_r <= 1'b0;
-    end else if (ar_fire || aw_fire) begin
-      prefer_write_r <= ar_fire;
-    end
-  end
-
-  // Step to the next line of the burst. The split register keeps the line after its own,
-  // so that the same-line search of the next line does not wait for the add.
+  // Step to the next line of a burst
   function automatic logic [LINE_ADDR_W-1:0] line_step(
       input logic [LINE_ADDR_W-1:0] line, input logic wrap, input logic [WRAP_W-1:0] wrap_mask);
     logic [LINE_ADDR_W-1:0] incr;
@@ -185,85 +140,86 @@ module rdc_port_split
     return idx;
   endfunction
 
-  // Find the youngest unfinished request to the same line and the ID tail. AR, AW and
-  // the next line of the burst are each searched in full, and the address handshake
-  // only picks the outcome, so that AXI inputs reach no more than the compare.
-  assign ar_line = i_axi_araddr[ADDR_W-1:LINE_OFFSET_W];
-  assign aw_line = i_axi_awaddr[ADDR_W-1:LINE_OFFSET_W];
-  assign own_line = alloc ? beat_r.next_line : beat_r.line;
-  assign beat_key = line_key(beat_r.line);
-  assign ar_key = line_key(ar_line);
-  assign aw_key = line_key(aw_line);
-  assign own_key = line_key(own_line);
-  assign ar_line_alloc = alloc && !beat_r.err && (beat_key == ar_key);
-  assign aw_line_alloc = alloc && !beat_r.err && (beat_key == aw_key);
-  assign own_line_alloc = alloc && !beat_r.err && (beat_key == own_key);
-  assign ar_id_alloc = alloc && !beat_r.write && (beat_r.id == i_axi_arid);
-  assign aw_id_alloc = alloc && beat_r.write && (beat_r.id == i_axi_awid);
+  // Derive both readies from registers. AR loads the split register straight from the
+  // channel, and AW waits one cycle in its own register, so that neither valid reaches
+  // the other channel's ready. An AR is not taken past a held AW, which keeps the lines
+  // in handshake order. An AR that waits stops new AWs until it is taken.
+  assign alloc = beat_valid_r && i_free_avail;
+  assign split_free = i_init_done && i_free_avail && (!beat_valid_r || beat_r.last);
+  assign o_axi_arready = split_free && !aw_valid_r;
+  assign o_axi_awready = i_init_done && (!aw_valid_r || split_free) && !ar_wait_r;
+  assign ar_fire = i_axi_arvalid && o_axi_arready;
+  assign aw_fire = i_axi_awvalid && o_axi_awready;
+  assign aw_load = aw_valid_r && split_free;
 
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      line_cand[s] = i_unfinished[s] && i_line_tail[s];
-      ar_line_hit[s] = line_cand[s] && (i_line_key[s] == ar_key);
-      aw_line_hit[s] = line_cand[s] && (i_line_key[s] == aw_key);
-      own_line_hit[s] = line_cand[s] && (i_line_key[s] == own_key);
-      ar_id_hit[s] = i_occupied[s] && i_id_tail[s] && !i_write[s] && (i_id[s] == i_axi_arid);
-      aw_id_hit[s] = i_occupied[s] && i_id_tail[s] && i_write[s] && (i_id[s] == i_axi_awid);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ar_wait_r <= 1'b0;
+    end else begin
+      ar_wait_r <= i_axi_arvalid && !o_axi_arready;
     end
   end
 
-  always_comb begin
+  // Hold the AW request
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_valid_r <= 1'b0;
+    end else if (aw_fire) begin
+      aw_valid_r <= 1'b1;
+    end else if (aw_load) begin
+      aw_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (aw_fire) begin
-      line_found = |aw_line_hit;
-      line_hit_alloc = aw_line_alloc;
-      line_hit_idx = hit_index(aw_line_hit);
-    end else if (ar_fire) begin
-      line_found = |ar_line_hit;
-      line_hit_alloc = ar_line_alloc;
-      line_hit_idx = hit_index(ar_line_hit);
-    end else begin
-      line_found = |own_line_hit;
-      line_hit_alloc = own_line_alloc;
-      line_hit_idx = hit_index(own_line_hit);
-    end
-    if (take_write) begin
-      id_found = |aw_id_hit;
-      id_hit_alloc = aw_id_alloc;
-      id_hit_idx = hit_index(aw_id_hit);
-    end else begin
-      id_found = |ar_id_hit;
-      id_hit_alloc = ar_id_alloc;
-      id_hit_idx = hit_index(ar_id_hit);
+      aw_r.id    <= i_axi_awid;
+      aw_r.line  <= i_axi_awaddr[ADDR_W-1:LINE_OFFSET_W];
+      aw_r.len   <= i_axi_awlen;
+      aw_r.size  <= i_axi_awsize;
+      aw_r.burst <= i_axi_awburst;
     end
   end
+
+  // Choose the request that loads the split register
+  always_comb begin
+    ar_in.id = i_axi_arid;
+    ar_in.line = i_axi_araddr[ADDR_W-1:LINE_OFFSET_W];
+    ar_in.len = i_axi_arlen;
+    ar_in.size = i_axi_arsize;
+    ar_in.burst = i_axi_arburst;
+    in = ar_fire ? ar_in : aw_r;
+  end
+
+  assign in_legal = (in.size == AXI_SIZE_LINE)
+                    && ((in.burst == AXI_BURST_INCR)
+                        || ((in.burst == AXI_BURST_WRAP) && (in.len inside {8'd1, 8'd3, 8'd7, 8'd15})));
 
   // Load or advance the split register
+  assign step_line = line_step(beat_r.line, beat_r.wrap, beat_r.wrap_mask);
+
   always_comb begin
     beat_nxt = beat_r;
     beat_valid_nxt = beat_valid_r;
-    if (ar_fire || aw_fire) begin
+    if (ar_fire || aw_load) begin
       beat_valid_nxt = 1'b1;
-      beat_nxt.write = in_write;
+      beat_nxt.write = !ar_fire;
       beat_nxt.err = !in_legal;
-      beat_nxt.id = in_id;
-      beat_nxt.line = in_line;
-      beat_nxt.next_line = line_step(in_line, in_burst == AXI_BURST_WRAP, in_len[WRAP_W-1:0]);
-      beat_nxt.left = in_len;
-      beat_nxt.wrap = in_burst == AXI_BURST_WRAP;
-      beat_nxt.wrap_mask = in_len[WRAP_W-1:0];
+      beat_nxt.id = in.id;
+      beat_nxt.line = in.line;
+      beat_nxt.key = line_key(in.line);
+      beat_nxt.left = in.len;
+      beat_nxt.last = in.len == '0;
+      beat_nxt.wrap = in.burst == AXI_BURST_WRAP;
+      beat_nxt.wrap_mask = in.len[WRAP_W-1:0];
       beat_nxt.err_acc = 1'b0;
-      beat_nxt.id_pred_valid = id_hit_alloc || id_found;
-      beat_nxt.id_pred = id_hit_alloc ? i_free_idx : id_hit_idx;
     end else if (alloc) begin
-      beat_valid_nxt = !beat_last;
-      beat_nxt.line = beat_r.next_line;
-      beat_nxt.next_line = line_step(beat_r.next_line, beat_r.wrap, beat_r.wrap_mask);
+      beat_valid_nxt = !beat_r.last;
+      beat_nxt.line = step_line;
+      beat_nxt.key = line_key(step_line);
       beat_nxt.left = beat_r.left - 1'b1;
-      beat_nxt.id_pred_valid = 1'b1;
-      beat_nxt.id_pred = i_free_idx;
+      beat_nxt.last = beat_r.left == LEN_W'(1);
     end
-    beat_nxt.line_pred_valid = line_hit_alloc || line_found;
-    beat_nxt.line_pred = line_hit_alloc ? i_free_idx : line_hit_idx;
     if (i_orphan_err) begin
       beat_nxt.err_acc = 1'b1;
     end
@@ -279,18 +235,29 @@ module rdc_port_split
     end
   end
 
-  assign o_alloc           = alloc;
-  assign o_beat_write      = beat_r.write;
-  assign o_beat_err        = beat_r.err;
-  assign o_beat_err_acc    = beat_r.err_acc;
-  assign o_beat_id         = beat_r.id;
-  assign o_beat_line       = beat_r.line;
-  assign o_beat_key        = line_key(beat_r.line);
-  assign o_beat_last       = beat_last;
-  assign o_line_pred_valid = beat_r.line_pred_valid;
-  assign o_line_pred       = beat_r.line_pred;
-  assign o_id_pred_valid   = beat_r.id_pred_valid;
-  assign o_id_pred         = beat_r.id_pred;
+  // Find the youngest unfinished request to the same line and the ID tail of the line in
+  // the split register. Both run in the cycle the line takes its slot.
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      line_cand[s] = i_unfinished[s] && i_line_tail[s];
+      line_hit[s] = !beat_r.err && line_cand[s] && (i_line_key[s] == beat_r.key);
+      id_hit[s] = i_occupied[s] && i_id_tail[s] && (i_write[s] == beat_r.write)
+                  && (i_id[s] == beat_r.id);
+    end
+  end
+
+  assign o_alloc        = alloc;
+  assign o_beat_write   = beat_r.write;
+  assign o_beat_err     = beat_r.err;
+  assign o_beat_err_acc = beat_r.err_acc;
+  assign o_beat_id      = beat_r.id;
+  assign o_beat_line    = beat_r.line;
+  assign o_beat_key     = beat_r.key;
+  assign o_beat_last    = beat_r.last;
+  assign o_line_hit     = line_hit;
+  assign o_line_pred    = hit_index(line_hit);
+  assign o_id_hit       = id_hit;
+  assign o_id_pred      = hit_index(id_hit);
 
 `ifndef SYNTHESIS
   a_ar_stable :
@@ -303,19 +270,20 @@ module rdc_port_split
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !i_init_done |-> !o_axi_arready && !o_axi_awready);
   a_one_address :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ar_fire && aw_fire));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ar_fire && aw_load));
+  a_aw_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_valid_r && !aw_load |=> aw_valid_r);
+  a_aw_no_overwrite :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_fire && aw_valid_r |-> aw_load);
+  a_last_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    beat_valid_r |-> beat_r.last == (beat_r.left == '0));
   a_line_cam_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(own_line_hit));
-  a_ar_line_cam_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_arvalid |-> $onehot0(ar_line_hit));
-  a_aw_line_cam_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_awvalid |-> $onehot0(aw_line_hit));
-  a_ar_id_cam_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_arvalid |-> $onehot0(ar_id_hit));
-  a_aw_id_cam_unique :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_axi_awvalid |-> $onehot0(aw_id_hit));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid_r |-> $onehot0(line_hit));
+  a_id_cam_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid_r |-> $onehot0(id_hit));
   a_split_burst_left :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc && !beat_last |=> beat_valid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc && !beat_r.last |=> beat_valid_r);
 `endif
 
 endmodule

@@ -151,6 +151,7 @@ module rdc_top
   logic      [  NUM_PORTS-1:0][  NUM_BANKS-1:0] port_req_valid;
   bank_req_t [  NUM_PORTS-1:0][  NUM_BANKS-1:0] port_req;
   logic      [  NUM_PORTS-1:0][  NUM_BANKS-1:0] port_grant;
+  logic      [  NUM_PORTS-1:0]                  port_cancel;
   logic      [  NUM_PORTS-1:0]                  port_wdata_valid;
   wdata_t    [  NUM_PORTS-1:0]                  port_wdata;
   logic      [  NUM_PORTS-1:0]                  port_res_valid;
@@ -163,6 +164,7 @@ module rdc_top
   logic      [  NUM_BANKS-1:0]                  bank_req_valid;
   bank_req_t [  NUM_BANKS-1:0]                  bank_req;
   logic      [  NUM_BANKS-1:0]                  bank_req_ready;
+  logic      [  NUM_BANKS-1:0]                  bank_cancel;
   wdata_t    [  NUM_BANKS-1:0]                  bank_wdata;
   logic      [  NUM_BANKS-1:0]                  bank_res_valid;
   bank_res_t [  NUM_BANKS-1:0]                  bank_res;
@@ -301,10 +303,12 @@ module rdc_top
 
   assign init_done = &bank_init_done;
 
-  // Lookup ports
+  // Lookup ports. A new read is offered to its bank only once its same-line search is
+  // clear, because the banks do not yet drop a cancelled request.
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     rdc_port #(
-        .AXI_ID_W(AXI_ID_W)
+        .AXI_ID_W   (AXI_ID_W),
+        .EARLY_OFFER(1'b0)
     ) u_port (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
@@ -343,6 +347,7 @@ module rdc_top
         .o_req_valid  (port_req_valid[p]),
         .o_req        (port_req[p]),
         .i_req_grant  (port_grant[p]),
+        .o_req_cancel (port_cancel[p]),
         .o_wdata_valid(port_wdata_valid[p]),
         .o_wdata      (port_wdata[p]),
         .i_res_valid  (port_res_valid[p]),
@@ -361,11 +366,13 @@ module rdc_top
       .i_port_req_valid  (port_req_valid),
       .i_port_req        (port_req),
       .o_port_grant      (port_grant),
+      .i_port_cancel     (port_cancel),
       .i_port_wdata_valid(port_wdata_valid),
       .i_port_wdata      (port_wdata),
       .o_bank_req_valid  (bank_req_valid),
       .o_bank_req        (bank_req),
       .i_bank_req_ready  (bank_req_ready),
+      .o_bank_cancel     (bank_cancel),
       .o_bank_wdata      (bank_wdata),
       .i_bank_res_valid  (bank_res_valid),
       .i_bank_res        (bank_res),
@@ -397,6 +404,7 @@ module rdc_top
         .i_req_valid      (bank_req_valid[b]),
         .i_req            (bank_req[b]),
         .o_req_ready      (bank_req_ready[b]),
+        .i_req_cancel     (bank_cancel[b]),
         .i_wdata          (bank_wdata[b]),
         .o_res_valid      (bank_res_valid[b]),
         .o_res            (bank_res[b]),

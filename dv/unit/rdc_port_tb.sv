@@ -1,7 +1,10 @@
 // Port front end unit testbench
 
-module rdc_port_tb;
+module rdc_port_tb
   import rdc_pkg::*;
+#(
+    parameter bit EARLY_OFFER = 1'b1
+);
 
   localparam int ID_W = 4;
   localparam int IDS = 1 << ID_W;
@@ -139,6 +142,7 @@ module rdc_port_tb;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] port_req_valid;
   bank_req_t [NUM_PORTS-1:0][NUM_BANKS-1:0] port_req;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] port_grant;
+  logic [NUM_PORTS-1:0] port_cancel;
   logic [NUM_PORTS-1:0] port_wdata_valid;
   wdata_t [NUM_PORTS-1:0] port_wdata;
   logic [NUM_PORTS-1:0] port_res_valid;
@@ -149,6 +153,7 @@ module rdc_port_tb;
   logic [NUM_BANKS-1:0] bank_req_valid;
   bank_req_t [NUM_BANKS-1:0] bank_req;
   logic [NUM_BANKS-1:0] bank_req_ready;
+  logic [NUM_BANKS-1:0] bank_cancel;
   wdata_t [NUM_BANKS-1:0] bank_wdata;
   logic [NUM_BANKS-1:0] bank_res_valid;
   bank_res_t [NUM_BANKS-1:0] bank_res;
@@ -188,6 +193,15 @@ module rdc_port_tb;
   logic [SPEC_IDS-1:0] spec_out[NUM_PORTS];
   logic [SPEC_ID_W-1:0] spec_next[NUM_PORTS];
   int bank_grants;
+  int bank_cancels;
+  int cancels_free;
+
+  // Request of each fake bank in its C2, where a cancel undoes it, and what it replaced
+  logic [NUM_BANKS-1:0] c2_valid;
+  bank_req_t [NUM_BANKS-1:0] c2_req;
+  logic [NUM_BANKS-1:0] c2_conflict;
+  int c2_prev_owner[NUM_BANKS];
+  int c2_prev_parks[NUM_BANKS];
   int dlv_wait[NUM_BANKS];
   int dlv_wait_max;
 
@@ -226,7 +240,8 @@ module rdc_port_tb;
   // Devices under test
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     rdc_port #(
-        .AXI_ID_W(ID_W)
+        .AXI_ID_W   (ID_W),
+        .EARLY_OFFER(EARLY_OFFER)
     ) u_port (
         .i_clk        (clk),
         .i_rst_n      (rst_n),
@@ -265,6 +280,7 @@ module rdc_port_tb;
         .o_req_valid  (port_req_valid[p]),
         .o_req        (port_req[p]),
         .i_req_grant  (port_grant[p]),
+        .o_req_cancel (port_cancel[p]),
         .o_wdata_valid(port_wdata_valid[p]),
         .o_wdata      (port_wdata[p]),
         .i_res_valid  (port_res_valid[p]),
@@ -282,11 +298,13 @@ module rdc_port_tb;
       .i_port_req_valid  (port_req_valid),
       .i_port_req        (port_req),
       .o_port_grant      (port_grant),
+      .i_port_cancel     (port_cancel),
       .i_port_wdata_valid(port_wdata_valid),
       .i_port_wdata      (port_wdata),
       .o_bank_req_valid  (bank_req_valid),
       .o_bank_req        (bank_req),
       .i_bank_req_ready  (bank_req_ready),
+      .o_bank_cancel     (bank_cancel),
       .o_bank_wdata      (bank_wdata),
       .i_bank_res_valid  (bank_res_valid),
       .i_bank_res        (bank_res),
@@ -554,9 +572,11 @@ module rdc_port_tb;
     end
   endtask
 
-  // Fake banks: fixed-latency results, parks, misses delivered later, wakes
+  // Fake banks: fixed-latency results, parks, misses delivered later, wakes. A request
+  // that the port cancels in its C2 is taken back there.
   always @(posedge clk) begin
     if (!rst_n) begin
+      c2_valid = '0;
       bank_req_ready <= '0;
       bank_res_valid <= '0;
       dlv_valid      <= '0;
@@ -567,8 +587,11 @@ module rdc_port_tb;
     end else begin
       observe_results();
       for (int b = 0; b < NUM_BANKS; b++) begin
+        take_c2(b);
+        c2_valid[b] = bank_req_valid[b];
+        c2_req[b]   = bank_req[b];
         if (bank_req_valid[b]) begin
-          accept_bank_req(b);
+          accept_bank_req(b, bank_req[b]);
         end
         apply_write_data(b);
         drive_result(b);
@@ -580,7 +603,47 @@ module rdc_port_tb;
     end
   end
 
-  task automatic accept_bank_req(input int b);
+  // Take back a request cancelled in its C2, or report a same-line request that was not
+  task automatic take_c2(input int b);
+    logic [PORT_W+LINE_ADDR_W-1:0] key;
+    int port;
+    key  = {c2_req[b].port, c2_req[b].line};
+    port = int'(c2_req[b].port);
+    if (bank_cancel[b]) begin
+      if (!c2_valid[b] || c2_req[b].write) begin
+        $error("bank %0d: cancel without a read granted in the cycle before", b);
+        errors++;
+        return;
+      end
+      bank_cancels++;
+      bank_grants--;
+      cancels_free += int'(!c2_conflict[b]);
+      for (int i = res_q[b].size() - 1; i >= 0; i--) begin
+        if (res_q[b][i].port == c2_req[b].port && res_q[b][i].slot == c2_req[b].slot) begin
+          res_q[b].delete(i);
+        end
+      end
+      for (int i = dlv_q[b].size() - 1; i >= 0; i--) begin
+        if (dlv_q[b][i].port == c2_req[b].port && dlv_q[b][i].slot == c2_req[b].slot) begin
+          dlv_q[b].delete(i);
+        end
+      end
+      park_count[port][c2_req[b].slot] = c2_prev_parks[b];
+      if (line_owner.exists(key) && line_owner[key] == int'(c2_req[b].slot)) begin
+        if (c2_prev_owner[b] < 0) begin
+          line_owner.delete(key);
+        end else begin
+          line_owner[key] = c2_prev_owner[b];
+        end
+      end
+    end else if (c2_valid[b] && c2_conflict[b]) begin
+      $error("port %0d: line %h dispatched from slot %0d while slot %0d is unfinished", port,
+             c2_req[b].line, c2_req[b].slot, c2_prev_owner[b]);
+      errors++;
+    end
+  endtask
+
+  task automatic accept_bank_req(input int b, input bank_req_t req);
     bank_op_t op;
     wapply_t wa;
     int key_port;
@@ -589,38 +652,36 @@ module rdc_port_tb;
     wake_ev_t ev;
     bank_grants++;
     op = '0;
-    op.port = bank_req[b].port;
-    op.slot = bank_req[b].slot;
-    op.line = bank_req[b].line;
-    key_port = int'(bank_req[b].port);
-    key = {bank_req[b].port, bank_req[b].line};
-    may_park = park_count[key_port][bank_req[b].slot] < MAX_PARKS;
-    if (line_bank(bank_req[b].line) != BANK_W'(b)) begin
-      $error("bank %0d: request for line %h of another bank", b, bank_req[b].line);
+    op.port = req.port;
+    op.slot = req.slot;
+    op.line = req.line;
+    key_port = int'(req.port);
+    key = {req.port, req.line};
+    may_park = park_count[key_port][req.slot] < MAX_PARKS;
+    if (line_bank(req.line) != BANK_W'(b)) begin
+      $error("bank %0d: request for line %h of another bank", b, req.line);
       errors++;
     end
-    if (bank_req[b].line[30:28] == REGION_ILLEGAL) begin
-      $error("bank %0d: line %h of an unsupported burst reached the bank", b, bank_req[b].line);
+    if (req.line[30:28] == REGION_ILLEGAL) begin
+      $error("bank %0d: line %h of an unsupported burst reached the bank", b, req.line);
       errors++;
     end
-    if (bank_req[b].part != PART_W'(key_port)) begin
-      $error("bank %0d: partition %0d from port %0d", b, bank_req[b].part, key_port);
+    if (req.part != PART_W'(key_port)) begin
+      $error("bank %0d: partition %0d from port %0d", b, req.part, key_port);
       errors++;
     end
-    if (line_owner.exists(key) && line_owner[key] != int'(bank_req[b].slot)) begin
-      $error("port %0d: line %h dispatched from slot %0d while slot %0d is unfinished", key_port,
-             bank_req[b].line, bank_req[b].slot, line_owner[key]);
-      errors++;
-    end
-    line_owner[key] = int'(bank_req[b].slot);
-    slot_line[key_port][bank_req[b].slot] = bank_req[b].line;
+    c2_conflict[b] = line_owner.exists(key) && line_owner[key] != int'(req.slot);
+    c2_prev_owner[b] = line_owner.exists(key) ? line_owner[key] : -1;
+    c2_prev_parks[b] = park_count[key_port][req.slot];
+    line_owner[key] = int'(req.slot);
+    slot_line[key_port][req.slot] = req.line;
 
     wa.due = cyc + 1;
-    wa.line = bank_req[b].line;
+    wa.line = req.line;
     wa.apply = 1'b0;
-    op.kind = bank_req[b].write ? RES_WRITE : RES_READ;
+    op.kind = req.write ? RES_WRITE : RES_READ;
     op.resp = AXI_RESP_OKAY;
-    if (err_line(bank_req[b].line)) begin
+    if (err_line(req.line)) begin
       op.resp = AXI_RESP_SLVERR;
       op.due  = cyc + RES_DELAY;
       res_q[b].push_back(op);
@@ -631,7 +692,7 @@ module rdc_port_tb;
       op.due = cyc + RES_DELAY;
       res_q[b].push_back(op);
     end else if (may_park && $urandom_range(99) < park_rate) begin
-      park_count[key_port][bank_req[b].slot]++;
+      park_count[key_port][req.slot]++;
       op.kind = RES_PARK;
       op.wait_kind = wait_e'($urandom_range(4));
       op.wait_key = MSHR_W'($urandom);
@@ -644,17 +705,17 @@ module rdc_port_tb;
         ev.key  = op.wait_key;
         wake_q.push_back(ev);
       end
-    end else if (bank_req[b].line[30:28] == REGION_MISS || $urandom_range(99) < miss_rate) begin
-      wa.apply = bank_req[b].write;
-      op.spec  = !bank_req[b].write && ($urandom_range(99) < spec_rate);
+    end else if (req.line[30:28] == REGION_MISS || $urandom_range(99) < miss_rate) begin
+      wa.apply = req.write;
+      op.spec  = !req.write && ($urandom_range(99) < spec_rate);
       op.due   = cyc + $urandom_range(miss_max, miss_min);
       dlv_q[b].push_back(op);
     end else begin
-      wa.apply = bank_req[b].write;
+      wa.apply = req.write;
       op.due   = cyc + RES_DELAY;
       res_q[b].push_back(op);
     end
-    if (bank_req[b].write) begin
+    if (req.write) begin
       wapply_q[b].push_back(wa);
     end
   endtask
@@ -935,6 +996,43 @@ module rdc_port_tb;
     wait_idle("hit latency");
     if (last_latency[0] != 6) begin
       $error("hit latency %0d cycles from AR handshake to R transfer, expected 6", last_latency[0]);
+      errors++;
+    end
+  endtask
+
+  // A read offered to its bank before its same-line search has ended is cancelled in the
+  // bank's C2 when the search finds an unfinished read or write of its line
+  task automatic test_cancel();
+    int cancels;
+    int beats;
+    $display("[%0d] early offers cancelled behind a request of the same line", cyc);
+    set_quiet();
+    cancels = bank_cancels;
+    beats = r_beats;
+    for (int n = 0; n < 16; n++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        send_read(p, n % 3, line_addr(3'(p + 1), 16 + p + 4 * ((n / 4) % 2)), 0);
+      end
+    end
+    for (int n = 0; n < 8; n++) begin
+      send_write(1, 4, line_addr(3'd2, 24 + 4 * n), 0, 6, 1, 1'(n % 2));
+      send_read(1, 5, line_addr(3'd2, 24 + 4 * n), 0);
+    end
+    miss_rate = 30;
+    park_rate = 20;
+    wait_idle("cancel");
+    $display("[%0d] %0d reads cancelled", cyc, bank_cancels - cancels);
+    if (!EARLY_OFFER && bank_cancels != 0) begin
+      $error("cancel: %0d reads cancelled without early offers", bank_cancels);
+      errors++;
+    end
+    if (EARLY_OFFER && bank_cancels - cancels < NUM_PORTS * 8) begin
+      $error("cancel: %0d reads cancelled, expected at least %0d", bank_cancels - cancels,
+             NUM_PORTS * 8);
+      errors++;
+    end
+    if (r_beats - beats != NUM_PORTS * 16 + 8) begin
+      $error("cancel: %0d R beats, expected %0d", r_beats - beats, NUM_PORTS * 16 + 8);
       errors++;
     end
   endtask
@@ -1468,6 +1566,7 @@ module rdc_port_tb;
       dlv_q[b].delete();
       wapply_q[b].delete();
     end
+    c2_valid = '0;
     wake_q.delete();
     wlog.delete();
     mem.delete();
@@ -1523,6 +1622,9 @@ module rdc_port_tb;
     r_beats = 0;
     b_resps = 0;
     bank_grants = 0;
+    bank_cancels = 0;
+    cancels_free = 0;
+    c2_valid = '0;
     dlv_wait_max = 0;
     go_released = 0;
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -1562,6 +1664,7 @@ module rdc_port_tb;
     wait_idle("first requests");
 
     test_hit_latency();
+    test_cancel();
     test_unsupported();
     test_bursts();
     test_same_line();
@@ -1580,7 +1683,8 @@ module rdc_port_tb;
     test_full_bank();
     test_wake_one();
 
-    $display("R beats %0d, B responses %0d, bank grants %0d", r_beats, b_resps, bank_grants);
+    $display("R beats %0d, B responses %0d, bank grants %0d, cancels %0d (%0d with the older request finishing)",
+             r_beats, b_resps, bank_grants, bank_cancels, cancels_free);
     if (errors == 0) begin
       $display("PASS");
     end else begin
