@@ -7,7 +7,7 @@ cover
 reads: mode bmc
 reads: depth 12
 writes: mode bmc
-writes: depth 13
+writes: depth 14
 cover: mode cover
 cover: depth 13
 

@@ -64,6 +64,7 @@ module rdc_port_fv
   logic      [          1:0]                   bresp;
   logic      [NUM_BANKS-1:0]                   req_valid;
   bank_req_t [NUM_BANKS-1:0]                   req;
+  logic                                        cancel;
   logic                                        wdata_valid;
   wdata_t                                      wdata;
   logic                                        res_valid;
@@ -118,6 +119,13 @@ module rdc_port_fv
   logic      [    SLOTS-1:0]                   granted_r;
   logic      [    SLOTS-1:0][        1:0]      read_done_r;
   logic      [    LINES-1:0][        3:0]      write_done_r;
+
+  // Requests of each line in flight, and the request granted in the cycle before,
+  // now in the bank's C2
+  logic      [    LINES-1:0][        3:0]      line_flight_r;
+  logic                                        c2_valid_r;
+  logic      [          2:0]                   c2_line_r;
+  logic                                        c2_line_busy;
 
   // Watched slot parked and not yet offered again
   logic                                        parked_r;
@@ -185,6 +193,7 @@ module rdc_port_fv
       .o_req_valid  (req_valid),
       .o_req        (req),
       .i_req_grant  (i_grant),
+      .o_req_cancel (cancel),
       .o_wdata_valid(wdata_valid),
       .o_wdata      (wdata),
       .i_res_valid  (res_valid),
@@ -265,7 +274,8 @@ module rdc_port_fv
 
   // Return a pipeline result four cycles after the grant (C1 to C5), with
   // the bank that sent it as rdc_dispatch adds it, unless the
-  // request went to the miss tracker, which delivers it later
+  // request went to the miss tracker, which delivers it later, or the port
+  // cancelled it in C2
   assign pipe_res  = pipe_valid_r[LATENCY-1] && !pipe_mshr_r[LATENCY-1];
   assign pipe_slot = pipe_slot_r[LATENCY-1];
 
@@ -306,12 +316,15 @@ module rdc_port_fv
       read_done_r  <= '0;
       write_done_r <= '0;
     end else begin
-      pipe_valid_r <= {pipe_valid_r[LATENCY-2:0], grant_any};
+      pipe_valid_r <= {pipe_valid_r[LATENCY-2:1], pipe_valid_r[0] && !cancel, grant_any};
       if (pipe_valid_r[LATENCY-1] && pipe_mshr_r[LATENCY-1]) begin
         pending_r[pipe_slot] <= 1'b1;
       end
       if (i_dlv_valid) begin
         pending_r[i_dlv_slot] <= 1'b0;
+      end
+      if (cancel) begin
+        granted_r[pipe_slot_r[0]] <= 1'b0;
       end
       if (grant_any) begin
         granted_r[req[grant_bank].slot] <= 1'b1;
@@ -345,6 +358,26 @@ module rdc_port_fv
       slot_bank_r[req[grant_bank].slot]  <= grant_bank;
     end
   end
+
+  // Count the requests of each line from the grant to the result, delivery or cancel,
+  // and look in C2 for another request of the same line
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c2_valid_r    <= 1'b0;
+      line_flight_r <= '0;
+    end else begin
+      c2_valid_r <= grant_any;
+      for (int l = 0; l < LINES; l++) begin
+        line_flight_r[l] <= line_flight_r[l]
+            + 4'(grant_any && (3'(req[grant_bank].line) == 3'(l)))
+            - 4'(res_valid && (slot_line_r[res_slot] == 3'(l)))
+            - 4'(cancel && (c2_line_r == 3'(l)));
+      end
+    end
+    c2_line_r <= 3'(req[grant_bank].line);
+  end
+
+  assign c2_line_busy = line_flight_r[c2_line_r] > 4'd1;
 
   // Follow the bursts of each ID from the address handshake to the last response
   assign r_slot = rdata[DATA_SLOT+:SLOT_W];
@@ -476,6 +509,13 @@ module rdc_port_fv
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !grant_any || !granted_r[req[grant_bank].slot]);
 
+  // Check that a request reaches C3 only while no other request of its line is in
+  // flight, and that only a request granted in the cycle before is cancelled
+  a_line_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !c2_valid_r || cancel || !c2_line_busy);
+  a_cancel_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cancel || c2_valid_r);
+
   // Check that a parked request is offered again within the bound
   a_wake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wake_wait_r < 4'(WAKE_BOUND));
@@ -488,6 +528,8 @@ module rdc_port_fv
     r_take && (rq_count_r[!rid] != '0) && (rq_count_r[rid] == 2'd2));
   c_wake :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) parked_r && watch_offered);
+  c_cancel :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cancel);
 
 `ifndef SYNTHESIS
   // Reach a B of a burst of two lines
@@ -522,6 +564,10 @@ module rdc_port_fv
   a_offer_idle_seq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     grant_any |-> !granted_r[req[grant_bank].slot]);
+  a_line_alone_seq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c2_valid_r && !cancel |-> !c2_line_busy);
+  a_cancel_granted_seq :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel |-> c2_valid_r);
   a_wake_seq :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     parked_r && (wake_wait_r == 4'(WAKE_BOUND - 1)) |-> !watch_counted);

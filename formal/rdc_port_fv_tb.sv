@@ -62,9 +62,10 @@ module rdc_port_fv_tb;
   int   interleaves = 0;
   int   wakes = 0;
   int   longest = 0;
+  int   cancels = 0;
   logic last_rid = 1'b0;
 
-  // Count the responses, the ID changes between R beats and the wake-ups seen
+  // Count the responses, the ID changes between R beats, the wake-ups and the cancels seen
   always @(posedge clk) begin
     if (rst_n) begin
       if (u_fv.r_take) begin
@@ -73,6 +74,7 @@ module rdc_port_fv_tb;
         last_rid = u_fv.rid;
       end
       bresps += int'(u_fv.b_take);
+      cancels += int'(u_fv.cancel);
       wakes += int'(u_fv.parked_r && u_fv.watch_offered);
       if (int'(u_fv.wake_wait_r) > longest) begin
         longest = int'(u_fv.wake_wait_r);
@@ -201,9 +203,9 @@ module rdc_port_fv_tb;
       end
     end
     $display(
-        "rdc_port_fv_tb: %0d R beats, %0d ID changes, %0d B, %0d wake-ups of the watched slot, longest wait %0d",
-        rbeats, interleaves, bresps, wakes, longest);
-    if ((rbeats == 0) || (interleaves == 0) || (bresps == 0) || (wakes == 0)) begin
+        "rdc_port_fv_tb: %0d R beats, %0d ID changes, %0d B, %0d wake-ups of the watched slot, longest wait %0d, %0d cancels",
+        rbeats, interleaves, bresps, wakes, longest, cancels);
+    if ((rbeats == 0) || (interleaves == 0) || (bresps == 0) || (wakes == 0) || (cancels == 0)) begin
       $display("FAIL rdc_port_fv_tb: an event never occurred");
     end else begin
       $display("PASS rdc_port_fv_tb: %0d cycles", CYCLES);
