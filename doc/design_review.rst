@@ -493,6 +493,86 @@ changes before the tests were run.
      - Unit test ``rdc_port_tb`` (reset in mid-traffic). Top-level tests
        ``reset_mid_traffic`` (seeds 1 and 2).
 
+Port address handshake and early offers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The AR and AW handshakes were changed to only register the request, and the
+same-line and ID search and the slot linking moved to the cycle after the
+handshake, in which the line takes its slot. A new read is still offered to
+its bank in that cycle and is cancelled in the bank's C2 when the search
+finds that it must wait. The cases below were worked through for these
+changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P15
+     - Read A of line X is granted in cycle t. Read B of X is taken from AR
+       in t and offered to the same bank in t+1, before its search ends, and
+       the bank grants it. B passes A in the bank and can return data older
+       than a write to X that was ordered between them, or merge ahead of A.
+     - high
+     - The port registers a cancel when the search finds an unfinished
+       request of B's line. ``rdc_dispatch`` steers it with its registered
+       grant to the bank, which drops B in C2 before B changes any state. B
+       is allocated blocked behind A and dispatched from its slot later.
+     - Unit test ``rdc_port_tb`` (early offers cancelled, same-line
+       serialization, random traffic) with a bank model that takes a
+       cancelled read back. Port harness ``a_line_alone``.
+   * - P16
+     - As P15, but A's final result is in the port's result register in
+       t+1. The search still finds A unfinished, while the slot table marks
+       A done only at the end of t+1.
+     - medium
+     - B is cancelled as in P15 and allocated unblocked, so it is dispatched
+       from its slot in a later cycle. It never needs A's result in the
+       cycle of its grant.
+     - Unit test ``rdc_port_tb`` (counts these cancels separately).
+   * - P17
+     - The banks of this version ignore ``i_req_cancel``. A read offered
+       early and cancelled would run anyway, as in P15.
+     - high
+     - ``rdc_port`` offers a new read early only with ``EARLY_OFFER`` set.
+       The top level clears it, and a new read is then offered only when
+       the search of the same cycle is clear, which never needs a cancel.
+       The port asserts that it raises no cancel in that mode.
+     - Every top-level test (``dv/run_tests.sh``). Unit test
+       ``rdc_port_tb`` run with ``EARLY_OFFER`` of 0.
+   * - P18
+     - AW for line X is held in its register in cycle t, and an AR for X is
+       presented in t+1. If the AR loaded the split register first, the read
+       would be ordered before a write whose AW was accepted earlier. An AR
+       stream could also keep a held AW waiting for ever, and an AW stream an
+       AR.
+     - medium
+     - No AR is taken while an AW is held. An AR that was refused keeps new
+       AWs out until it is taken. Lines enter the split register in
+       handshake order, with an AR and an AW of the same cycle split AR
+       first.
+     - Unit test ``rdc_port_tb`` (INCR and WRAP bursts, same-line
+       serialization, random traffic). Top-level tests ``writes``,
+       ``random``.
+   * - P19
+     - Slot 9 is the ID tail of ID 2 and retires in cycle t, in which a new
+       line of ID 2 takes its slot and finds slot 9 in the ID search. The
+       new slot waits for a head that never comes. Likewise a middle line of
+       a write burst retires before its successor is linked, and its error
+       is lost.
+     - high
+     - The search takes every retiring slot out of its ID hits, so the new
+       slot starts as the head. A middle write line without a linked
+       successor does not retire in a cycle in which a line takes a slot,
+       and otherwise hands its error to the split register.
+     - Unit test ``rdc_port_tb`` (write burst through the last free slot,
+       random traffic, reset in mid-traffic). Top-level tests
+       ``unsupported_bursts``, ``dmem_errors``.
+
 Tag bank and data bank
 ~~~~~~~~~~~~~~~~~~~~~~
 

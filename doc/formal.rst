@@ -148,7 +148,7 @@ Proofs
    * - ``rdc_port`` (``reads``, ``writes``: full size, 64 slots;
        ``AXI_ID_W`` of 1, so two AXI IDs; INCR bursts of 1 or 2 lines
        starting at lines 0 to 3, at most 2 bursts per ID outstanding)
-     - Bounded (BMC, depth 12 for reads, 13 for writes)
+     - Bounded (BMC, depth 12 for reads, 14 for writes)
      - Every R beat is the next beat of the oldest unfinished read of its
        ID, with that beat's line and ``RLAST``, and with the data and
        ``RRESP`` of a result that arrived for its slot and has not been
@@ -157,9 +157,11 @@ Proofs
        until taken. A slot is granted only while no request of it is in
        flight. A request parked with ``WAIT_NOW`` is offered to its bank
        again within 4 cycles, not counting cycles in which the bank is
-       offered a request and does not take it.
+       offered a request and does not take it. A request is cancelled only
+       in the cycle after its grant, and a request that is not cancelled
+       then has no other request of its line in flight.
      - Reads and writes in one run, which only the simulation mixes.
-       Cycles after 12 (reads) and 13 (writes). FIXED, WRAP and unsupported bursts, speculative
+       Cycles after 12 (reads) and 14 (writes). FIXED, WRAP and unsupported bursts, speculative
        beats, and wake conditions other than ``WAIT_NOW``. Write results
        are counted per line, so two writes of one line in flight are told
        apart only by their order.
@@ -173,7 +175,8 @@ cancels an entry by step 4, and a DirtyEvict snoop reads its data and an
 entry frees by step 5. A bank operation waits behind an older snoop of its
 line by step 8, an RspFwdM leaves by step 9, and a snoop has waited 9
 cycles in a row without an offer to its bank by step 20. A flip and a range
-operation end by step 11. In the port (reads only), an R beat leaves while
+operation end by step 11. In the port (reads only), a read offered early is
+cancelled by step 6, an R beat leaves while
 two reads of its ID and one of the other ID are outstanding by step 9, an
 R beat leaves while the result of another read waits in the response
 buffer by step 10, and a request parked with ``WAIT_NOW`` is offered again
@@ -216,6 +219,27 @@ moved.
   proof to depth 13 was still at its last step after 16 minutes on the
   loaded machine and was stopped undecided.
 
+Registered address handshake
+----------------------------
+
+``rdc_port`` takes AR and AW into registers and searches for older requests
+of the line and the ID one cycle later, in the cycle in which the line takes
+its slot. A new read is offered to its bank in that cycle and cancelled in
+the bank's C2 when the search finds an unfinished request of its line. The
+harness uses the port's default (``EARLY_OFFER`` of 1). Its bank model takes
+``o_req_cancel`` for the request granted in the cycle before: the request
+leaves the pipeline model and returns no result, and its slot counts as
+idle again. ``a_line_alone`` checks in C2 that a request that is not
+cancelled has no other request of its line in flight (granted and without
+its result or delivery), and ``a_cancel_granted`` that a cancel always
+follows a grant.
+
+Reads take the same cycles as before from AR to R, so the read proof and the
+cover task keep depths 12 and 13. An AW now waits one cycle in its own
+register before its first line is split, which moves every write result and
+B one cycle later, so the write proof runs to depth 14 instead of 13 to
+cover the same write traffic.
+
 Induction
 ---------
 
@@ -254,7 +278,7 @@ Bounded proofs
 --------------
 
 The port proofs are bounded model checks. They hold for every run of up to
-12 cycles (reads) or 13 cycles (writes) from reset and say nothing about
+12 cycles (reads) or 14 cycles (writes) from reset and say nothing about
 later cycles. Twelve cycles are the fewest in which the cases listed for
 the port cover task are reached. The
 units keep their full sizes, because these come from ``rdc_pkg`` and not
@@ -356,7 +380,8 @@ Each harness starts in reset and may reset again at any time.
        one or two beats, first line 0 to 3, at most 2 bursts per ID and
        channel outstanding, W beats only for an AW taken, in AW order,
        with ``WLAST`` on the last beat. At most one bank granted in a cycle,
-       and only one that is offered a request. A pipeline result (read
+       and only one that is offered a request. A request that the port
+       cancels in the cycle after its grant returns no result. A pipeline result (read
        data, write done or a park with any wait condition and key) comes
        exactly 4 cycles after the grant, from C1 to C5 as ``rdc_dispatch``
        delivers it, unless the request went to the miss tracker, whose
@@ -457,6 +482,10 @@ in simulation. Where the unit carries no equivalent one, the harness does.
    * - Port parked request offered again within 4 cycles
      - None
      - ``a_wake_seq``
+   * - Port request alone on its line after C2, cancel only after a grant
+     - ``a_bank_unblocked`` (slot table), ``a_cancel_after_grant`` and
+       ``a_cancel_read`` in ``rdc_dispatch``
+     - ``a_line_alone_seq``, ``a_cancel_granted_seq``
    * - Invariants of the induction harnesses
      - None
      - ``a_inv_*`` (single expressions, also run in simulation)

@@ -107,15 +107,19 @@ Cycle names follow a read hit. Every bank runs the same stages.
    * - Cycle
      - Work
    * - C0
-     - AR handshake at the port
+     - AR handshake at the port, which only registers the request
    * - C1
-     - 4x4 match in ``rdc_dispatch``; the bank's input arbiter picks a fill,
-       a snoop, the matched port request or a walk op and drives the tag
-       SRAM address
+     - Slot allocation, same-line and ID search and slot linking at the
+       port, which offers the new read to its bank at the same time. 4x4
+       match in ``rdc_dispatch``. The bank's input arbiter picks a fill, a
+       snoop, the matched port request or a walk op and drives the tag SRAM
+       address
    * - C2
      - Tag row out of the SRAM, 16-way compare, 16-way range compare of the
        walk, MSHR CAM, writeback-buffer CAM, bias lookup, hold check, data
-       SRAM way and write, registered at the data macros
+       SRAM way and write, registered at the data macros. The port's cancel
+       of a read that its search found behind an older request of its line
+       reaches the bank, which registers it
    * - C3
      - Decision (hit, miss with allocation and victim, merge, park), victim
        choice, commands to the miss tracker and the writeback buffer
@@ -184,21 +188,36 @@ request for a busy bank never blocks requests for other banks. The port
 presents the oldest dispatchable request of each bank to ``rdc_dispatch``
 from registers. A port does not dispatch a request while an older request of
 the same port to the same line is unfinished, which keeps same-line requests
-of one port in arrival order. A write is dispatched only once its W data is
-in the write data buffer, which the slot table records in the cycle after
-the W beat. The port reads the write data buffer in every cycle in which a
+of one port in arrival order. A new read can be offered before this is
+known, and it is then cancelled in the bank's C2 (see below). A write is
+dispatched only once its W data is in the write data buffer, which the slot
+table records in the cycle after the W beat. The port reads the write data buffer in every cycle in which a
 write head is offered, at the slot of the head that is granted, so that the
 late grant reaches only the read address. In the cycle after a write is
 granted the data is marked valid, and ``rdc_dispatch`` steers it to the
 bank, which samples it in C2.
 
 The burst split, the same-line and ID search and the AR and AW channels are in
-``rdc_port_split``. It runs the search for AR, for AW and for the next line
-of the current burst in parallel, and the address handshake only picks the
-outcome. The split register keeps the line after its own, so that the next
-search does not wait for the increment. The write data buffer is in
-``rdc_port_wdata``, the wake-up of parked requests in ``rdc_port_wake`` and
-the R and B ordering in ``rdc_port_resp``. ``rdc_port`` holds the slot table
+``rdc_port_split``. The address handshakes only register the request, and
+``ARREADY`` and ``AWREADY`` are derived from registers alone, so no AXI input
+reaches a port output. AR loads the split register straight from the channel.
+AW is first held in a register of its own and loads the split register in
+the next cycle at the earliest. An AR is not taken while an AW is held, and an
+AR that has been refused once keeps further AWs out until it is taken, so the
+lines enter the split register in handshake order and neither channel
+starves. An AR and an AW taken in the same cycle are split AR first.
+
+The split register holds one line of the burst and its 16-bit line key. In
+the cycle in which the line takes its free slot, the port compares its key
+with the line tails of every unfinished slot, and its ID with the ID tails of
+every occupied slot of the same direction, and links the new slot behind the
+hits. Every earlier line already has its slot, so no result of the cycle
+before has to be forwarded. The split register then steps to the next line
+of the burst.
+
+The write data buffer is in ``rdc_port_wdata``, the wake-up of parked
+requests in ``rdc_port_wake`` and the R and B ordering in
+``rdc_port_resp``. ``rdc_port`` holds the slot table
 and the dispatch. The port registers the end of the tag initialization, so
 AR, AW and W become ready one cycle after the last bank has finished.
 
@@ -228,10 +247,32 @@ queued and no slot ready in the cycle before) is offered straight from the
 split register instead, which keeps the hit latency and lets a stream of new
 reads to one bank dispatch every cycle.
 
+This early offer is made in the cycle of the search, before its outcome is
+known. When the bank grants it and the search has found an unfinished
+request of the same line, the port registers a cancel. In the next cycle
+``rdc_dispatch`` ANDs each port's cancel with its own registered grants and
+drives ``i_req_cancel`` of the bank that took the read, which is then in its
+C2. The bank registers the cancel, and a cancelled read changes no state and
+returns no result. The read is allocated as a blocked slot, waits for its
+predecessor like any other blocked request and is dispatched from its slot
+later. A read whose predecessor finishes in the allocation cycle is also
+cancelled and then waits unblocked. Writes and reads of unsupported bursts
+are never offered early.
+
+``rdc_port`` has the parameter ``EARLY_OFFER`` (1 by default). With 0, a
+new read is offered straight from the split register only once the search in
+the same cycle has found no request of its line, and the port never
+cancels. This costs the timing of the offer, which then depends on the
+search, but needs no cancel in the bank. The top level sets it to 0 while
+the banks ignore ``i_req_cancel``.
+
 Responses leave on R and B in per-ID order. R and B each have an output
 register and a skid register behind it. A beat or response is moved into
 them whenever the skid register is empty, so ``RREADY`` and ``BREADY`` only
-load and unload these registers and never reach the retirement logic.
+load and unload these registers and never reach the retirement logic. The
+report of a transferred speculative beat to ``rdc_spec`` is the only port
+output that an AXI input reaches, through an AND of ``RREADY`` with the R
+output, and it has a named budget (see `Interface timing`_).
 
 The port registers every result from ``rdc_dispatch`` before it reaches the
 slot table, the response buffer or the wake-up logic. A read result in this
@@ -338,6 +379,78 @@ epoch select out of the delivery arbiter. This is safe because a waiting
 delivery does not change and keeps its MSHR busy, and an attempt that has GO
 can no longer be poisoned or retried. A delivery of a discarded attempt keeps
 waiting for an ID, which ``rdc_spec`` then squashes at once.
+
+Interface timing
+----------------
+
+Units are laid out one at a time, so the constraints of each unit must add
+up with those of its neighbours. Every signal between two units has a
+budget: the sender's share from the clock edge to its output pin, the wire,
+and the receiver's share from its input pin to the register or macro pin
+that takes it, setup included. Together they must leave at least 100 ps of
+the 1739 ps period.
+
+By default a unit drives its outputs from registers through a few gates,
+valid 400 ps after the clock edge, and receives its inputs 520 ps after the
+edge, which leaves 120 ps for the wire and up to 1119 ps for the receiver.
+A signal that cannot meet the default has a named budget in the table
+below, and the layout constraints of its units take the named figures. The
+block's own ports keep 520 ps outside the block on each side, and no path
+runs from a block input to a block output through logic alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 12 32 14
+
+   * - Budget
+     - Sender and share
+     - Wire
+     - Receivers and shares
+     - Spare
+   * - Default
+     - Any unit, 400 ps from its registers
+     - 120 ps
+     - Any unit, up to 1119 ps to its register
+     - 100 ps or more
+   * - Read cancel (``o_req_cancel`` to ``i_req_cancel``)
+     - ``rdc_port``, 200 ps from its cancel register
+     - 2 x 120 ps
+     - ``rdc_dispatch``, 150 ps for the AND with its registered grants and
+       the OR over the four ports. ``rdc_tag_bank``, 100 ps into its input
+       register
+     - 1049 ps
+   * - C1 request (``o_req_valid``, ``o_req`` to the tag SRAM address)
+     - ``rdc_port``, 400 ps from its queue heads and split register
+     - 2 x 120 ps
+     - ``rdc_dispatch``, 500 ps for the 4x4 match and the select of the
+       granted request. ``rdc_tag_bank``, 450 ps for its input choice and
+       the tag SRAM address, with the macro's 50 ps setup
+     - 149 ps
+   * - C1 grant (``o_port_grant`` to the port)
+     - ``rdc_dispatch``, 920 ps: the port's 400 ps and 120 ps of wire, then
+       the match
+     - 120 ps
+     - ``rdc_port``, 599 ps into the slot table, the queue heads, the cancel
+       register and the write data buffer's read address
+     - 100 ps
+   * - Live partition ID (``i_part`` of a port)
+     - ``rdc_regs``, 150 ps from its live register
+     - 120 ps
+     - ``rdc_port``, which passes it into a new read's offer within the C1
+       request's 400 ps
+     - As C1 request
+   * - R beat report (``o_rbeat_valid``, ``o_rbeat_id``)
+     - ``rdc_port``, 650 ps: ``RREADY`` at the block's pin at 520 ps and
+       the AND with the R output register
+     - 120 ps
+     - ``rdc_spec``, 100 ps into its input register
+     - 869 ps
+
+The read cancel and the C1 request pass through ``rdc_dispatch`` without a
+register, so its share is counted from its input pins. ``o_port_grant`` is
+decided late in C1, and every port register that depends on it takes it
+through at most a select. With ``EARLY_OFFER`` at 0 the port's offer waits
+for its same-line search and does not meet the C1 request budget.
 
 Miss handling
 -------------
