@@ -452,6 +452,15 @@ decided late in C1, and every port register that depends on it takes it
 through at most a select. With ``EARLY_OFFER`` at 0 the port's offer waits
 for its same-line search and does not meet the C1 request budget.
 
+Only the port has been synthesized against these figures, alone and with
+its own delays set to them. With ideal clocks it meets the offers and the R
+beat report. On the synthesis estimate of the layout it does not yet meet
+them, because the estimate counts the port delays from the clock edge ahead
+of the clock tree, and it also misses the grant into the slot table
+narrowly. The shares of ``rdc_dispatch``, ``rdc_tag_bank``, ``rdc_regs``
+and ``rdc_spec`` have not been checked by synthesis, and the unit layout
+constraints still take 520 ps at every port.
+
 Miss handling
 -------------
 
