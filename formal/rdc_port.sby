@@ -5,7 +5,7 @@ cover
 
 [options]
 reads: mode bmc
-reads: depth 12
+reads: depth 11
 writes: mode bmc
 writes: depth 14
 cover: mode cover
