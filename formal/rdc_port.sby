@@ -5,9 +5,9 @@ cover
 
 [options]
 reads: mode bmc
-reads: depth 12
+reads: depth 11
 writes: mode bmc
-writes: depth 13
+writes: depth 14
 cover: mode cover
 cover: depth 13
 
