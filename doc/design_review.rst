@@ -539,15 +539,16 @@ changes.
        cycle of its grant.
      - Unit test ``rdc_port_tb`` (counts these cancels separately).
    * - P17
-     - The banks of this version ignore ``i_req_cancel``. A read offered
-       early and cancelled would run anyway, as in P15.
+     - A bank that ignored ``i_req_cancel`` would run a cancelled read
+       anyway, as in P15.
      - high
-     - ``rdc_port`` offers a new read early only with ``EARLY_OFFER`` set.
-       The top level clears it, and a new read is then offered only when
-       the search of the same cycle is clear, which never needs a cancel.
-       The port asserts that it raises no cancel in that mode.
-     - Every top-level test (``dv/run_tests.sh``). Unit test
-       ``rdc_port_tb`` run with ``EARLY_OFFER`` of 0.
+     - The bank registers the cancel with the read into C3, where the read
+       changes no state and returns no result. Its assertions check that a
+       cancel comes only with a port read and that a cancelled op changes
+       nothing.
+     - Unit test ``rdc_tag_bank_tb`` (cancelled hit, miss with a dirty
+       victim, merge, and a hit behind a cancelled one). Every top-level
+       test (``dv/run_tests.sh``).
    * - P18
      - AW for line X is held in its register in cycle t, and an AR for X is
        presented in t+1. If the AR loaded the split register first, the read

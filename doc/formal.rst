@@ -224,7 +224,7 @@ Registered address handshake
 of the line and the ID one cycle later, in the cycle in which the line takes
 its slot. A new read is offered to its bank in that cycle and cancelled in
 the bank's C2 when the search finds an unfinished request of its line. The
-harness uses the port's default (``EARLY_OFFER`` of 1). Its bank model takes
+harness's bank model takes
 ``o_req_cancel`` for the request granted in the cycle before: the request
 leaves the pipeline model and returns no result, and its slot counts as
 idle again. ``a_line_alone`` checks in C2 that a request that is not

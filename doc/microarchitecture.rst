@@ -269,13 +269,6 @@ later. A read whose predecessor finishes in the allocation cycle is also
 cancelled and then waits unblocked. Writes and reads of unsupported bursts
 are never offered early.
 
-``rdc_port`` has the parameter ``EARLY_OFFER`` (1 by default). With 0, a
-new read is offered straight from the split register only once the search in
-the same cycle has found no request of its line, and the port never
-cancels. This costs the timing of the offer, which then depends on the
-search, but needs no cancel in the bank. The top level sets it to 0 while
-the banks ignore ``i_req_cancel``.
-
 Responses leave on R and B in per-ID order. R and B each have an output
 register and a skid register behind it. A beat or response is moved into
 them whenever the skid register is empty, so ``RREADY`` and ``BREADY`` only
@@ -469,8 +462,7 @@ runs from a block input to a block output through logic alone.
 The read cancel and the C1 request pass through ``rdc_dispatch`` without a
 register, so its share is counted from its input pins. ``o_port_grant`` is
 decided late in C1, and every port register that depends on it takes it
-through at most a select. With ``EARLY_OFFER`` at 0 the port's offer waits
-for its same-line search and does not meet the C1 request budget.
+through at most a select.
 
 Only the port has been synthesized against these figures, alone and with
 its own delays set to them. With ideal clocks it meets the offers and the R

@@ -3,10 +3,7 @@
 module rdc_port
   import rdc_pkg::*;
 #(
-    parameter int AXI_ID_W    = 8,
-    // Offer a new read to its bank before its same-line search ends. The bank must then
-    // drop the request on o_req_cancel.
-    parameter bit EARLY_OFFER = 1'b1
+    parameter int AXI_ID_W = 8
 ) (
     input logic              i_clk,
     input logic              i_rst_n,
@@ -337,9 +334,8 @@ module rdc_port
   assign line_live = |(line_hit & ~finish_vec);
   assign id_live = |(id_hit & ~retire_vec);
 
-  // Dispatch straight from the split register when the bank queue is empty. Without
-  // EARLY_OFFER the offer waits for the search in the same cycle.
-  assign bypass_ok = alloc && !beat_err && !beat_write && (EARLY_OFFER || !line_found);
+  // Dispatch straight from the split register when the bank queue is empty
+  assign bypass_ok = alloc && !beat_err && !beat_write;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -735,10 +731,6 @@ module rdc_port
   end
   a_head_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_valid & ~head_ok) == '0);
-  if (!EARLY_OFFER) begin : g_no_cancel
-    a_no_cancel :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !cancel_r);
-  end
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_check
     a_bank_unblocked :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -15,9 +15,6 @@ module rdc_tag_bank
     input  logic      i_req_valid,
     input  bank_req_t i_req,
     output logic      o_req_ready,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic      i_req_cancel,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  wdata_t    i_wdata,
     // Cancel of the port read granted in the cycle before, now in C2
     input  logic      i_req_cancel,

@@ -303,12 +303,10 @@ module rdc_top
 
   assign init_done = &bank_init_done;
 
-  // Lookup ports. A new read is offered to its bank only once its same-line search is
-  // clear, because the banks do not yet drop a cancelled request.
+  // Lookup ports
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     rdc_port #(
-        .AXI_ID_W   (AXI_ID_W),
-        .EARLY_OFFER(1'b0)
+        .AXI_ID_W(AXI_ID_W)
     ) u_port (
         .i_clk        (i_clk),
         .i_rst_n      (i_rst_n),
@@ -406,7 +404,6 @@ module rdc_top
         .o_req_ready      (bank_req_ready[b]),
         .i_req_cancel     (bank_cancel[b]),
         .i_wdata          (bank_wdata[b]),
-        .i_req_cancel     (1'b0),
         .o_res_valid      (bank_res_valid[b]),
         .o_res            (bank_res[b]),
         .o_res_data       (bank_res_data[b]),

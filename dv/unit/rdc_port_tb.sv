@@ -1,10 +1,7 @@
 // Port front end unit testbench
 
-module rdc_port_tb
+module rdc_port_tb;
   import rdc_pkg::*;
-#(
-    parameter bit EARLY_OFFER = 1'b1
-);
 
   localparam int ID_W = 4;
   localparam int IDS = 1 << ID_W;
@@ -240,8 +237,7 @@ module rdc_port_tb
   // Devices under test
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     rdc_port #(
-        .AXI_ID_W   (ID_W),
-        .EARLY_OFFER(EARLY_OFFER)
+        .AXI_ID_W(ID_W)
     ) u_port (
         .i_clk        (clk),
         .i_rst_n      (rst_n),
@@ -1022,11 +1018,7 @@ module rdc_port_tb
     park_rate = 20;
     wait_idle("cancel");
     $display("[%0d] %0d reads cancelled", cyc, bank_cancels - cancels);
-    if (!EARLY_OFFER && bank_cancels != 0) begin
-      $error("cancel: %0d reads cancelled without early offers", bank_cancels);
-      errors++;
-    end
-    if (EARLY_OFFER && bank_cancels - cancels < NUM_PORTS * 8) begin
+    if (bank_cancels - cancels < NUM_PORTS * 8) begin
       $error("cancel: %0d reads cancelled, expected at least %0d", bank_cancels - cancels,
              NUM_PORTS * 8);
       errors++;
