@@ -1211,6 +1211,55 @@ is not built on this branch.
        and a read right behind a cancelled one); assertion
        ``a_cancel_nothing``. Not driven at the top level yet (tied to 0).
 
+Review of the walk slot change
+-----------------------------
+
+The bank walker was changed to take fewer tag-pipeline slots while a
+device-to-host flip runs (see Bank walker, Slots and Set walk in the
+microarchitecture). The cases below were worked through for this change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - A device-to-host set walk op takes the last device-bias way of its
+       set and marks the set done in the same op. A device-bias line of the
+       region that entered the set between the op's C2 and the op that
+       would have checked the set next would be left behind, and the region
+       would become HOST with it.
+     - high
+     - None needed. The op decides from its C2 row with the C4 tag write
+       applied, and does nothing when the op in C3 wrote a tag or allocated
+       in the set. No device-bias line of the region is filled after the
+       snapshot, so no such line can enter. Only ``WALK_TO_HOST`` ends a set
+       this way, and range operations still look at the set once more.
+     - Assertion ``a_walk_done_empty`` (no way in range left besides the
+       one taken). Top-level tests ``flip_to_host``,
+       ``flip_region_traffic``, ``measure_flip_impact_to_host`` and
+       ``reconf_random``.
+   * - W2
+     - A device-to-host walk of dirty lines under saturated hits forces a
+       walk op every 16 cycles, and each op also loses the slot of its tag
+       write. This cost the other regions 11.2 % of their hits
+       (``measure_flip_impact_to_host``, seed 1), over the 10 % budget.
+     - medium
+     - The forced rate is halved to one slot in 32. The drop measured
+       7.7 % after this change together with W1. The flip takes longer
+       under full load: at most 36 cycles per walk op and 4,352 ops per
+       bank, about 157,000 cycles when writeback entries are free (see
+       Slots in the microarchitecture). The requirements bound the drop of
+       other-region throughput, not the flip duration.
+     - Top-level test ``measure_flip_impact_to_host``. Unit test
+       ``rdc_tag_bank_tb`` (walk slot rate under saturated port traffic,
+       at most one slot in 32 and at least one per set); assertion
+       ``a_forced_waited``.
+
 Faults found by the tests
 -------------------------
 

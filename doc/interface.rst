@@ -783,7 +783,11 @@ that starts it. Lines brought in after the commit may or may not be
 affected. Requests to the range are never held.
 
 Flips and range operations use idle tag-pipeline slots, and at least one
-slot in 16 when a bank is busy. A demand flush of a device-to-host flip
+slot in 32 when a bank is busy. With hits in every slot, a bank
+issues a walk op at least every 36 cycles, and a device-to-host flip needs
+at most 4,352 walk ops per bank (one per device-bias line of the region and
+one per set that holds none), plus a repeat for each op that finds no free
+writeback entry within the quota. A demand flush of a device-to-host flip
 takes the bank's next slot. The walk of a bank uses at most
 ``WALK_QUOTA`` misses and at most ``WALK_QUOTA`` writeback entries at a time.
 One operation runs at a time. ``STATUS.BUSY`` reads 1 from the first access

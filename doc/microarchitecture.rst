@@ -596,12 +596,25 @@ Slots
 ~~~~~
 
 A walk op takes a slot that no fill, snoop or port request wants. Once the
-walker has waited 15 cycles it drops ``o_req_ready`` and takes the 16th
-cycle, so it gets at least one slot in 16. Fills and snoops keep their
+walker has waited 31 cycles it drops ``o_req_ready`` and takes the 32nd
+cycle, so it gets at least one slot in 32. Fills and snoops keep their
 priority, and a slot taken by a tag write is lost to everyone. A demand
 flush (see `Demand flushes`_) drops ``o_req_ready`` at once and goes ahead
 of the walk's own ops. Cycles in which it is in flight do not count as
 waiting for the walk.
+
+The forced rate trades the flip's duration against the throughput of the
+other regions. Under saturated port traffic a forced walk op and the tag
+write that follows it cost the bank two slots per op, so at one slot in 16
+a device-to-host walk would cost a saturated bank about one slot in ten.
+With hits in every slot and no fill or snoop, a walk
+op is issued at most 36 cycles after the last one (4 cycles in flight and
+32 of waiting), so a bank's walk of ``N`` ops ends within ``36 * N``
+cycles. A device-to-host walk needs one op per device-bias line of the
+region in the bank and one per set of the range that holds none, at most
+4,096 plus 256, and so ends within 156,672 cycles (about 272 us at 575 MHz)
+when writeback entries and walk quota are free. An op that finds its
+entry or quota taken changes nothing and is repeated.
 
 Set walk
 ~~~~~~~~
@@ -631,7 +644,11 @@ like a victim, by its own bias:
 
 The writeback entry must be free and within the walk quota. If it is not,
 the op changes nothing. A set stays current, and is walked again, until a
-walk op finds no way in range left. Its done bit is then set. A set that is
+walk op finds no way in range left. Its done bit is then set. In a
+device-to-host walk the op that takes the only way left in range also sets
+the done bit, which saves one op per set. This is safe because no
+device-bias line of the region enters a set once the walk has started (see
+`Holds`_). A set that is
 already done, or whose index or bank lies outside the range, is skipped
 without a walk op. The index and bank are compared with the base and mask
 that the walker takes at the start pulse, which the ownership unit holds
@@ -819,7 +836,7 @@ that ``o_req_ready`` is a register of the bank:
   these, and ``o_fill_ready`` and ``o_snp_ready`` become registered grants
   equal to ``claim_r`` with the kind it was set for.
 * The walker computes its force and its demand-flush choice a cycle ahead
-  from registered inputs: ``wait_r`` reaching 14, ``busy_r`` with the
+  from registered inputs: ``wait_r`` reaching 30, ``busy_r`` with the
   outcome registered in C4, and the writeback buffer's free flag of the
   cycle before, which may be a cycle stale (C3 already checks a stale
   entry and flushes again).

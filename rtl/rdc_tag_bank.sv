@@ -140,6 +140,7 @@ module rdc_tag_bank
   logic                         c3_direct_write_r;
   logic       [      WAY_W-1:0] c3_walk_way_r;
   logic                         c3_walk_found_r;
+  logic                         c3_walk_last_r;
 
   // Decide (C3)
   logic                         c3_valid_r;
@@ -336,6 +337,7 @@ module rdc_tag_bank
       .o_direct_write(c3_direct_write_r),
       .o_walk_way(c3_walk_way_r),
       .o_walk_found(c3_walk_found_r),
+      .o_walk_last(c3_walk_last_r),
       .o_data_en(o_data_en),
       .o_data_we(o_data_we),
       .o_data_way_en(o_data_way_en),
@@ -378,6 +380,7 @@ module rdc_tag_bank
       .i_direct_write   (c3_direct_write_r),
       .i_walk_way       (c3_walk_way_r),
       .i_walk_found     (c3_walk_found_r),
+      .i_walk_last      (c3_walk_last_r),
       .i_mshr_free_avail(i_mshr_free_avail),
       .i_mshr_free_idx  (i_mshr_free_idx),
       .i_wbb_free_avail (i_wbb_free_avail),

@@ -60,6 +60,7 @@ module rdc_tag_bank_array
     output logic                o_direct_write,
     output logic [   WAY_W-1:0] o_walk_way,
     output logic                o_walk_found,
+    output logic                o_walk_last,
 
     // Data macros
     output logic                o_data_en,
@@ -207,6 +208,7 @@ module rdc_tag_bank_array
     o_read_way_en  <= op_way_en;
     o_walk_way     <= walk_way;
     o_walk_found   <= |walk_cand;
+    o_walk_last    <= $onehot(walk_cand);
     o_direct_write <= direct_write;
   end
 

@@ -57,6 +57,7 @@ module rdc_tag_bank_decide
     input logic                 i_walk_set,
     input walk_op_e             i_walk_kind,
     input logic                 i_walk_found,
+    input logic                 i_walk_last,
     input logic     [WAY_W-1:0] i_walk_way,
     input logic                 i_walk_mshr_ok,
     input logic                 i_walk_wbb_ok,
@@ -300,6 +301,11 @@ module rdc_tag_bank_decide
         o_vict_data       = walk_dirty;
         o_data_en         = walk_dirty;
         o_data_way        = i_walk_way;
+
+        // End a device-to-host set with its last device-bias way. No
+        // device-bias line of the region can enter the set after the walk
+        // has started, so the op that would find the set empty is saved.
+        o_walk_advance    = i_walk_last && (i_walk_kind == WALK_TO_HOST);
       end
     end else if (i_walk_op && !i_flush && i_walk_set && !i_walk_blocked) begin
       o_walk_advance = 1'b1;

@@ -41,6 +41,7 @@ module rdc_tag_bank_resolve
     input logic                i_direct_write,
     input logic [   WAY_W-1:0] i_walk_way,
     input logic                i_walk_found,
+    input logic                i_walk_last,
 
     // Free entries of the miss tracker and writeback buffer
     input logic              i_mshr_free_avail,
@@ -518,6 +519,7 @@ module rdc_tag_bank_resolve
       .i_walk_set     (i_walk_set),
       .i_walk_kind    (i_walk_op),
       .i_walk_found   (i_walk_found),
+      .i_walk_last    (i_walk_last),
       .i_walk_way     (i_walk_way),
       .i_walk_blocked (walk_blocked),
       .i_walk_snooped (i_walk_snooped),
@@ -752,10 +754,12 @@ module rdc_tag_bank_resolve
     end
   end
 
-  // A set is done only when no line in range is left, and the walk picks the first
+  // A set is done only when no line in range is left besides the one taken,
+  // and the walk picks the first
   a_walk_done_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      c3_walk_op && i_walk_set && dec_walk_advance |-> chk_left == '0);
+      c3_walk_op && i_walk_set && dec_walk_advance |->
+      (chk_left & ~(dec_tag_we ? (NUM_WAYS'(1) << i_walk_way) : '0)) == '0);
   a_walk_way_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c3_walk_op && i_walk_set |-> read_way == i_walk_way);

@@ -61,7 +61,7 @@ module rdc_tag_bank_walk
   localparam int LINES = 1 << LINE_IDX_W;
   localparam int URGENT = 4;
   localparam int FLUSHES = 4;
-  localparam int WAIT_W = 4;
+  localparam int WAIT_W = 5;
   localparam int REGION_LINE_LSB = LINE_IDX_W + BANK_W;
 
   logic                                      active_r;
@@ -328,7 +328,7 @@ module rdc_tag_bank_walk
     end
   end
 
-  // Slot rate: after 15 cycles of waiting the walker goes ahead of port
+  // Slot rate: after 31 cycles of waiting the walker goes ahead of port
   // requests. Cycles in which a demand flush is in flight do not count.
   assign set_want = active_r && !busy_r && (set_walk ? cur_valid_r : 1'b1);
   assign o_want   = set_want || flush_sel;

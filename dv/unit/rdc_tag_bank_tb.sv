@@ -2190,7 +2190,7 @@ module rdc_tag_bank_tb;
     srv_on     = 1'b0;
   endtask
 
-  // Saturated port traffic: the walker still takes one slot in 16
+  // Saturated port traffic: the walker still takes one slot in 32
   task automatic t_walk_rate();
     int way;
     int n;
@@ -2227,8 +2227,8 @@ module rdc_tag_bank_tb;
     end
     settle();
     check(walk_done, "walk ends under saturated traffic");
-    check(n <= NUM_SETS * 24, $sformatf("walk of 256 empty sets took %0d cycles", n));
-    check(lows <= n / 16 + 2 && lows >= NUM_SETS, $sformatf("walker took %0d of %0d slots", lows, n
+    check(n <= NUM_SETS * 40, $sformatf("walk of 256 empty sets took %0d cycles", n));
+    check(lows <= n / 32 + 2 && lows >= NUM_SETS, $sformatf("walker took %0d of %0d slots", lows, n
           ));
     check(hits[0] + hits[1] + hits[2] + hits[3] >= taken, "port requests all hit");
     walk.phase = PHASE_IDLE;
