@@ -1214,9 +1214,10 @@ is not built on this branch.
 Review of the walk slot change
 -----------------------------
 
-The bank walker was changed to take fewer tag-pipeline slots while a
-device-to-host flip runs (see Bank walker, Slots and Set walk in the
-microarchitecture). The cases below were worked through for this change.
+The bank walker and the requests into a device-to-host flip were changed
+to take fewer tag-pipeline slots while the flip runs (see Bank walker,
+Slots, Set walk and Demand flushes in the microarchitecture). The cases
+below were worked through for these changes.
 
 .. list-table::
    :header-rows: 1
@@ -1259,6 +1260,25 @@ microarchitecture). The cases below were worked through for this change.
        ``rdc_tag_bank_tb`` (walk slot rate under saturated port traffic,
        at most one slot in 32 and at least one per set); assertion
        ``a_forced_waited``.
+   * - W3
+     - A request into a device-to-host flip finds a clean device-bias copy
+       and is decided as a host-bias miss into the copy's way. If a
+       device-memory write of the line were still in flight, the host read
+       could return the data from before it. A set walk op or a listed
+       demand flush of the line behind the request could also act on the
+       way that the miss has reserved.
+     - high
+     - The request misses at once only when its line has no MSHR and no
+       writeback entry, in flight ones included, an MSHR is free, the way
+       mask has not moved, and the copy's way is eligible. Otherwise it
+       asks for a demand flush as before, and a dirty copy always does. The
+       miss invalidates the copy in C4, so a walk op behind it in the set
+       is blocked or sees the way reserved, and a listed flush finds no
+       device-bias copy and only wakes the line.
+     - Unit test ``rdc_tag_bank_tb`` (clean device-bias hit misses at once
+       into its own way, wakes the line, sends nothing); assertions
+       ``a_alloc_rsv`` and ``a_one_way``. Top-level tests ``flip_to_host``,
+       ``flip_region_traffic`` and ``reconf_random``.
 
 Faults found by the tests
 -------------------------

@@ -676,8 +676,14 @@ per set:
   miss, no writeback entry, in-flight ones included), it runs at once as a
   host-bias miss. A host-bias copy brought in during the flip is served as
   in a HOST region.
-* Device-bias hits stay blocked. A request that finds a device-bias copy of
-  its line waits for the line, and the bank flushes that line at once with
+* Device-bias hits stay blocked. A request that finds a clean device-bias
+  copy of its line runs as a host-bias miss in the copy's way, and the
+  copy is dropped. Device memory already holds its data. The request
+  falls back to the wait below when it could not miss at once (no free
+  MSHR, a miss or writeback entry of the line, a way-mask change, or the
+  copy's way outside the request's partition or reserved).
+* A request that finds a dirty device-bias copy of its line waits for the
+  line, and the bank flushes that line at once with
   a demand flush, an operation that takes the bank's next slot ahead of
   port requests (fills and snoops still go first). A demand flush uses any
   free writeback entry of the bank, outside ``WALK_QUOTA``, and is issued
@@ -688,8 +694,8 @@ per set:
   it, as in a HOST region, and is looked up again when it changes.
 * A waiting request is woken only by an event of its own line, writeback
   entry or miss, or by a phase change. Every demand flush, and every walk
-  operation or victim that takes a device-bias line, wakes the requests of
-  that line.
+  operation, victim or request that takes a device-bias line, wakes the
+  requests of that line.
 * When every set of every bank is done and the region's device-memory
   writes have had their responses, the region becomes HOST. Host-bias
   misses and evicts of the region are not waited for, so traffic into the
@@ -735,7 +741,11 @@ request in eight into the region brings.
    * - TO_HOST 2, host-bias copy brought in during the flip
      - Hit, merge or upgrade as in a HOST region
      - As in a HOST region
-   * - TO_HOST 2, device-bias copy in the tag array
+   * - TO_HOST 2, clean device-bias copy in the tag array
+     - Host-bias miss in the copy's way, the copy dropped
+     - As a miss in a HOST region; in the fallback cases, as for a dirty
+       copy
+   * - TO_HOST 2, dirty device-bias copy in the tag array
      - Blocked, demand flush of the line
      - Until the flush acts: about 8 cycles when a writeback entry is
        free and no other flush is waiting, at most 4 x 6 cycles more for

@@ -667,9 +667,22 @@ snoops either.
 Demand flushes
 ~~~~~~~~~~~~~~
 
-A port request of a TO_HOST region that finds a device-bias copy of its line
-in C3 parks with ``WAIT_LINE`` and asks for a demand flush of the line. The
-walker takes the request a cycle later and appends the line to its flush
+A port request of a TO_HOST region that finds a clean device-bias copy of
+its line in C3 is its own flush. It is decided as a host-bias miss whose
+victim is the copy's own way, and the copy is dropped like any clean
+device-bias victim, because device memory already holds its data. The
+line is in the tag array up to this op's C4 and in the new MSHR from then
+on, and the op wakes the requests of the line. This saves the flush op, its
+tag write and the second lookup of the request. The request falls back to
+a demand flush when a plain miss could not be made in that cycle: an MSHR
+of the line or no free MSHR, a writeback entry of the line, a way-mask
+change, or a copy's way outside the request's partition or reserved.
+
+A request that finds a dirty device-bias copy, or falls back as above,
+parks with ``WAIT_LINE`` and asks for a demand flush of the line. A dirty
+copy must leave by a device-memory write, and its host-bias miss must not
+be sent while that write is in flight, so the request waits for the
+writeback entry after the flush. The walker takes the request a cycle later and appends the line to its flush
 list of four lines, unless the line is already listed. A listed line leaves
 the list only when its flush op has acted, so a request that saw the copy
 is always woken by that op or by an earlier taker. If the list is full, the
@@ -875,8 +888,10 @@ change that the request missed, so the port's wake history covers the race.
 
 In the walk and drain phases a TO_HOST request waits only for its own line,
 and the decision is made in C3 with the same lookups as for a HOST region.
-The only difference is a tag hit on a device-bias entry: the request parks
-with ``WAIT_LINE`` and asks for a demand flush (see `Demand flushes`_). A
+The only difference is a tag hit on a device-bias entry: a clean one is
+replaced by the request's own host-bias miss, and otherwise the request
+parks with ``WAIT_LINE`` and asks for a demand flush (see `Demand
+flushes`_). A
 request that finds no copy misses host-bias (``device`` and ``to_device``
 clear). A host-bias copy brought in during the flip hits, merges, upgrades
 or waits as in a HOST region, and a line in the writeback buffer waits with

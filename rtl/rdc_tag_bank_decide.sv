@@ -29,6 +29,7 @@ module rdc_tag_bank_decide
     input logic                      i_vic_read_ok,
     input logic                      i_hit_read_ok,
     input logic                      i_mask_moved,
+    input logic                      i_hit_eligible,
 
     // Miss tracker and writeback buffer state
     input logic                    i_mshr_hit,
@@ -120,6 +121,7 @@ module rdc_tag_bank_decide
   logic       [MSHR_W-1:0] mshr_idx;
   wait_e                   mshr_wait;
   wait_e                   wbb_wait;
+  logic                    own_flush;
   tag_entry_t              walk_entry;
   logic                    walk_dirty;
   logic                    walk_needs_entry;
@@ -151,6 +153,12 @@ module rdc_tag_bank_decide
 
   // A free index that may be the one allocated by the op in C4 retries at once
   assign mshr_wait = i_mshr_stale ? WAIT_NOW : WAIT_MSHR_ANY;
+
+  // A clean device-bias copy of a device-to-host region is its own flush.
+  // Device memory already holds the data. Anything that stops a plain miss
+  // leaves the request to the demand flush instead.
+  assign own_flush = (hit_entry.state != LINE_M) && !mshr_hit && !i_wbb.hit && !i_own_wbb &&
+                     i_mshr_free && !i_mask_moved && i_hit_eligible;
   assign wbb_wait = i_wbb_stale ? WAIT_NOW : WAIT_WBB_ANY;
 
   // The touched way needs no decision: a fill's way, else the hit or the victim
@@ -373,9 +381,21 @@ module rdc_tag_bank_decide
     if (i_port_op && i_hold) begin
       o_res_valid     = 1'b1;
       o_res.wait_kind = WAIT_HOLD;
+    end else if (i_port_op && (i_bias == BIAS_TO_HOST) && i_hit && hit_entry.device &&
+                 own_flush) begin
+      // Miss host-bias into the way of the clean device-bias copy, which is
+      // dropped like a clean device-bias victim
+      o_cmd_valid        = 1'b1;
+      o_cmd.way          = i_hit_way;
+      o_evt.miss[i_port] = 1'b1;
+      o_touch            = 1'b1;
+      o_tag_we           = 1'b1;
+      o_tag_entry.state  = LINE_I;
+      o_take_valid       = 1'b1;
+      o_take_line        = i_line;
     end else if (i_port_op && (i_bias == BIAS_TO_HOST) && i_hit && hit_entry.device) begin
-      // A device-bias copy in a device-to-host region stays blocked: it is
-      // flushed at once, and the request waits for its line
+      // A dirty device-bias copy in a device-to-host region stays blocked: it
+      // is flushed at once, and the request waits for its line
       o_res_valid     = 1'b1;
       o_res.wait_kind = WAIT_LINE;
       o_flush_req     = 1'b1;

@@ -504,6 +504,7 @@ module rdc_tag_bank_resolve
       .i_vic_read_ok  (vic_read_ok),
       .i_hit_read_ok  (hit_read_ok),
       .i_mask_moved   (mask_moved),
+      .i_hit_eligible (vic_eligible[hit_way]),
       .i_mshr_hit     (c3_mshr_hit_r),
       .i_mshr_idx     (c3_mshr_idx_r),
       .i_merge_blocked(c3_merge_blocked_r),
@@ -839,6 +840,14 @@ module rdc_tag_bank_resolve
   a_flush_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_flush_req |-> c3_port_op && (c3_bias_r == BIAS_TO_HOST) && hit_any && row[hit_way].device);
+
+  // A request replaces only a clean device-bias copy, in its own way, and
+  // sends nothing for it
+  a_own_flush :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_port_op && (c3_bias_r == BIAS_TO_HOST) && hit_any && row[hit_way].device &&
+      dec_cmd_valid |-> (row[hit_way].state != LINE_M) && (dec_cmd.op == MCMD_ALLOC) &&
+      (dec_cmd.way == hit_way) && dec_tag_we && (dec_tag_way == hit_way) && !dec_vict_valid);
 
   // Only a port read is cancelled, and a cancelled op changes nothing
   a_cancel_read :

@@ -1448,6 +1448,7 @@ module rdc_tag_bank_tb;
     int i200;
     int i60;
     int i61;
+    int w61;
     int iw;
     int w0;
     int k0;
@@ -1467,6 +1468,7 @@ module rdc_tag_bank_tb;
     h           = mk_line(5000, 60);
     install_as(0, 0, x60, LINE_M, 1'b1, pattern(330), way);
     install_as(0, 1, x61, LINE_E, 1'b1, pattern(331), way);
+    w61 = way;
     install_as(0, 2, x200, LINE_M, 1'b1, pattern(332), way);
     install_as(0, 3, h, LINE_E, 1'b0, pattern(333), way);
     srv_on  = 1'b1;
@@ -1529,19 +1531,18 @@ module rdc_tag_bank_tb;
     settle();
     expect_cmd(1, 6, MCMD_ALLOC, c, "walk: written back line misses");
     check(c.rd_op == REQ_RD_SHARED && !c.device, "walk: host-bias miss after the flush");
-    // A clean device-bias copy is dropped by the flush, then the line misses
+    // A clean device-bias copy is its own flush: a host-bias miss into its way
     k0 = wake_keys.size();
     n = vlog.size();
     send(2, 0, x61);
     settle();
-    expect_park(2, 0, WAIT_LINE, 0, "walk: clean device-bias hit waits for its line");
+    expect_cmd(2, 0, MCMD_ALLOC, c, "walk: clean device-bias hit misses at once");
+    check(c.rd_op == REQ_RD_SHARED && !c.device && !c.to_device && !c.upgrade,
+          "walk: host-bias miss of the clean line");
+    check(int'(c.way) == w61, "walk: the miss takes the clean copy's way");
     wake_wait(x61, k0, 100, iw);
-    check(iw >= 0, "a clean flush wakes the line");
+    check(iw >= 0, "the miss wakes the line");
     check(vlog_find(x61, 0) < 0, "clean device-bias line dropped");
-    send(2, 1, x61);
-    settle();
-    expect_cmd(2, 1, MCMD_ALLOC, c, "walk: flushed clean line misses");
-    check(c.rd_op == REQ_RD_SHARED && !c.device, "walk: host-bias miss of the clean line");
     // The set walk takes the remaining device-bias line and wakes it, and
     // leaves the host-bias line of the flip alone
     k0 = wake_keys.size();
