@@ -1275,9 +1275,10 @@ below were worked through for these changes.
        miss invalidates the copy in C4, so a walk op behind it in the set
        is blocked or sees the way reserved, and a listed flush finds no
        device-bias copy and only wakes the line.
-     - Unit test ``rdc_tag_bank_tb`` (clean device-bias hit misses at once
-       into its own way, wakes the line, sends nothing); assertions
-       ``a_alloc_rsv`` and ``a_one_way``. Top-level tests ``flip_to_host``,
+     - Unit test ``rdc_tag_bank_tb`` (clean device-bias read and write
+       miss at once into the copy's way, wake the line and send nothing,
+       and a copy outside the request's partition is flushed instead);
+       assertions ``a_own_flush``, ``a_alloc_rsv`` and ``a_one_way``. Top-level tests ``flip_to_host``,
        ``flip_region_traffic`` and ``reconf_random``.
 
 Faults found by the tests

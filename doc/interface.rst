@@ -683,9 +683,9 @@ per set:
   MSHR, a miss or writeback entry of the line, a way-mask change, or the
   copy's way outside the request's partition or reserved).
 * A request that finds a dirty device-bias copy of its line waits for the
-  line, and the bank flushes that line at once with
-  a demand flush, an operation that takes the bank's next slot ahead of
-  port requests (fills and snoops still go first). A demand flush uses any
+  line, and the bank flushes that line at once with a demand flush, an
+  operation that takes the bank's next slot ahead of port requests (fills
+  and snoops still go first). A demand flush uses any
   free writeback entry of the bank, outside ``WALK_QUOTA``, and is issued
   only while one is free. Once it has acted, whatever it found, the
   request is looked up again: it waits for the writeback entry if the line
@@ -793,8 +793,8 @@ that starts it. Lines brought in after the commit may or may not be
 affected. Requests to the range are never held.
 
 Flips and range operations use idle tag-pipeline slots, and at least one
-slot in 32 when a bank is busy. With hits in every slot, a bank
-issues a walk op at least every 36 cycles, and a device-to-host flip needs
+slot in 32 when a bank is busy. With hits in every slot, a bank issues a
+walk op at least every 36 cycles, and a device-to-host flip needs
 at most 4,352 walk ops per bank (one per device-bias line of the region and
 one per set that holds none), plus a repeat for each op that finds no free
 writeback entry within the quota. A demand flush of a device-to-host flip

@@ -607,10 +607,9 @@ The forced rate trades the flip's duration against the throughput of the
 other regions. Under saturated port traffic a forced walk op and the tag
 write that follows it cost the bank two slots per op, so at one slot in 16
 a device-to-host walk would cost a saturated bank about one slot in ten.
-With hits in every slot and no fill or snoop, a walk
-op is issued at most 36 cycles after the last one (4 cycles in flight and
-32 of waiting), so a bank's walk of ``N`` ops ends within ``36 * N``
-cycles. A device-to-host walk needs one op per device-bias line of the
+With hits in every slot and no fill or snoop, a walk op is issued at most
+36 cycles after the last one (4 cycles in flight and 32 of waiting), so a
+bank's walk of ``N`` ops ends within ``36 * N`` cycles. A device-to-host walk needs one op per device-bias line of the
 region in the bank and one per set of the range that holds none, at most
 4,096 plus 256, and so ends within 156,672 cycles (about 272 us at 575 MHz)
 when writeback entries and walk quota are free. An op that finds its
@@ -648,9 +647,8 @@ walk op finds no way in range left. Its done bit is then set. In a
 device-to-host walk the op that takes the only way left in range also sets
 the done bit, which saves one op per set. This is safe because no
 device-bias line of the region enters a set once the walk has started (see
-`Holds`_). A set that is
-already done, or whose index or bank lies outside the range, is skipped
-without a walk op. The index and bank are compared with the base and mask
+`Holds`_). A set that is already done, or whose index or bank lies outside
+the range, is skipped without a walk op. The index and bank are compared with the base and mask
 that the walker takes at the start pulse, which the ownership unit holds
 still until the operation ends.
 
@@ -682,10 +680,11 @@ A request that finds a dirty device-bias copy, or falls back as above,
 parks with ``WAIT_LINE`` and asks for a demand flush of the line. A dirty
 copy must leave by a device-memory write, and its host-bias miss must not
 be sent while that write is in flight, so the request waits for the
-writeback entry after the flush. The walker takes the request a cycle later and appends the line to its flush
-list of four lines, unless the line is already listed. A listed line leaves
-the list only when its flush op has acted, so a request that saw the copy
-is always woken by that op or by an earlier taker. If the list is full, the
+writeback entry after the flush. The walker takes the request a cycle
+later and appends the line to its flush list of four lines, unless the
+line is already listed. A listed line leaves the list only when its flush
+op has acted, so a request that saw the copy is always woken by that op or
+by an earlier taker. If the list is full, the
 line's set is put on the urgent list of four sets instead, which the set
 walk takes ahead of its order, and beyond that the line waits for the set
 walk. The list is cleared at the start pulse and when the walk finishes,
@@ -891,9 +890,8 @@ and the decision is made in C3 with the same lookups as for a HOST region.
 The only difference is a tag hit on a device-bias entry: a clean one is
 replaced by the request's own host-bias miss, and otherwise the request
 parks with ``WAIT_LINE`` and asks for a demand flush (see `Demand
-flushes`_). A
-request that finds no copy misses host-bias (``device`` and ``to_device``
-clear). A host-bias copy brought in during the flip hits, merges, upgrades
+flushes`_). A request that finds no copy misses host-bias (``device`` and
+``to_device`` clear). A host-bias copy brought in during the flip hits, merges, upgrades
 or waits as in a HOST region, and a line in the writeback buffer waits with
 ``WAIT_WBB``. No device-memory miss of the region exists in these phases,
 because those outstanding at the commit drained in the snapshot phase and

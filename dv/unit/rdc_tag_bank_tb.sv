@@ -1449,12 +1449,14 @@ module rdc_tag_bank_tb;
     int i60;
     int i61;
     int w61;
+    int w62;
+    int w63;
     int iw;
     int w0;
     int k0;
     int unsigned c1;
     mshr_cmd_t c;
-    logic [LINE_ADDR_W-1:0] x60, x61, x200, h, a1, a2;
+    logic [LINE_ADDR_W-1:0] x60, x61, x62, x63, x200, h, a1, a2;
     $display("[%0d] walk: device-to-host flip, requests wait for their own line", cycle);
     walk_reset();
     flip_on     = 1'b1;
@@ -1462,6 +1464,8 @@ module rdc_tag_bank_tb;
     flip_bias   = BIAS_DEVICE;
     x60         = rline(120, 0, 60);
     x61         = rline(120, 1, 61);
+    x62         = rline(120, 5, 62);
+    x63         = rline(120, 6, 63);
     x200        = rline(120, 2, 200);
     a1          = rline(120, 3, 100);
     a2          = rline(120, 4, 101);
@@ -1469,6 +1473,13 @@ module rdc_tag_bank_tb;
     install_as(0, 0, x60, LINE_M, 1'b1, pattern(330), way);
     install_as(0, 1, x61, LINE_E, 1'b1, pattern(331), way);
     w61 = way;
+    install_as(0, 4, x62, LINE_E, 1'b1, pattern(335), way);
+    w62 = way;
+    install_as(0, 5, x63, LINE_E, 1'b1, pattern(336), way);
+    w63 = way;
+    // Partition 6 excludes the way of the clean copy of x63
+    way_mask[6] = 16'(1 << ((w63 + 1) % NUM_WAYS));
+    step(2);
     install_as(0, 2, x200, LINE_M, 1'b1, pattern(332), way);
     install_as(0, 3, h, LINE_E, 1'b0, pattern(333), way);
     srv_on  = 1'b1;
@@ -1543,6 +1554,22 @@ module rdc_tag_bank_tb;
     wake_wait(x61, k0, 100, iw);
     check(iw >= 0, "the miss wakes the line");
     check(vlog_find(x61, 0) < 0, "clean device-bias line dropped");
+    // A write to a clean device-bias copy misses the same way
+    send(3, 0, x62, 1'b1, 0, pattern(337), '1);
+    settle();
+    expect_cmd(3, 0, MCMD_ALLOC, c, "walk: write to a clean device-bias copy misses at once");
+    check(c.write && !c.device && !c.to_device && int'(c.way) == w62,
+          "walk: host-bias write miss in the clean copy's way");
+    // A copy whose way is outside the request's partition is flushed instead
+    k0 = wake_keys.size();
+    send(3, 1, x63, 1'b0, 6);
+    settle();
+    expect_park(3, 1, WAIT_LINE, 0, "walk: clean copy outside the partition waits for its line");
+    wake_wait(x63, k0, 100, iw);
+    check(iw >= 0, "the demand flush of the clean copy wakes the line");
+    check(vlog_find(x63, 0) < 0, "clean copy outside the partition dropped");
+    way_mask[6] = '1;
+    step(2);
     // The set walk takes the remaining device-bias line and wakes it, and
     // leaves the host-bias line of the flip alone
     k0 = wake_keys.size();
