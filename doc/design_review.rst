@@ -1314,6 +1314,76 @@ is not built on this branch.
        and a read right behind a cancelled one); assertion
        ``a_cancel_nothing``. Not driven at the top level yet (tied to 0).
 
+Review of the walk slot change
+-----------------------------
+
+The bank walker and the requests into a device-to-host flip were changed
+to take fewer tag-pipeline slots while the flip runs (see Bank walker,
+Slots, Set walk and Demand flushes in the microarchitecture). The cases
+below were worked through for these changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - W1
+     - A device-to-host set walk op takes the last device-bias way of its
+       set and marks the set done in the same op. A device-bias line of the
+       region that entered the set between the op's C2 and the op that
+       would have checked the set next would be left behind, and the region
+       would become HOST with it.
+     - high
+     - None needed. The op decides from its C2 row with the C4 tag write
+       applied, and does nothing when the op in C3 wrote a tag or allocated
+       in the set. No device-bias line of the region is filled after the
+       snapshot, so no such line can enter. Only ``WALK_TO_HOST`` ends a set
+       this way, and range operations still look at the set once more.
+     - Assertion ``a_walk_done_empty`` (no way in range left besides the
+       one taken). Top-level tests ``flip_to_host``,
+       ``flip_region_traffic``, ``measure_flip_impact_to_host`` and
+       ``reconf_random``.
+   * - W2
+     - A device-to-host walk of dirty lines under saturated hits forces a
+       walk op every 16 cycles, and each op also loses the slot of its tag
+       write. This cost the other regions 11.2 % of their hits
+       (``measure_flip_impact_to_host``, seed 1), over the 10 % budget.
+     - medium
+     - The forced rate is halved to one slot in 32. The drop measured
+       7.7 % after this change together with W1. The flip takes longer
+       under full load: at most 36 cycles per walk op and 4,352 ops per
+       bank, about 157,000 cycles when writeback entries are free (see
+       Slots in the microarchitecture). The requirements bound the drop of
+       other-region throughput, not the flip duration.
+     - Top-level test ``measure_flip_impact_to_host``. Unit test
+       ``rdc_tag_bank_tb`` (walk slot rate under saturated port traffic,
+       at most one slot in 32 and at least one per set); assertion
+       ``a_forced_waited``.
+   * - W3
+     - A request into a device-to-host flip finds a clean device-bias copy
+       and is decided as a host-bias miss into the copy's way. If a
+       device-memory write of the line were still in flight, the host read
+       could return the data from before it. A set walk op or a listed
+       demand flush of the line behind the request could also act on the
+       way that the miss has reserved.
+     - high
+     - The request misses at once only when its line has no MSHR and no
+       writeback entry, in flight ones included, an MSHR is free, the way
+       mask has not moved, and the copy's way is eligible. Otherwise it
+       asks for a demand flush as before, and a dirty copy always does. The
+       miss invalidates the copy in C4, so a walk op behind it in the set
+       is blocked or sees the way reserved, and a listed flush finds no
+       device-bias copy and only wakes the line.
+     - Unit test ``rdc_tag_bank_tb`` (clean device-bias read and write
+       miss at once into the copy's way, wake the line and send nothing,
+       and a copy outside the request's partition is flushed instead);
+       assertions ``a_own_flush``, ``a_alloc_rsv`` and ``a_one_way``. Top-level tests ``flip_to_host``,
+       ``flip_region_traffic`` and ``reconf_random``.
+
 Faults found by the tests
 -------------------------
 

@@ -710,12 +710,24 @@ Slots
 ~~~~~
 
 A walk op takes a slot that no fill, snoop or port request wants. Once the
-walker has waited 15 cycles it drops ``o_req_ready`` and takes the 16th
-cycle, so it gets at least one slot in 16. Fills and snoops keep their
+walker has waited 31 cycles it drops ``o_req_ready`` and takes the 32nd
+cycle, so it gets at least one slot in 32. Fills and snoops keep their
 priority, and a slot taken by a tag write is lost to everyone. A demand
 flush (see `Demand flushes`_) drops ``o_req_ready`` at once and goes ahead
 of the walk's own ops. Cycles in which it is in flight do not count as
 waiting for the walk.
+
+The forced rate trades the flip's duration against the throughput of the
+other regions. Under saturated port traffic a forced walk op and the tag
+write that follows it cost the bank two slots per op, so at one slot in 16
+a device-to-host walk would cost a saturated bank about one slot in ten.
+With hits in every slot and no fill or snoop, a walk op is issued at most
+36 cycles after the last one (4 cycles in flight and 32 of waiting), so a
+bank's walk of ``N`` ops ends within ``36 * N`` cycles. A device-to-host walk needs one op per device-bias line of the
+region in the bank and one per set of the range that holds none, at most
+4,096 plus 256, and so ends within 156,672 cycles (about 272 us at 575 MHz)
+when writeback entries and walk quota are free. An op that finds its
+entry or quota taken changes nothing and is repeated.
 
 Set walk
 ~~~~~~~~
@@ -745,9 +757,12 @@ like a victim, by its own bias:
 
 The writeback entry must be free and within the walk quota. If it is not,
 the op changes nothing. A set stays current, and is walked again, until a
-walk op finds no way in range left. Its done bit is then set. A set that is
-already done, or whose index or bank lies outside the range, is skipped
-without a walk op. The index and bank are compared with the base and mask
+walk op finds no way in range left. Its done bit is then set. In a
+device-to-host walk the op that takes the only way left in range also sets
+the done bit, which saves one op per set. This is safe because no
+device-bias line of the region enters a set once the walk has started (see
+`Holds`_). A set that is already done, or whose index or bank lies outside
+the range, is skipped without a walk op. The index and bank are compared with the base and mask
 that the walker takes at the start pulse, which the ownership unit holds
 still until the operation ends.
 
@@ -764,12 +779,26 @@ snoops either.
 Demand flushes
 ~~~~~~~~~~~~~~
 
-A port request of a TO_HOST region that finds a device-bias copy of its line
-in C3 parks with ``WAIT_LINE`` and asks for a demand flush of the line. The
-walker takes the request a cycle later and appends the line to its flush
-list of four lines, unless the line is already listed. A listed line leaves
-the list only when its flush op has acted, so a request that saw the copy
-is always woken by that op or by an earlier taker. If the list is full, the
+A port request of a TO_HOST region that finds a clean device-bias copy of
+its line in C3 is its own flush. It is decided as a host-bias miss whose
+victim is the copy's own way, and the copy is dropped like any clean
+device-bias victim, because device memory already holds its data. The
+line is in the tag array up to this op's C4 and in the new MSHR from then
+on, and the op wakes the requests of the line. This saves the flush op, its
+tag write and the second lookup of the request. The request falls back to
+a demand flush when a plain miss could not be made in that cycle: an MSHR
+of the line or no free MSHR, a writeback entry of the line, a way-mask
+change, or a copy's way outside the request's partition or reserved.
+
+A request that finds a dirty device-bias copy, or falls back as above,
+parks with ``WAIT_LINE`` and asks for a demand flush of the line. A dirty
+copy must leave by a device-memory write, and its host-bias miss must not
+be sent while that write is in flight, so the request waits for the
+writeback entry after the flush. The walker takes the request a cycle
+later and appends the line to its flush list of four lines, unless the
+line is already listed. A listed line leaves the list only when its flush
+op has acted, so a request that saw the copy is always woken by that op or
+by an earlier taker. If the list is full, the
 line's set is put on the urgent list of four sets instead, which the set
 walk takes ahead of its order, and beyond that the line waits for the set
 walk. The list is cleared at the start pulse and when the walk finishes,
@@ -933,7 +962,7 @@ that ``o_req_ready`` is a register of the bank:
   these, and ``o_fill_ready`` and ``o_snp_ready`` become registered grants
   equal to ``claim_r`` with the kind it was set for.
 * The walker computes its force and its demand-flush choice a cycle ahead
-  from registered inputs: ``wait_r`` reaching 14, ``busy_r`` with the
+  from registered inputs: ``wait_r`` reaching 30, ``busy_r`` with the
   outcome registered in C4, and the writeback buffer's free flag of the
   cycle before, which may be a cycle stale (C3 already checks a stale
   entry and flushes again).
@@ -972,10 +1001,11 @@ change that the request missed, so the port's wake history covers the race.
 
 In the walk and drain phases a TO_HOST request waits only for its own line,
 and the decision is made in C3 with the same lookups as for a HOST region.
-The only difference is a tag hit on a device-bias entry: the request parks
-with ``WAIT_LINE`` and asks for a demand flush (see `Demand flushes`_). A
-request that finds no copy misses host-bias (``device`` and ``to_device``
-clear). A host-bias copy brought in during the flip hits, merges, upgrades
+The only difference is a tag hit on a device-bias entry: a clean one is
+replaced by the request's own host-bias miss, and otherwise the request
+parks with ``WAIT_LINE`` and asks for a demand flush (see `Demand
+flushes`_). A request that finds no copy misses host-bias (``device`` and
+``to_device`` clear). A host-bias copy brought in during the flip hits, merges, upgrades
 or waits as in a HOST region, and a line in the writeback buffer waits with
 ``WAIT_WBB``. No device-memory miss of the region exists in these phases,
 because those outstanding at the commit drained in the snapshot phase and
