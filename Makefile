@@ -11,7 +11,7 @@ SLANG      ?= slang
 JOBS       ?= $(shell nproc)
 CI_JOBS    ?= 4
 
-.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top coverage model synth pnr mutants formal clean
+.PHONY: all ci lint lint-verilator lint-slang elab test test-unit test-top coverage model synth pnr-synth pnr mutants formal clean
 
 all: ci
 
@@ -58,6 +58,11 @@ model:
 # Full-size synthesis and timing at 575 MHz
 synth:
 	tools/synth.sh
+
+# Synthesis of every unit against the interface budgets, without layout.
+# PNR_UNITS picks some units.
+pnr-synth:
+	tools/pnr.sh --synth $(PNR_UNITS)
 
 # Layout of every unit with its routed equivalence, then the gate-level
 # checks of the whole netlist, outside CI. PNR_UNITS picks some units.
