@@ -321,10 +321,10 @@ below were measured by ``make test`` in the four-state simulator, seed 1.
 ===============================================  ============  ============
 Figure                                           Clean         Dirty
 ===============================================  ============  ============
-Sustained miss bandwidth (target 18 GB/s)        19.07 GB/s    19.12 GB/s
-Whole run, ramp and drain included               18.53 GB/s    18.40 GB/s
-Mean open read-lane requests                     119.8         120.1
-Attempt end to reuse of its tag, mean            16.0 cycles   15.1 cycles
+Sustained miss bandwidth (target 18 GB/s)        19.11 GB/s    19.11 GB/s
+Whole run, ramp and drain included               18.67 GB/s    18.39 GB/s
+Mean open read-lane requests                     120.1         120.1
+Attempt end to reuse of its tag, mean            15.2 cycles   15.3 cycles
 Attempt end to reuse of its tag, least           11 cycles     11 cycles
 ===============================================  ============  ============
 

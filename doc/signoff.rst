@@ -69,105 +69,108 @@ worst slack before buffering at registers and at macro pins. It comes from
      - Slack at registers (ps)
      - Slack at macros (ps)
    * - top-level glue
-     - 36,116
+     - 38,937
      - 0
      - 0
-     - 2,640
+     - 2,666
      - none
      - none
    * - ``rdc_data_bank`` x4
-     - 2,653
-     - 176
+     - 2,894
+     - 288
      - 128
-     - 352,402
-     - -1740
-     - -85
+     - 352,444
+     - -711
+     - -60
    * - ``rdc_mshr_slice`` x4
-     - 222,305
-     - 51,547
+     - 222,488
+     - 51,545
      - 8
-     - 41,468
-     - -647
-     - 177
+     - 41,449
+     - -652
+     - 255
    * - ``rdc_tag_bank`` x4
-     - 184,605
-     - 39,074
+     - 187,317
+     - 40,027
      - 12
-     - 56,327
-     - -406
-     - -217
+     - 56,898
+     - -595
+     - -489
    * - ``rdc_wbb`` x4
-     - 21,279
+     - 21,307
      - 9,360
      - 0
-     - 3,789
-     - -353
+     - 3,796
+     - -382
      - none
    * - ``rdc_port`` x4
-     - 246,664
-     - 42,956
+     - 252,152
+     - 44,148
      - 88
-     - 49,069
-     - -500
-     - -135
+     - 50,104
+     - -670
+     - -446
    * - ``rdc_dispatch``
-     - 432
-     - 50
+     - 461
+     - 66
      - 0
-     - 48
-     - 212
+     - 53
+     - -7
      - none
    * - ``rdc_dmem_master``
-     - 9,084
+     - 9,155
      - 1,686
      - 0
-     - 1,199
-     - -100
+     - 1,205
+     - 50
      - none
    * - ``rdc_host_req``
-     - 14,656
+     - 14,114
      - 1,706
      - 0
-     - 1,666
-     - -222
+     - 1,659
+     - -79
      - none
    * - ``rdc_own``
-     - 3,635
+     - 3,757
      - 1,225
      - 0
-     - 566
-     - 85
+     - 570
+     - -18
      - none
    * - ``rdc_regs``
-     - 13,307
+     - 13,134
      - 1,867
      - 0
-     - 1,456
-     - -478
+     - 1,452
+     - -498
      - none
    * - ``rdc_snoop``
-     - 18,755
+     - 18,730
      - 4,841
      - 0
-     - 2,773
-     - -281
+     - 2,789
+     - -282
      - none
    * - ``rdc_spec``
-     - 38,039
+     - 37,950
      - 4,980
      - 0
-     - 4,100
-     - -434
+     - 4,093
+     - -568
      - none
 
-The whole design has 811,530 cells, 159,468 of them registers, and an area
-of 517,503 µm² with its macros (140 ``fakeram7_256x256``, 8
+The whole design has 822,396 cells, 161,739 of them registers, and an area
+of 519,177 µm² with its macros (140 ``fakeram7_256x256``, 8
 ``fakeram7_64x256`` and 88 ``fakeregfile_64x64``). The synthesis estimate
-misses the clock by 270 ps, on the path from ``i_axi_arvalid`` into the
-burst split register of a port. The figures before buffering are dominated
+misses the clock by 330 ps, on a path inside a tag bank from the C3
+same-set flags (``c3_seq_a_r``) to the C4 tag write enables
+(``c4_array_tag_way_en_r``). The previous version missed by 270 ps, on the
+path from ``i_axi_arvalid`` into the burst split register of a port, which
+the port now registers at the handshake. The figures before buffering are dominated
 by single gates that drive large unbuffered nets. The worst of them, in
 ``rdc_data_bank``, is the inverter of the write enable, which drives the
-load enables of the 128 read-select registers (1698 ps for 176 fF).
+load enables of the 128 read-select registers.
 Buffering removes such delays, which is why the estimate is the figure that
 counts.
 
@@ -194,8 +197,11 @@ through that unit leave at least 100 ps of the period unused. That reserve
 covers the port buffers and the clock tree of layout, which the synthesis
 estimate puts at 30 to 100 ps on a port path.
 
-The figures below were measured by unit synthesis at the slow corner on this
-version, with ``tools/pnr.sh --synth``, which stops after synthesis and
+The figures below were measured by unit synthesis at the slow corner
+(``make pnr-synth``) on the version before the port's registered address
+handshake and the device-to-host request rule, and only ``rdc_port`` was
+measured again after them. The target runs the layout script with
+``--synth``, which stops after synthesis and
 writes the timing of each port signal to ``build/pnr/<unit>/ports.txt`` and
 the time through the unit between port signals to ``through.txt``. A sender
 share is the time from the clock edge to the output pin, a receiver share the
@@ -440,12 +446,13 @@ gives the worst path of its budget.
      - 520 outside the block
      - 0
      -
-     - 1247
-     - -28
+     - 957
+     - 262
      - block port
-     - miss
+     - met (1247 and -28 before the handshake was registered)
 
-Four borders miss, and no split of the period fits them. Their ports keep the
+Four borders missed on the version measured first, and no split of the
+period fits them. Their ports keep the
 default budgets, so the units that hold them fail layout until the RTL
 changes:
 
@@ -463,11 +470,15 @@ changes:
   valids and runs through the match into the request valid, back into the
   bank. From the snoop engine's op valid 36 ps remain, and from the bank's
   own registers (341 ps to the pin) 75 ps.
-- AR handshake: ``i_axi_arvalid`` needs 1247 ps into the burst split
-  register, 28 ps more than the 1219 ps that a block input has. The same
-  input also reaches ``o_axi_arready`` and ``o_axi_awready`` without a
-  register (115 ps and 386 ps), against the rule that no path runs from a
-  block input to a block output.
+- AR handshake, on the version measured first: ``i_axi_arvalid`` needed
+  1247 ps into the burst split register, 28 ps more than the 1219 ps that a
+  block input has, and reached ``o_axi_arready`` and ``o_axi_awready``
+  without a register. The port now registers the request at the handshake
+  and drives both readies from registers. Measured again with
+  ``make pnr-synth PNR_UNITS=rdc_port`` after that change, the input needs
+  957 ps (262 ps to spare) and ``o_axi_arready`` is valid at 235 ps, but the
+  port's offer ``o_req_valid`` is valid only at 633 ps, 233 ps after its
+  budget, so the request valid border above still misses.
 
 ``rdc_wbb`` also missed in the first pass, which had only the default
 budgets, on the victim fields from the tag bank (1395 ps in the buffer). That
@@ -477,8 +488,8 @@ default with 237 ps left.
 
 With these constraints, eight units meet every budget in synthesis:
 ``rdc_data_bank``, ``rdc_dmem_master``, ``rdc_host_req``, ``rdc_own``,
-``rdc_regs``, ``rdc_snoop``, ``rdc_spec`` and ``rdc_wbb``. ``rdc_port`` misses
-on ``o_req_valid`` and the AR handshake, ``rdc_dispatch`` on the request
+``rdc_regs``, ``rdc_snoop``, ``rdc_spec`` and ``rdc_wbb``. ``rdc_port`` missed
+on ``o_req_valid`` and the AR handshake (now only on ``o_req_valid``), ``rdc_dispatch`` on the request
 valid, ``rdc_tag_bank`` on its request ready and ``rdc_mshr_slice`` on the
 reserved ways. With those signals untimed, the last three meet all their
 other budgets, also by the synthesis estimate of the layout (2 ps, 10 ps and

@@ -636,37 +636,34 @@ in Verilator with these changes.
 ``flip_region_traffic`` sends one request in eight to the flipping region
 from every port and measures the hit rate to other regions as
 ``measure_flip_impact_to_device`` and ``measure_flip_impact_to_host`` do.
-Each port of the test keeps at most 32 requests in flight, and the held
-requests to the flipping region count among them. The drop during a
-device-to-host flip misses the 10 % target.
+Each port of the test keeps at most 32 requests in flight, and the requests
+to the flipping region count among them. ``flip_region_traffic_dirty`` runs
+the same mix with every line that the ports use in the region written dirty
+before the device-to-host flip, and with device-memory writes answered after
+50 cycles. The figures below were measured by ``make test`` in the
+four-state simulator, seed 1, after requests into a device-to-host flip
+began to wait only for their own line. The drop during a device-to-host
+flip misses the 10 % target in both tests.
 
 .. list-table::
    :header-rows: 1
    :widths: 40 30 30
 
    * - Hit rate to other regions
-     - Four-state simulator
-     - Verilator
+     - ``flip_region_traffic``
+     - ``flip_region_traffic_dirty``
    * - Before the host-to-device flip
-     - 3.07 lines/cycle
-     - 3.11 lines/cycle
+     - 3.10 lines/cycle
+     - 3.10 lines/cycle
    * - During it
-     - 3.20 lines/cycle (4.1 % more)
-     - 3.16 lines/cycle (1.8 % more)
+     - 3.24 lines/cycle (4.5 % more)
+     - 3.24 lines/cycle (4.5 % more)
    * - Before the device-to-host flip
-     - 3.29 lines/cycle
+     - 3.27 lines/cycle
      - 3.29 lines/cycle
    * - During it
-     - 1.36 lines/cycle (58.7 % drop)
-     - 1.55 lines/cycle (53.0 % drop)
-
-``flip_region_traffic_dirty`` runs the same mix with every line that the
-ports use in the region written dirty before the device-to-host flip, and
-with device-memory writes answered after 50 cycles. In the four-state
-simulator (seed 1) the hit rate to other regions fell from 3.30 to 1.27
-lines per cycle during the device-to-host flip (61.5 % drop), so the 10 %
-target is missed there too. The host-to-device flip of the same run showed
-no drop (3.05 before, 3.15 lines per cycle during it).
+     - 2.59 lines/cycle (20.6 % drop)
+     - 2.49 lines/cycle (24.3 % drop)
 
 The requests into a device-to-host flip are checked by ``flip_req_absent``,
 ``flip_req_clean``, ``flip_req_dirty``, ``flip_req_victim``,
@@ -677,34 +674,18 @@ B, and when the line went to the host. A wait past 2,000 cycles
 (``FLIP_WAIT_BOUND``) fails the test, so a hang is caught before the
 watchdog. Their lines lie in one set whose walk writes back 12 dirty lines
 with device-memory writes answered after 250 cycles or more, so a request
-that waits for the walk of its set, rather than for its own line, waits
-about 3,000 cycles.
-
-All eight fail on the current RTL, which holds every request to the region
-until its set has been walked, and are listed as known issues in
-``dv/run_tests.sh``. Their requests to the slow set wait past the bound,
-also those for lines the bank does not hold, and the host-bias lines of
-``flip_hostbias_walked`` are only filled after the walk has left their set.
-The reference model found no wrong value or message in any of them.
-``flip_commit_after_traffic`` passes: the flip ended 2,802 cycles after its
-commit with traffic into the region, and the commit right after it was
-accepted.
-
-With these tests the whole list of 93 runs was run in the four-state
-simulator (``JOBS=2 dv/run_tests.sh sim``). 85 passed, and the eight known
-issues above failed as described. The ten new tests were also run in the
-Verilator model (``JOBS=2 dv/run_tests.sh verilator`` with their names).
-``flip_commit_after_traffic`` and ``flip_region_traffic_dirty`` passed,
-the latter with a 59.5 % drop during the device-to-host flip, and the
-eight known issues failed on the same first error as in the four-state
-simulator. The whole list was not run in the Verilator model.
-
-``flip_snoop_held`` fails on the current RTL and is listed as a known issue
-in ``dv/run_tests.sh``. In its first round the flip ends about 32,800 cycles
-into the hold, while the RspFwdM of the written line is still held, and a
-read of the line returns the old device-memory value. The SnpData round
-passes, because the walk of the line's bank stops at the line until the
-response is accepted.
+that waited for the walk of its set, rather than for its own line, would
+wait about 3,000 cycles. ``flip_hostbias_walked`` reads the set's last
+write-back once the flip has ended and checks that it came after the
+host-bias fills. The longest waits measured (``make test``, four-state
+simulator, seed 1) were 43 cycles for absent lines, 35 for a clean
+device-bias copy, 306 for a dirty one, 279 for a line that left as a victim,
+215 behind a device-memory fill, 461 behind a writeback entry and 538 in
+``flip_req_phases``. ``flip_commit_after_traffic`` checks that the flip ends
+with traffic into its region and that a commit right after it is accepted.
+All of them pass, and the whole list of 95 runs passed in the four-state
+simulator (``dv/run_tests.sh sim``). The Verilator runs of the whole list
+are those of ``make test``.
 
 ``cp_dm_b_stalled`` was dropped. The block keeps ``o_dm_bready`` at 1 from the
 second cycle after reset on, as the interface specification now states, and

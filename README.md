@@ -46,7 +46,8 @@ per-port sideband later commits or squashes each such delivery.
 - 256-entry region bias table with an HDM window. Bias flips in both
   directions and range flush and invalidate run with traffic, through a
   walker in every bank that uses idle pipeline slots and a quota of misses
-  and writeback entries.
+  and writeback entries. A request into a region that flips to host bias
+  waits only for its own line, whose device-bias copy is flushed on demand.
 - 8 way-mask partitions, shadow registers with one commit point, error
   flags, interrupt, counters.
 - ASAP7 SRAM macros behind RAM wrappers, one 575 MHz clock.
@@ -72,11 +73,12 @@ It runs `make lint` (Verilator `-Wall` and slang on `rtl/rdc_top.f`),
 (planted faults of the units whose tests pass, with equivalence proofs for
 the survivors that have one) and `make formal` (proofs of the FIFO, the
 round-robin arbiter, the speculation ID table and its progress, the
-writeback buffer, the snoop engine, the ownership unit and the ordering and
-wake-up of a lookup port, then their harnesses in the simulator) side by
-side, and then `make coverage`, which judges the coverage of the
+writeback buffer, the snoop engine and its progress, the ownership unit, the
+ordering and wake-up of a lookup port and a bounded proof of the miss
+tracker slice, then their harnesses in the simulator) side by side, and then `make coverage`, which judges the coverage of the
 tests' Verilator runs. `make model` runs the protocol models, `make synth`
-the full-size synthesis and `make pnr` the layout and gate-level checks
+the full-size synthesis, `make pnr-synth` the synthesis of each unit against
+the interface budgets and `make pnr` the layout and gate-level checks
 described in [doc/signoff.rst](doc/signoff.rst). The tools behind
 these targets are listed in [tools/README.rst](tools/README.rst).
 
@@ -89,7 +91,8 @@ is built once for all tests and seeds.
 
 You can run one top-level test with `dv/run_tests.sh sim|verilator|all
 name[:seed]` and one unit testbench with `dv/unit/run_unit.sh
-sim|verilator|all rdc_<unit>_tb`. `JOBS` limits the runs at once. A planted
+sim|verilator|all rdc_<unit>_tb`. The unit tests include the reference
+model's self-test (`dv/tests/rdc_ref_selftest.sv`). `JOBS` limits the runs at once. A planted
 fault counts as caught when its test fails in either simulator
 ([dv/mutants/README.rst](dv/mutants/README.rst)).
 
@@ -103,98 +106,93 @@ four-state simulator (seed 1), at 575 MHz for the conversion to GB/s.
 | Hit latency, AR handshake to RVALID | at most 6 cycles | 6 cycles | `make test` (`measure_hit_latency`) |
 | Miss first beat, host data handshake to RVALID | at most 4 cycles | 4 cycles | `make test` (`measure_miss_first_beat`) |
 | First beat of the n-th merged read | at most 7 + n cycles | 7 + n cycles | `make test` (`measure_merged_first_beat`) |
-| Hit throughput, uniform random hits, 4 ports | at least 2.6 lines/cycle | 3.78 lines/cycle | `make test` (`measure_hit_throughput`) |
-| Miss bandwidth, 400 ns request-to-GO, clean victims | at least 18 GB/s | 19.07 GB/s | `make test` (`measure_miss_bw_clean`) |
-| Miss bandwidth, 400 ns request-to-GO, dirty victims | at least 18 GB/s | 19.12 GB/s | `make test` (`measure_miss_bw_dirty`) |
+| Hit throughput, uniform random hits, 4 ports | at least 2.6 lines/cycle | 3.77 lines/cycle | `make test` (`measure_hit_throughput`) |
+| Miss bandwidth, 400 ns request-to-GO, clean victims | at least 18 GB/s | 19.11 GB/s | `make test` (`measure_miss_bw_clean`) |
+| Miss bandwidth, 400 ns request-to-GO, dirty victims | at least 18 GB/s | 19.11 GB/s | `make test` (`measure_miss_bw_dirty`) |
 | Squash to replayed AR, ordinary line | under 10 cycles | 7 cycles | `make test` (`hit_pending_go`) |
 | Squash to replayed AR, hot line, 4 ports merged | under 10 cycles | 7 cycles | `make test` (`measure_squash_replay_hot`) |
-| Hit throughput to other regions, drop during a host-to-device flip | at most 10 % | 2.7 % | `make test` (`measure_flip_impact_to_device`) |
-| Hit throughput to other regions, drop during a device-to-host flip | at most 10 % | 11.2 % (missed) | `make test` (`measure_flip_impact_to_host`) |
-| The same during a host-to-device flip, one request in eight to the flipping region | at most 10 % | no drop (3.3 % rise) | `make test` (`flip_region_traffic`) |
-| The same during a device-to-host flip, one request in eight to the flipping region | at most 10 % | 68.5 % (missed) | `make test` (`flip_region_traffic`) |
-| Line and branch coverage of `rtl/` in the Verilator runs | at least 90 % each | 99.6 % of lines, 99.0 % of branches | `make coverage` |
-| Worst setup slack at 575 MHz, synthesis estimate after layout | at least 0 ps | -270 ps (missed) | `make synth` |
-| Units laid out with no negative setup or hold slack at both corners, routed netlist proved equal | 12 of 12 | 12 (gate-level checks not rerun) | `make pnr` |
+| Hit throughput to other regions, drop during a host-to-device flip | at most 10 % | 0.1 % | `make test` (`measure_flip_impact_to_device`) |
+| Hit throughput to other regions, drop during a device-to-host flip | at most 10 % | 6.7 % | `make test` (`measure_flip_impact_to_host`) |
+| The same during a host-to-device flip, one request in eight to the flipping region | at most 10 % | no drop (4.5 % rise) | `make test` (`flip_region_traffic`) |
+| The same during a device-to-host flip, one request in eight to the flipping region | at most 10 % | 20.6 % (missed) | `make test` (`flip_region_traffic`) |
+| The same with dirty lines in the region and 50-cycle device-memory writes, device-to-host flip | at most 10 % | 24.3 % (missed) | `make test` (`flip_region_traffic_dirty`) |
+| Line and branch coverage of `rtl/` in the Verilator runs | at least 90 % each | 99.6 % of lines, 99.0 % of branches (previous version) | `make coverage` |
+| Worst setup slack at 575 MHz, synthesis estimate after layout | at least 0 ps | -330 ps (missed) | `make synth` |
+| Unit borders within their interface budgets, unit synthesis | every border | 3 borders miss | `make pnr-synth` |
+| Units laid out with no negative setup or hold slack at both corners, routed netlist proved equal | 12 of 12 | not rerun on this version | `make pnr` |
 
 The miss bandwidth is the rate between the 10th and the 90th percentile
 completion of 10,000 misses, as `interface.rst` describes. The coverage
 figures were measured by `make coverage` in a run of `.ci/run` on a clean
-clone of this version. They count 3,370 lines and 1,185 branches, after one
-exclusion. The synthesis and layout methods and their per-unit tables are in
-[doc/signoff.rst](doc/signoff.rst).
+clone of the previous version, and count 3,370 lines and 1,185 branches,
+after one exclusion. The synthesis, interface budget and layout methods and
+their per-unit tables are in [doc/signoff.rst](doc/signoff.rst).
 
 ## Known issues
 
 - Timing is not met at 575 MHz. `make synth` reports a worst setup slack of
-  -270 ps on the synthesis estimate, on the path from `i_axi_arvalid` into
-  a port's burst split register (-365 ps before the last round of pipeline
-  changes, which were made in two rounds per unit). The remaining long paths
-  run through unit contracts that are combinational by design: the tag
-  bank's result register through the result crossbar into the port's result
-  register, the bank's C2 lookups of the miss tracker and writeback-buffer
-  CAMs and reserved ways, the bias lookup of `rdc_own`, the tag bank's
-  readies from the fill and snoop valids, and the 4x4 matching of
-  `rdc_dispatch`. In unit synthesis with 520 ps port budgets each unit
-  meets the clock on the estimate, but these paths cannot meet half-period
-  budgets on both sides. Closing
-  them needs new cycle contracts between the tag bank and its neighbours
-  (for example the lookup line sent a cycle earlier), which were not made.
-  The per-unit figures are in [doc/signoff.rst](doc/signoff.rst).
-- `make pnr` was not run as one run on this version. Its layout script
-  laid out every unit on its RTL of this version, and all twelve pass, but
-  the gate-level checks of the whole netlist were not rerun.
-- The unit results of `make pnr` do not time the paths between units, and
-  only `BANK` = 0 of the banked units is laid out.
-- Requests to a region held by a device-to-host flip wait in their ports'
-  response slots until their set is walked. With one request in eight to
-  the flipping region, hit throughput to other regions dropped by
-  68.5 % during a device-to-host flip (`make test`, `flip_region_traffic`,
-  four-state simulator, seed 1; 58.7 % before the last round of timing
-  changes), so the 10 % target is missed for that mix. A host-to-device flip showed no drop. The wake-up of
-  one parked request per freed MSHR does not apply to holds, because a
-  walked set releases all of its held requests at once.
+  -330 ps on the synthesis estimate, on a path inside the tag bank from its
+  C3 decision registers to the C4 tag write enables (-270 ps on the previous
+  version, on the AR handshake path, which is now registered). The estimate
+  moves by about 100 ps between nearby versions, because synthesis relaxes
+  every path around a clock it cannot reach: a version that differed only
+  in one C3 condition of the tag bank gave -437 ps.
+- Three unit borders miss their interface budgets in unit synthesis
+  (`make pnr-synth`, [doc/signoff.rst](doc/signoff.rst), "Interface
+  budgets"): the reserved ways that the miss tracker returns to the tag
+  bank's C2, the request valid of the 4x4 match (the port's offer
+  `o_req_valid` misses its budget by 233 ps), and the tag bank's request
+  ready, which comes from its fill and snoop valids. Registered bank
+  readiness, registered lookups in the miss tracker, writeback buffer and
+  ownership unit, and reserved ways kept in the bank are not built. The
+  microarchitecture describes how the readiness would be registered. The
+  budget table was measured before the port's registered address handshake
+  and the device-to-host request rule were merged; `rdc_port` was measured
+  again after them.
+- `make pnr` was not run on this version. The last layouts of the units
+  were made on the previous version with 520 ps port delays on every port,
+  and only `BANK` = 0 of the banked units was laid out. With the interface
+  budgets, `rdc_port`, `rdc_dispatch`, `rdc_tag_bank` and `rdc_mshr_slice`
+  will fail layout until the borders above are registered. The gate-level
+  checks of the whole netlist were not rerun.
+- With one request in eight to a region in a device-to-host flip, hit
+  throughput to other regions drops by 20.6 % (`make test`,
+  `flip_region_traffic`, four-state simulator, seed 1), and by 24.3 % with
+  dirty lines in the region and 50-cycle device-memory writes
+  (`flip_region_traffic_dirty`), so the 10 % target is missed for that mix
+  (68.5 % before requests waited only for their own line). In these tests
+  nearly every region line is first requested during the measured window,
+  and most are dirty. Each costs a demand flush with its tag write, a lookup
+  after the flush and one after the write response, and a host miss with
+  its fill, where the window before the flip had one hit. Fills and flushes
+  alone take about 13 % of a bank's slots.
+- The flip request tests (`flip_req_*`, `flip_hostbias_walked`) fail a wait
+  only past 2,000 cycles, not at the bounds that the interface
+  specification states for each wait.
 - A bank whose 32 MSHRs are all busy holds parked requests in the ports'
   response slots. When a port's 64 slots fill with them, it stops accepting
   ARs for the other banks too. A limit on one bank's slots would only hold
   the in-order AR channel sooner (design review P5).
-- Hit throughput to other regions drops by 11.2 % during a device-to-host
-  flip (`make test`, `measure_flip_impact_to_host`), so the 10 % target is
-  missed. It was 8.8 % before the last round of timing changes. The change
-  that costs it is the host request unit's registered takes: the same test
-  on this tree with the earlier `rtl/rdc_host_req.sv` gives 7.0 %, and with
-  the earlier writeback buffer, snoop engine or device-memory master alone
-  it stays at 11.2 %. The mechanism has not been traced.
 - `make ci` is above its half-hour aim. A run of `.ci/run` on a clean clone
-  of this version took 37.6 minutes on this 8-core machine while a layout
-  run shared it. Its top-level Verilator build took 1206 s and its
+  of the previous version took 37.6 minutes on this 8-core machine while a
+  layout run shared it. Its top-level Verilator build took 1206 s and its
   Verilator tests 1038 s. The Verilator model is built without Verilator's
   own optimisations, because its dataflow and gate passes took tens of CPU
   minutes on this design, and the flip and reconfiguration tests take
   minutes each in it.
-- `cp_dm_r_stalled` is no longer hit. The device-memory master now keeps a
-  skid register behind its read data, so RREADY drops only when a bank
-  leaves two read beats untaken, which no test causes yet.
-  `dv/coverage/report.py` lists the cover figure in `known_unmet`.
-- `make formal` has no proof of exclusive ownership (tag bank with its miss
-  tracker slice) and none of the miss tracker's rule that each merged
-  request gets exactly one final response. The port's ordering proof is
-  bounded (depth 12 for reads and 13 for writes, two IDs). The bound on a waiting snoop's wait and the
-  fairness of the speculation ID pick are checked only in simulation.
-  [doc/formal.rst](doc/formal.rst) lists the size parameters that full
-  proofs would need.
-- On an intermediate version of the last round, `reconf_random` seeds 3 and
-  6 failed once: a walker upgrade of a TO_DEVICE region got GO-M, and a
-  later SnpCur of the line was answered RspS where the reference model
-  expected RspFwdM or RspI. Both seeds pass on this version. The
-  specification installs a walker upgrade in E whatever its GO, and the
-  host rules now forbid such a snoop, so the host agent and the reference
-  model disagree with the specification here and must be brought into line.
-- The message model's state count grew by half with the flip additions,
-  because a snoop that invalidates a line leaves its device-bias bit
-  defined. Its flip configuration runs with one port to stay within five
-  minutes ([doc/protocol_model.rst](doc/protocol_model.rst)).
-- `dv/tests/rdc_ref_selftest.sv` fails one of its 22 cases (a sideband
-  event in the cycle of its beat) and is not run by any make target.
+- `make formal` checks exclusive ownership and the miss tracker's rule that
+  each merged request gets exactly one final response only in a bounded run
+  of the miss tracker slice (depth 15, two lines of one set, two MSHRs in
+  use, host-bias port misses). It does not prove that the tag bank installs
+  the state of the fill, and the slice's progress bounds are checked only in
+  simulation. A full proof needs the slice's sizes as parameters. The port's
+  ordering proof is bounded (depth 11 for reads and 14 for writes, two IDs).
+  [doc/formal.rst](doc/formal.rst) gives the sizes and bounds.
+- The message model's flip checks run as two configurations, a
+  device-to-host run with two ports and a host-to-device run with one port,
+  each within five minutes ([doc/protocol_model.rst](doc/protocol_model.rst)).
+  The check without flips is close to the five-minute limit on a loaded
+  machine (260 s and 305 s in two runs of `make model`).
 - Two planted faults are waived with their reasons in
   `dv/mutants/waivers.tsv`. M14 adds a queue entry that no test can reach.
   M19 reads past the last bank, which the four-state simulator reads as X
