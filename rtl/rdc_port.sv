@@ -74,7 +74,7 @@ module rdc_port
     output logic [SPEC_ID_W-1:0] o_rbeat_id
 );
 
-  localparam int LINE_KEY_W = 16;
+  localparam int LINE_KEY_W = WAKE_KEY_W;
   localparam int YIELD_LIMIT = 4;
   localparam int YIELD_W = $clog2(YIELD_LIMIT + 1);
 

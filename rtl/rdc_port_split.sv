@@ -113,13 +113,6 @@ module rdc_port_split
   logic [      SLOTS-1:0] line_hit;
   logic [      SLOTS-1:0] id_hit;
 
-  // Fold the line into the key of the same-line search. Lines that share a key are
-  // kept in order as if they were one line, which costs only a little overlap.
-  function automatic logic [LINE_KEY_W-1:0] line_key(input logic [LINE_ADDR_W-1:0] line);
-    return line[LINE_KEY_W-1:0] ^ line[2*LINE_KEY_W-1:LINE_KEY_W]
-        ^ LINE_KEY_W'(line[LINE_ADDR_W-1:2*LINE_KEY_W]);
-  endfunction
-
   // Step to the next line of a burst
   function automatic logic [LINE_ADDR_W-1:0] line_step(
       input logic [LINE_ADDR_W-1:0] line, input logic wrap, input logic [WRAP_W-1:0] wrap_mask);
@@ -207,7 +200,10 @@ module rdc_port_split
       beat_nxt.err = !in_legal;
       beat_nxt.id = in.id;
       beat_nxt.line = in.line;
-      beat_nxt.key = line_key(in.line);
+      // Fold the line into the key that line wakes also carry. Lines that share
+      // a key are kept in order as if they were one line, which costs only a
+      // little overlap.
+      beat_nxt.key = line_wake_key(in.line);
       beat_nxt.left = in.len;
       beat_nxt.last = in.len == '0;
       beat_nxt.wrap = in.burst == AXI_BURST_WRAP;
@@ -216,7 +212,7 @@ module rdc_port_split
     end else if (alloc) begin
       beat_valid_nxt = !beat_r.last;
       beat_nxt.line = step_line;
-      beat_nxt.key = line_key(step_line);
+      beat_nxt.key = line_wake_key(step_line);
       beat_nxt.left = beat_r.left - 1'b1;
       beat_nxt.last = beat_r.left == LEN_W'(1);
     end
