@@ -2283,6 +2283,9 @@ module rdc_tag_bank_tb;
   localparam int RND_SLOTS = 4;
   localparam int RND_TAGS = 6;
   localparam int RND_SETS = 3;
+  // Under full load the walker issues an op at least every 36 cycles. Allow an
+  // op per set and as many again for the lines in range and their retries.
+  localparam int RND_WALK_LIMIT = 2 * NUM_SETS * 36;
 
   bit                            rnd_on;
   bit                            rnd_drain;
@@ -2510,7 +2513,7 @@ module rdc_tag_bank_tb;
     #1;
     if (rnd_walk_on) begin
       if (walk.phase == PHASE_WALK && !walk.start && walk_done) begin
-        check(cycle - rnd_walk_begin < 8000, "random: walk ends");
+        check(cycle - rnd_walk_begin < RND_WALK_LIMIT, "random: walk ends");
         walk.phase = PHASE_IDLE;
         walk.op    = WALK_NONE;
         rnd_walks++;
