@@ -25,7 +25,7 @@ Yices and Bitwuzla. Run::
 or ``formal/run_formal.sh`` with a proof name (``rdc_fifo``) or a proof and
 task (``rdc_fifo:d3``) to run a subset. Everything is written under
 ``build/formal/``. A proof passes only if SymbiYosys reports PASS within the
-time limit (``FORMAL_TIMEOUT``, 1200 s by default). A failure, an error, an
+time limit (``FORMAL_TIMEOUT``, 2400 s by default). A failure, an error, an
 undecided result or a time-out fails the script. After the proofs the script
 runs every harness in the simulator (``SIM_RUN`` must be set, as for the
 unit tests), and a failed assertion or assumption there also fails it. A
@@ -466,7 +466,10 @@ deeper port bounds, with one other proof beside it, the read proof to depth
 12 took 570 s, the write proof to depth 13 157 s and the port cover task
 175 s. With the registered address handshake, each with one other port proof
 beside it, the read proof to depth 11 took 549 s, the write proof to depth
-14 862 s and the port cover task 584 s.
+14 862 s and the port cover task 584 s. The miss tracker slice's bounded
+proof took 770 s and its cover task 566 s at a load of 45 to 65. Because
+these runs come within a few minutes of 1200 s on a loaded machine, the
+time limit is now 2400 s.
 
 With the progress checks in the snoop engine and speculation ID harnesses,
 ``formal/run_formal.sh rdc_snoop rdc_spec_port`` passed all five tasks, two

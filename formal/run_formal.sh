@@ -10,7 +10,7 @@
 set -u
 cd "$(dirname "$0")/.."
 build=build/formal
-limit=${FORMAL_TIMEOUT:-1200}
+limit=${FORMAL_TIMEOUT:-2400}
 mkdir -p "$build/src"
 
 # Proofs as file:task, the longest first
