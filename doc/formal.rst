@@ -461,7 +461,7 @@ and the FIFO proof of depth 3 take about 20 s each, the other cover tasks up
 to 15 s, and every other task a few seconds. With two proofs at a time the
 whole run took 17 minutes on a shared 8-core machine with a load
 of about 115, where each proof took two to three times its CPU time, and
-the port read proof 669 s. The time limit is therefore 1200 s. At the
+the port read proof 669 s. At the
 deeper port bounds, with one other proof beside it, the read proof to depth
 12 took 570 s, the write proof to depth 13 157 s and the port cover task
 175 s. With the registered address handshake, each with one other port proof
