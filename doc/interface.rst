@@ -333,8 +333,9 @@ Host coherence port
 
 The host coherence port carries messages on four channels. Every channel
 transfers on a valid and ready handshake, except the two host response lanes,
-which share ``o_rsp_ready``. Outside reset ``o_rsp_ready`` is 1, so host
-responses are never back-pressured. While ``i_rst_n`` is low every ready and
+which share ``o_rsp_ready``. ``o_rsp_ready`` is 0 during reset and in the
+first cycle after reset, and 1 in every later cycle, so host responses are
+never back-pressured. While ``i_rst_n`` is low every ready and
 valid driven by the block is 0.
 
 Device requests
