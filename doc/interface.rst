@@ -943,7 +943,8 @@ when:
 * a flip or range operation is running (``STATUS.BUSY`` is 1),
 * any of the 8 shadow way masks is zero,
 * both ``FLIP_CMD.START`` and ``RANGE_CMD.START`` are set, or
-* it changes ``HDM_BASE`` while any live bias entry is not HOST.
+* it changes ``HDM_BASE`` while any live bias entry is not HOST before the
+  commit.
 
 Reset
 -----
