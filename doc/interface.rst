@@ -232,7 +232,9 @@ A read miss to host memory can be delivered before the host has ordered it
 holds a speculation ID from the port's pool of 64. A non-speculative beat has
 ``RUSER`` equal to 0 and its data is final. A speculative beat is final only
 when its ID is committed on the sideband, and it must be discarded and
-reissued by the master when its ID is squashed. A hit on a line that is still
+reissued by the master when its ID is squashed. A beat delivered before GO
+that leaves after GO, behind older responses of its ID, is still
+speculative, and its commit follows its R handshake. A hit on a line that is still
 awaiting GO is also speculative, except a read hit on an S line whose upgrade
 (RdOwn or RdOwnNoData) is outstanding, which returns the S value and is final.
 A read merged into a partial-line write miss (RdOwn) is delivered before GO
@@ -991,8 +993,10 @@ Read merged into a write miss                  Sees the merged line (write bytes
                                                data), speculatively until GO.
 Write to a line with an outstanding miss       Waits until the fill completes, then hits or
                                                upgrades.
-Merged request whose first requester has       Served from the same fill, non-speculatively
-already committed                              after GO.
+Merged request whose first requester has       Served from the same fill, non-speculatively,
+already committed                              when it merges after GO. A request merged
+                                               before GO is delivered as in `Speculative
+                                               delivery`_.
 GO and data for one tag in one cycle           Both apply.
 GO and snoop for one line in one cycle         GO first; the snoop applies to the state the
                                                GO granted.
