@@ -244,7 +244,8 @@ other merged read. A read merged into a full-line write miss
 GO and is not speculative. Device-memory fills are final on arrival, so their beats are not
 speculative.
 
-A miss takes at most 4 merged requests, from all ports together. A further
+A miss serves at most 4 requests from all ports together, the one that
+allocated it included. A further
 request to the line waits until the line is installed and is then looked up
 again, so it hits. A port has at most 4 speculative deliveries outstanding
 against the current attempt of one miss. A delivery of an attempt that was
