@@ -886,15 +886,17 @@ HDM_BASE_LO    [31:29]    BASE       address bits [31:29] of the window base
 HDM_BASE_HI    [19:0]     BASE       address bits [51:32] of the window base
 PORT_PART      [4p+2:4p]  PART_p     partition ID of port p (p = 0 to 3)
 WALK_QUOTA     [2:0]      QUOTA      misses and writeback entries per bank for the walker,
-                                     1 to 4; 0 is taken as 1 and values above 4 as 4
+                                     1 to 4; reads back as written, and its use takes 0
+                                     as 1 and values above 4 as 4
 WAY_MASKn      [15:0]     MASK       ways partition n may fill
 FLIP_CMD       [7:0]      REGION     region index (address bits [28:21])
 FLIP_CMD       [8]        TARGET     0 HOST, 1 DEVICE
 FLIP_CMD       [31]       START      start the flip at the commit, cleared by that commit
 RANGE_BASE_LO  [31:6]     BASE       address bits [31:6] of the range base
 RANGE_BASE_HI  [19:0]     BASE       address bits [51:32] of the range base
-RANGE_CMD      [5:0]      LOG2       log2 of the size in bytes, 6 to 52; smaller values are
-                                     taken as 6 and larger as 52; base bits below it are ignored
+RANGE_CMD      [5:0]      LOG2       log2 of the size in bytes, 6 to 52; reads back as
+                                     written, and its use takes smaller values as 6 and
+                                     larger as 52; base bits below it are ignored
 RANGE_CMD      [9:8]      OP         1 flush, 2 invalidate, 0 and 3 nothing
 RANGE_CMD      [31]       START      start the operation at the commit, cleared by that commit
 COMMIT         [0]        COMMIT     write 1 to commit
