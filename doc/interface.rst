@@ -899,7 +899,7 @@ RANGE_CMD      [5:0]      LOG2       log2 of the size in bytes, 6 to 52; reads b
                                      larger as 52; base bits below it are ignored
 RANGE_CMD      [9:8]      OP         1 flush, 2 invalidate, 0 and 3 nothing
 RANGE_CMD      [31]       START      start the operation at the commit, cleared by that commit
-COMMIT         [0]        COMMIT     write 1 to commit
+COMMIT         [0]        COMMIT     write 1 to commit, reads 0
 ERR_STATUS     [0]        PROTOCOL   unexpected host message or snoop to a DEVICE region
 ERR_STATUS     [1]        REFUSED    a commit was refused
 ERR_STATUS     [2]        DM_READ    device-memory read error
