@@ -477,7 +477,8 @@ GO-Retry
 Any data for an attempt that the host answers with GO-Retry arrives before the
 GO-Retry or in the same cycle, and none follows it. GO-Retry ends the attempt
 at once: the device discards the host data, squashes every ID delivered from
-it, keeps any write data, and resends the request 16 cycles later.
+it, keeps any write data, and resends the request no earlier than 16 cycles
+later.
 
 Unexpected messages
 ~~~~~~~~~~~~~~~~~~~
