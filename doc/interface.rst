@@ -537,7 +537,8 @@ The device:
 * Presents an evict of a line before any later read-type request of that line.
   A read of a line in the writeback buffer waits until the evict is accepted.
 * Presents no read-type request and no evict for a line from the cycle after
-  a snoop of that line is accepted until its response has been accepted.
+  a snoop of that line is accepted until the cycle after its response has
+  been accepted.
 * Sends nothing on the host request channel for a device-bias line.
 * Delivers each dirty line's latest value to its home exactly once, by
   DirtyEvict, RspFwdM or a device-memory write.
