@@ -464,9 +464,9 @@ mask are kept. When the poisoned attempt has ended, its data is thrown away
 whenever it comes and nothing is installed:
 
 * After GO-S, the device resends the request.
-* After GO-E or GO-M, the device sends CleanEvict for the line on the evict
-  lane, and resends its request only after that CleanEvict has been
-  accepted.
+* After GO-E or GO-M, the device owes CleanEvict for the line, which is
+  snooped as a clean E entry of the writeback buffer (see `Snoops`_). The
+  request is resent once the CleanEvict has been accepted or cancelled.
 
 A poisoned miss never holds E or M, and a write waiting on it returns B only
 after a later attempt installs the line.
