@@ -99,7 +99,12 @@ fault counts as caught when its test fails in either simulator
 ## Measured results
 
 Figures from the top-level testbench were measured by `make test` in the
-four-state simulator (seed 1), at 575 MHz for the conversion to GB/s.
+four-state simulator (seed 1), at 575 MHz for the conversion to GB/s, with
+`AXI_ID_W` at its default of 8. The width changes only the order of
+responses. Lookups and misses run out of order whatever their IDs, but with
+fewer IDs more finished responses wait in their slots for older ones of
+their ID, so the targets are shown only at 8. The testbench fixes the width
+at 8, and figures at a width of 1 were not measured here.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
