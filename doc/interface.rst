@@ -331,6 +331,46 @@ Attempt end to reuse of its tag, mean            15.2 cycles   15.3 cycles
 Attempt end to reuse of its tag, least           11 cycles     11 cycles
 ===============================================  ============  ============
 
+Flip impact
+~~~~~~~~~~~
+
+The flip-impact budget allows the hit throughput to other regions to drop
+by at most 10 % while a flip runs (see `Flips`_). The drop is measured by
+the top-level tests ``measure_flip_impact_to_device`` and
+``measure_flip_impact_to_host``, which send nothing into the flipping
+region, and by ``flip_region_traffic`` and ``flip_region_traffic_dirty``,
+which send one request in eight into it, as follows.
+
+* 4,096 lines outside the device-memory window are first read into the
+  cache, four in every set. Every request to another region is a
+  single-line read of one of them, chosen uniformly at random, so it hits.
+  The masters keep R ready.
+* Each port keeps 32 requests issued and not yet completed, and issues the
+  next as soon as it has fewer. In the region tests one request in eight,
+  counted among the 32, goes to one of 512 region lines spaced 61 lines
+  apart. About one in ten of these is a write, the rest are reads.
+* In ``measure_flip_impact_to_device`` the region is HOST and the cache holds
+  none of its lines. In ``measure_flip_impact_to_host`` the region is set to
+  DEVICE directly and its first 4,096 lines are written whole before the
+  flip, so the walk finds 4,096 dirty device-bias lines, four in every set.
+  The region tests flip one region to DEVICE and then back to HOST with
+  their traffic running, so at each commit the cache holds the region lines
+  that this traffic has reached, host-bias at the host-to-device flip and
+  device-bias at the device-to-host flip. ``flip_region_traffic_dirty``
+  writes all 512 of them whole before that flip, so every one is dirty.
+* ``WALK_QUOTA`` is 4. The host sends GO 2 to 4 cycles after each request
+  handshake and the data up to one cycle before or after the GO, and no
+  snoop or GO-Retry. Device memory answers a read 4 to 12 cycles after its
+  address handshake and a write 4 to 12 cycles after its address and data,
+  both 50 cycles in ``flip_region_traffic_dirty``.
+* The rate is the R beats of other-region reads per cycle. The base rate is
+  taken over 3,000 cycles that start 300 cycles into the full traffic and
+  end just before the COMMIT write that starts the flip. The rate during
+  the flip is taken from about 50 cycles after that write, over about 3,100
+  cycles or until a read of ``STATUS``, made every 50 cycles, finds
+  ``BUSY`` at 0. A longer flip runs on past this window. The drop is one
+  minus the ratio of the two rates.
+
 Host coherence port
 -------------------
 

@@ -127,8 +127,10 @@ at 8, and figures at a width of 1 were not measured here.
 | Units laid out with no negative setup or hold slack at both corners, routed netlist proved equal | 12 of 12 | not rerun on this version | `make pnr` |
 
 The miss bandwidth is the rate between the 10th and the 90th percentile
-completion of 10,000 misses, as `interface.rst` describes. The coverage
-figures were measured by `make coverage` in a run of `.ci/run` on a clean
+completion of 10,000 misses, as `interface.rst` describes. The five
+flip-impact rows give the drop over a window at the start of the flip, by
+the method of `interface.rst`, "Flip impact". The coverage figures were
+measured by `make coverage` in a run of `.ci/run` on a clean
 clone of the previous version, and count 3,370 lines and 1,185 branches,
 after one exclusion. The synthesis, interface budget and layout methods and
 their per-unit tables are in [doc/signoff.rst](doc/signoff.rst).
