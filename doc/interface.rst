@@ -232,7 +232,9 @@ A read miss to host memory can be delivered before the host has ordered it
 holds a speculation ID from the port's pool of 64. A non-speculative beat has
 ``RUSER`` equal to 0 and its data is final. A speculative beat is final only
 when its ID is committed on the sideband, and it must be discarded and
-reissued by the master when its ID is squashed. A hit on a line that is still
+reissued by the master when its ID is squashed. A beat delivered before GO
+that leaves after GO, behind older responses of its ID, is still
+speculative, and its commit follows its R handshake. A hit on a line that is still
 awaiting GO is also speculative, except a read hit on an S line whose upgrade
 (RdOwn or RdOwnNoData) is outstanding, which returns the S value and is final.
 A read merged into a partial-line write miss (RdOwn) is delivered before GO
@@ -242,7 +244,8 @@ other merged read. A read merged into a full-line write miss
 GO and is not speculative. Device-memory fills are final on arrival, so their beats are not
 speculative.
 
-A miss takes at most 4 merged requests, from all ports together. A further
+A miss serves at most 4 requests from all ports together, the one that
+allocated it included. A further
 request to the line waits until the line is installed and is then looked up
 again, so it hits. A port has at most 4 speculative deliveries outstanding
 against the current attempt of one miss. A delivery of an attempt that was
@@ -328,13 +331,54 @@ Attempt end to reuse of its tag, mean            15.2 cycles   15.3 cycles
 Attempt end to reuse of its tag, least           11 cycles     11 cycles
 ===============================================  ============  ============
 
+Flip impact
+~~~~~~~~~~~
+
+The flip-impact budget allows the hit throughput to other regions to drop
+by at most 10 % while a flip runs (see `Flips`_). The drop is measured by
+the top-level tests ``measure_flip_impact_to_device`` and
+``measure_flip_impact_to_host``, which send nothing into the flipping
+region, and by ``flip_region_traffic`` and ``flip_region_traffic_dirty``,
+which send one request in eight into it, as follows.
+
+* 4,096 lines outside the device-memory window are first read into the
+  cache, four in every set. Every request to another region is a
+  single-line read of one of them, chosen uniformly at random, so it hits.
+  The masters keep R ready.
+* Each port keeps 32 requests issued and not yet completed, and issues the
+  next as soon as it has fewer. In the region tests one request in eight,
+  counted among the 32, goes to one of 512 region lines spaced 61 lines
+  apart. About one in ten of these is a write, the rest are reads.
+* In ``measure_flip_impact_to_device`` the region is HOST and the cache holds
+  none of its lines. In ``measure_flip_impact_to_host`` the region is set to
+  DEVICE directly and its first 4,096 lines are written whole before the
+  flip, so the walk finds 4,096 dirty device-bias lines, four in every set.
+  The region tests flip one region to DEVICE and then back to HOST with
+  their traffic running, so at each commit the cache holds the region lines
+  that this traffic has reached, host-bias at the host-to-device flip and
+  device-bias at the device-to-host flip. ``flip_region_traffic_dirty``
+  writes all 512 of them whole before that flip, so every one is dirty.
+* ``WALK_QUOTA`` is 4. The host sends GO 2 to 4 cycles after each request
+  handshake and the data up to one cycle before or after the GO, and no
+  snoop or GO-Retry. Device memory answers a read 4 to 12 cycles after its
+  address handshake and a write 4 to 12 cycles after its address and data,
+  both 50 cycles in ``flip_region_traffic_dirty``.
+* The rate is the R beats of other-region reads per cycle. The base rate is
+  taken over 3,000 cycles that start 300 cycles into the full traffic and
+  end just before the COMMIT write that starts the flip. The rate during
+  the flip is taken from about 50 cycles after that write, over about 3,100
+  cycles or until a read of ``STATUS``, made every 50 cycles, finds
+  ``BUSY`` at 0. A longer flip runs on past this window. The drop is one
+  minus the ratio of the two rates.
+
 Host coherence port
 -------------------
 
 The host coherence port carries messages on four channels. Every channel
 transfers on a valid and ready handshake, except the two host response lanes,
-which share ``o_rsp_ready``. Outside reset ``o_rsp_ready`` is 1, so host
-responses are never back-pressured. While ``i_rst_n`` is low every ready and
+which share ``o_rsp_ready``. ``o_rsp_ready`` is 0 during reset and in the
+first cycle after reset, and 1 in every later cycle, so host responses are
+never back-pressured. While ``i_rst_n`` is low every ready and
 valid driven by the block is 0.
 
 Device requests
@@ -460,9 +504,9 @@ mask are kept. When the poisoned attempt has ended, its data is thrown away
 whenever it comes and nothing is installed:
 
 * After GO-S, the device resends the request.
-* After GO-E or GO-M, the device sends CleanEvict for the line on the evict
-  lane, and resends its request only after that CleanEvict has been
-  accepted.
+* After GO-E or GO-M, the device owes CleanEvict for the line, which is
+  snooped as a clean E entry of the writeback buffer (see `Snoops`_). The
+  request is resent once the CleanEvict has been accepted or cancelled.
 
 A poisoned miss never holds E or M, and a write waiting on it returns B only
 after a later attempt installs the line.
@@ -473,7 +517,8 @@ GO-Retry
 Any data for an attempt that the host answers with GO-Retry arrives before the
 GO-Retry or in the same cycle, and none follows it. GO-Retry ends the attempt
 at once: the device discards the host data, squashes every ID delivered from
-it, keeps any write data, and resends the request 16 cycles later.
+it, keeps any write data, and resends the request no earlier than 16 cycles
+later.
 
 Unexpected messages
 ~~~~~~~~~~~~~~~~~~~
@@ -532,7 +577,8 @@ The device:
 * Presents an evict of a line before any later read-type request of that line.
   A read of a line in the writeback buffer waits until the evict is accepted.
 * Presents no read-type request and no evict for a line from the cycle after
-  a snoop of that line is accepted until its response has been accepted.
+  a snoop of that line is accepted until the cycle after its response has
+  been accepted.
 * Sends nothing on the host request channel for a device-bias line.
 * Delivers each dirty line's latest value to its home exactly once, by
   DirtyEvict, RspFwdM or a device-memory write.
@@ -882,18 +928,20 @@ HDM_BASE_LO    [31:29]    BASE       address bits [31:29] of the window base
 HDM_BASE_HI    [19:0]     BASE       address bits [51:32] of the window base
 PORT_PART      [4p+2:4p]  PART_p     partition ID of port p (p = 0 to 3)
 WALK_QUOTA     [2:0]      QUOTA      misses and writeback entries per bank for the walker,
-                                     1 to 4; 0 is taken as 1 and values above 4 as 4
+                                     1 to 4; reads back as written, and its use takes 0
+                                     as 1 and values above 4 as 4
 WAY_MASKn      [15:0]     MASK       ways partition n may fill
 FLIP_CMD       [7:0]      REGION     region index (address bits [28:21])
 FLIP_CMD       [8]        TARGET     0 HOST, 1 DEVICE
 FLIP_CMD       [31]       START      start the flip at the commit, cleared by that commit
 RANGE_BASE_LO  [31:6]     BASE       address bits [31:6] of the range base
 RANGE_BASE_HI  [19:0]     BASE       address bits [51:32] of the range base
-RANGE_CMD      [5:0]      LOG2       log2 of the size in bytes, 6 to 52; smaller values are
-                                     taken as 6 and larger as 52; base bits below it are ignored
+RANGE_CMD      [5:0]      LOG2       log2 of the size in bytes, 6 to 52; reads back as
+                                     written, and its use takes smaller values as 6 and
+                                     larger as 52; base bits below it are ignored
 RANGE_CMD      [9:8]      OP         1 flush, 2 invalidate, 0 and 3 nothing
 RANGE_CMD      [31]       START      start the operation at the commit, cleared by that commit
-COMMIT         [0]        COMMIT     write 1 to commit
+COMMIT         [0]        COMMIT     write 1 to commit, reads 0
 ERR_STATUS     [0]        PROTOCOL   unexpected host message or snoop to a DEVICE region
 ERR_STATUS     [1]        REFUSED    a commit was refused
 ERR_STATUS     [2]        DM_READ    device-memory read error
@@ -942,7 +990,8 @@ when:
 * a flip or range operation is running (``STATUS.BUSY`` is 1),
 * any of the 8 shadow way masks is zero,
 * both ``FLIP_CMD.START`` and ``RANGE_CMD.START`` are set, or
-* it changes ``HDM_BASE`` while any live bias entry is not HOST.
+* it changes ``HDM_BASE`` while any live bias entry is not HOST before the
+  commit.
 
 Reset
 -----
@@ -989,8 +1038,10 @@ Read merged into a write miss                  Sees the merged line (write bytes
                                                data), speculatively until GO.
 Write to a line with an outstanding miss       Waits until the fill completes, then hits or
                                                upgrades.
-Merged request whose first requester has       Served from the same fill, non-speculatively
-already committed                              after GO.
+Merged request whose first requester has       Served from the same fill, non-speculatively,
+already committed                              when it merges after GO. A request merged
+                                               before GO is delivered as in `Speculative
+                                               delivery`_.
 GO and data for one tag in one cycle           Both apply.
 GO and snoop for one line in one cycle         GO first; the snoop applies to the state the
                                                GO granted.

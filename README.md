@@ -99,7 +99,12 @@ fault counts as caught when its test fails in either simulator
 ## Measured results
 
 Figures from the top-level testbench were measured by `make test` in the
-four-state simulator (seed 1), at 575 MHz for the conversion to GB/s.
+four-state simulator (seed 1), at 575 MHz for the conversion to GB/s, with
+`AXI_ID_W` at its default of 8. The width changes only the order of
+responses. Lookups and misses run out of order whatever their IDs, but with
+fewer IDs more finished responses wait in their slots for older ones of
+their ID, so the targets are shown only at 8. The testbench fixes the width
+at 8, and figures at a width of 1 were not measured here.
 
 | Figure | Target | Measured | Make target |
 | --- | --- | --- | --- |
@@ -122,8 +127,10 @@ four-state simulator (seed 1), at 575 MHz for the conversion to GB/s.
 | Units laid out with no negative setup or hold slack at both corners, routed netlist proved equal | 12 of 12 | not rerun on this version | `make pnr` |
 
 The miss bandwidth is the rate between the 10th and the 90th percentile
-completion of 10,000 misses, as `interface.rst` describes. The coverage
-figures were measured by `make coverage` in a run of `.ci/run` on a clean
+completion of 10,000 misses, as `interface.rst` describes. The five
+flip-impact rows give the drop over a window at the start of the flip, by
+the method of `interface.rst`, "Flip impact". The coverage figures were
+measured by `make coverage` in a run of `.ci/run` on a clean
 clone of the previous version, and count 3,370 lines and 1,185 branches,
 after one exclusion. The synthesis, interface budget and layout methods and
 their per-unit tables are in [doc/signoff.rst](doc/signoff.rst).
