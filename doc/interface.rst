@@ -548,7 +548,7 @@ The host must:
   after it.
 * Keep the current value of a line that it granted with GO-M until it
   receives the line back, because a poisoned GO-M attempt returns it with
-  CleanEvict.
+  CleanEvict, or with the response to a snoop that cancels that CleanEvict.
 * Write any dirty copy of a line in the device-memory window to device
   memory before it answers RdOwnNoData for that line.
 * Accept RdOwn and RdOwnNoData, while a host-to-device flip of the line's
@@ -1057,8 +1057,8 @@ Snoop and a line in the writeback buffer       Answered from the entry if the ev
 Two snoops to one line                         Applied and answered in arrival order.
 Snoop and a device request or evict of the     A request or evict presented by the cycle of
 same line                                      the snoop's acceptance counts as sent before
-                                               it. No other is presented until the snoop's
-                                               response has been accepted.
+                                               it. No other is presented until the cycle
+                                               after the snoop's response has been accepted.
 Evict and read of the same line                The evict is presented first, and the read
                                                request only after the evict is accepted.
 Device-memory write and a miss to its line     The miss waits for the write response,
