@@ -360,10 +360,12 @@ package rdc_tb_pkg;
     return rdc_tb_calls::sb_value(line);
   endfunction
 
-  // Print a measurement against its target
+  // Print a measurement against its target. A strict target ("under 10 cycles")
+  // excludes the limit itself. A miss of a figure that is not required is
+  // reported and does not fail the test.
   function automatic void measure(string name, real value, string unit, real target, bit at_most,
-                                  bit required);
-    rdc_tb_calls::measure(name, value, unit, target, at_most, required);
+                                  bit required, bit strict = 1'b0);
+    rdc_tb_calls::measure(name, value, unit, target, at_most, required, strict);
   endfunction
 
   // Bodies of the functions above that read or write package state. The simulator
@@ -604,14 +606,23 @@ package rdc_tb_pkg;
     endfunction
 
     static function void measure(string name, real value, string unit, real target, bit at_most,
-                                 bit required);
+                                 bit required, bit strict);
       bit met;
-      met = at_most ? (value <= target) : (value >= target);
+      string relation;
+      if (strict) begin
+        met = at_most ? (value < target) : (value > target);
+        relation = pick(at_most, "<", ">");
+      end else begin
+        met = at_most ? (value <= target) : (value >= target);
+        relation = pick(at_most, "<=", ">=");
+      end
       $display("MEASURE %s %0.3f %s", name, value, unit);
-      $display("TARGET %s %s %0.3f %s: %s", name, pick(at_most, "<=", ">="), target, unit, pick(
-               met, "met", pick(required, "MISSED (required)", "MISSED (target only)")));
+      $display("TARGET %s %s %0.3f %s: %s", name, relation, target, unit, pick(
+               met, pick(required, "met", "met (not required)"), pick(
+               required, "MISSED (required)", "MISSED (not required)")));
       if (!met && required)
-        tb_error($sformatf("%s of %0.3f %s misses its limit", name, value, unit));
+        tb_error($sformatf("%s of %0.3f %s misses its target %s %0.3f", name, value, unit,
+                           relation, target));
     endfunction
 
   endclass

@@ -508,7 +508,7 @@ task automatic test_hit_pending_go();
   expect_count("resent requests after poison", count_requests(line), 2);
   measure("squash_to_replay", real'(port_stat(0, "poison_replay_max") > port_stat(
           2, "poison_replay_max") ? port_stat(0, "poison_replay_max") : port_stat(
-          2, "poison_replay_max")), "cycles", real'(REPLAY_LIMIT), 1'b1, 1'b1);
+          2, "poison_replay_max")), "cycles", real'(REPLAY_LIMIT), 1'b1, 1'b1, 1'b1);
 
   // SnpInv in the same cycle as GO applies to the granted line
   line = make_addr(5, 23, 2);
@@ -1367,7 +1367,7 @@ task automatic test_measure_hit_throughput();
   for (int port = 0; port < NUM_PORTS; port++) beats += port_stat(port, "beats");
   expect_count("host requests while hitting", host.request_log.size(), 4096);
   measure("hit_throughput", real'(beats) / real'(last_cycle - first_cycle), "lines/cycle", 2.6,
-          1'b0, 1'b0);
+          1'b0, 1'b1);
 endtask
 
 // Print a figure that has no target of its own
@@ -1502,7 +1502,7 @@ task automatic measure_miss_bandwidth(bit dirty);
   lines_per_cycle = real'(done_cycles.size() * 8 / 10) /
         real'(done_cycles[done_cycles.size() * 9 / 10] - done_cycles[done_cycles.size() / 10]);
   measure(pick(dirty, "miss_bandwidth_dirty", "miss_bandwidth_clean"),
-          lines_per_cycle * LINE_BYTES * CLOCK_MHZ / 1000.0, "GB/s", 18.0, 1'b0, 1'b0);
+          lines_per_cycle * LINE_BYTES * CLOCK_MHZ / 1000.0, "GB/s", 18.0, 1'b0, 1'b1);
   report_read_lane(requests_before, pick(dirty, "dirty", "clean"));
 endtask
 

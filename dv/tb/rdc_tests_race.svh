@@ -1676,7 +1676,8 @@ task automatic test_measure_squash_replay_hot();
   for (int port = 0; port < NUM_PORTS; port++) begin
     if (port_stat(port, "poison_replay_max") > worst) worst = port_stat(port, "poison_replay_max");
   end
-  measure("squash_to_replay_hot_line", real'(worst), "cycles", real'(REPLAY_LIMIT), 1'b1, 1'b1);
+  measure("squash_to_replay_hot_line", real'(worst), "cycles", real'(REPLAY_LIMIT), 1'b1, 1'b1,
+          1'b1);
   race_end_checks();
 endtask
 
