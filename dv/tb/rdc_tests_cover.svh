@@ -613,7 +613,11 @@ task automatic test_flip_region_traffic(bit dirty = 1'b0);
     begin
       for (int flip = 0; flip < 2; flip++) begin
         bit to_device;
+        bit drop_required;
         to_device = flip == 0;
+
+        // Require the host-to-device drops, because the README lists the other direction as missed
+        drop_required = to_device;
         name = pick(to_device, "flip_region_traffic_to_device", "flip_region_traffic_to_host");
         if (dirty) name = {name, "_dirty"};
         repeat (1000) @(posedge clk);
@@ -650,8 +654,9 @@ task automatic test_flip_region_traffic(bit dirty = 1'b0);
         op_wait(flip_cycles, FLIP_TIMEOUT * 2);
         if (flip_cycles < 0) tb_error($sformatf("%s: the flip never ended", name));
         measure({name, "_base"}, base_rate, "lines/cycle", 2.6, 1'b0, 1'b0);
-        measure({name, "_during"}, flip_rate, "lines/cycle", base_rate * 0.9, 1'b0, 1'b0);
-        measure(name, 100.0 * (1.0 - flip_rate / base_rate), "% drop", 10.0, 1'b1, 1'b0);
+        measure({name, "_during"}, flip_rate, "lines/cycle", base_rate * 0.9, 1'b0,
+                drop_required);
+        measure(name, 100.0 * (1.0 - flip_rate / base_rate), "% drop", 10.0, 1'b1, drop_required);
       end
       repeat (1000) @(posedge clk);
       op_stream_stop = 1'b1;

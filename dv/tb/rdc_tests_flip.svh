@@ -1601,9 +1601,9 @@ task automatic measure_flip_impact(bit to_device);
   if (!busy_through && cycle_start + 500 > flip_end_cycle) begin
     tb_error("the flip ended before 500 cycles of traffic could be measured beside it");
   end
-  measure({name, "_base"}, base_rate, "lines/cycle", 2.6, 1'b0, 1'b0);
-  measure({name, "_during"}, flip_rate, "lines/cycle", base_rate * 0.9, 1'b0, 1'b0);
-  measure(name, 100.0 * (1.0 - flip_rate / base_rate), "% drop", 10.0, 1'b1, 1'b0);
+  measure({name, "_base"}, base_rate, "lines/cycle", 2.6, 1'b0, 1'b1);
+  measure({name, "_during"}, flip_rate, "lines/cycle", base_rate * 0.9, 1'b0, 1'b1);
+  measure(name, 100.0 * (1.0 - flip_rate / base_rate), "% drop", 10.0, 1'b1, 1'b1);
   if (flip_cycles < 0) tb_error("the flip never ended");
 endtask
 
