@@ -172,6 +172,9 @@ done
 
 # Show the measurements and the failures
 [ ${#logs[@]} -gt 0 ] && grep -h '^MEASURE' "${logs[@]}" 2>/dev/null | sort -u
+
+# List every missed target, required or not
+[ ${#logs[@]} -gt 0 ] && grep -h '^TARGET .*MISSED' "${logs[@]}" 2>/dev/null | sort -u
 for item in "${failed[@]}"; do echo "tests: FAILED $item"; done
 echo "$pass passed, $fail failed, $known_fail known issues failed"
 [ "$fail" -eq 0 ]
