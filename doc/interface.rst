@@ -281,7 +281,7 @@ miss before its data are served after it from the fill buffer, one per bank
 and cycle. With every R channel free, the n-th of them is valid no later than
 the (7 + n)-th cycle after the data handshake. A master that reissues a squashed read in
 the cycle after the squash has its AR accepted fewer than 10 cycles after the
-poisoning SnpInv or GO-Retry handshake, or of the R beat if that is later.
+poisoning SnpInv or GO-Retry handshake, or after the R beat if that is later.
 
 Miss bandwidth
 ~~~~~~~~~~~~~~
