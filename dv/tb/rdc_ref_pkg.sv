@@ -817,12 +817,18 @@ package rdc_ref_pkg;
   endfunction
 
   // Mark the unfinished writes that a line value sent home already carries, so
-  // that their B does not make the line dirty again
+  // that their B does not make the line dirty again. A byte that a later write
+  // of the device may have replaced is not compared, because the B of a write
+  // can be held behind its ID's order until after a later write of the line
+  // has completed and the line has been written back.
   function void rdc_ref::writes_delivered(input line_rec ls, input data_t data);
     foreach (ls.hist[i]) begin
       wr_rec r = ls.hist[i];
       if (!r.host && r.t_end == REF_NEVER) begin
         data_t mask = strb_mask(r.strb);
+        for (int later = i + 1; later < ls.hist.size(); later++) begin
+          if (!ls.hist[later].host) mask &= ~strb_mask(ls.hist[later].strb);
+        end
         if ((data & mask) == (r.data & mask)) r.delivered = 1;
       end
     end
