@@ -22,6 +22,7 @@ tests=(
   reconf_random:5 reconf_random:1 reconf_random:6 reconf_random:2 flip_region_traffic:1
   measure_flip_impact_to_device:1 measure_miss_bw_clean:1 measure_flip_impact_to_host:1
   reconf_case_1:1 measure_miss_bw_dirty:1 flip_snoop_held:1 flip_to_host:1
+  range_flush_traffic:1 range_invalidate_traffic:1 range_flush_write_traffic:1
   random:1 random:2 measure_hit_throughput:1
   flip_commit_after_traffic:1 flip_hostbias_walked:1 flip_req_phases:1 flip_req_dm_fill:1
   flip_req_dirty:1 flip_req_victim:1 flip_req_clean:1 flip_req_absent:1 flip_req_wbb:1

@@ -2009,6 +2009,7 @@ endtask
 `include "rdc_tests_race.svh"
 `include "rdc_tests_reconf.svh"
 `include "rdc_tests_cover.svh"
+`include "rdc_tests_range.svh"
 
 // Select a test by name
 // Run each test in a fork of its own, so that Verilator compiles it into a separate C++
@@ -2130,6 +2131,18 @@ task automatic run_test(string name);
     "range_invalidate":
     fork
       test_range_op(1'b1);
+    join
+    "range_flush_traffic":
+    fork
+      test_range_traffic(1'b0);
+    join
+    "range_flush_write_traffic":
+    fork
+      test_range_traffic(1'b0, 80);
+    join
+    "range_invalidate_traffic":
+    fork
+      test_range_traffic(1'b1);
     join
     "way_mask_change":
     fork
