@@ -119,16 +119,16 @@ task automatic test_range_traffic(bit invalidate, int write_percent = 40);
     range_traffic_port(2, pool, write_percent);
     range_traffic_port(3, pool, write_percent);
     begin
-      while (cycle - traffic_start < RANGE_TRAFFIC_COMMIT) @(posedge clk);
+      while (cycle - traffic_start < longint'(RANGE_TRAFFIC_COMMIT)) @(posedge clk);
       range_start('0, 52, invalidate ? OP_INVAL_CODE : OP_FLUSH_CODE);
       commit_cycle = cycle;
       range_traffic_wait(what, "the commit", commit_cycle, RANGE_TRAFFIC_BOUND, ended);
       if (ended < 0) begin
         tb_error($sformatf("%s: not ended %0d cycles after the commit", what, RANGE_TRAFFIC_BOUND));
       end
-      while (cycle - commit_cycle < RANGE_TRAFFIC_BOUND + 500) @(posedge clk);
+      while (cycle - commit_cycle < longint'(RANGE_TRAFFIC_BOUND + 500)) @(posedge clk);
       range_traffic_later_commit();
-      while (cycle - traffic_start < RANGE_TRAFFIC_LENGTH) @(posedge clk);
+      while (cycle - traffic_start < longint'(RANGE_TRAFFIC_LENGTH)) @(posedge clk);
       traffic_stop = 1'b1;
     end
   join
