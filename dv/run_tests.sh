@@ -27,8 +27,9 @@ tests=(
   flip_req_dirty:1 flip_req_victim:1 flip_req_clean:1 flip_req_absent:1 flip_req_wbb:1
   reset_mid_traffic:1 reset_mid_traffic:2 race_random_long:1 random:4 snpinv_same_cycle_data:1
   range_invalidate:1 random:3 way_mask_change:1 race_random_long:2 range_flush:1 reset_operation:1
-  race_random:8 race_random:4 evictions:1 race_random:6 reset_during_walk:1 race_random:1
-  race_random:7 range_nothing:1 snoop_table:1 race_random:3 race_random:5 spec_event_order:1
+  race_random:8 race_random:4 park_under_traffic:1 evictions:1 race_random:6 reset_during_walk:1
+  race_random:1 race_random:7 range_nothing:1 snoop_table:1 park_oldest_first:1 race_random:3
+  race_random:5 spec_event_order:1
   device_bias:1 snoop_presented_request:1 regs_all:1 snpinv_victim_handoff:1 model_c5:1
   snpinv_before_go:1 race_random:2 snpinv_same_cycle_go:1 snoop_at_go:1 spec_hit_poisoned:1
   read_hit_miss:1 model_c6:1 write_miss_poison:1 snoop_around_go_data:1 merged_first_committed:1

@@ -2009,6 +2009,7 @@ endtask
 `include "rdc_tests_race.svh"
 `include "rdc_tests_reconf.svh"
 `include "rdc_tests_cover.svh"
+`include "rdc_tests_park.svh"
 
 // Select a test by name
 // Run each test in a fork of its own, so that Verilator compiles it into a separate C++
@@ -2322,6 +2323,14 @@ task automatic run_test(string name);
     "dm_r_stalled":
     fork
       test_dm_r_stalled();
+    join
+    "park_oldest_first":
+    fork
+      test_park_oldest_first();
+    join
+    "park_under_traffic":
+    fork
+      test_park_under_traffic();
     join
     default: tb_error($sformatf("no test named %s", name));
   endcase
