@@ -121,6 +121,12 @@ Host coherence port
        ``host_data_burst``, ``mshr_full_same_line``
      - ``cp_reads_open_128``, ``cp_bank_misses_full``
      - Miss tracker (128 MSHRs)
+   * - Requests that find every MSHR of their bank busy get freed MSHRs
+       oldest first, and no miss of the bank accepted after a waiting
+       request reaches the host before it
+     - ``park_oldest_first``, ``park_under_traffic``
+     - ``cp_bank_misses_full``
+     - Miss tracker (128 MSHRs)
    * - Invariant: the device holds E or M only after the matching GO
      - ``random``, ``race_random``, ``snoop_at_go``, ``snoop_table``
        (reference model and host agent check every grant)
