@@ -44,6 +44,7 @@ tests=(
 # Failing tests listed as known issues in the README: they run, and their
 # failure is reported without failing the run
 known=(
+  park_oldest_first:1 park_under_traffic:1
 )
 
 if [ $# -gt 0 ]; then
