@@ -27,6 +27,7 @@ package rdc_pkg;
   localparam int RUSER_W = SPEC_ID_W + 1;
   localparam int PART_W = 3;
   localparam int NUM_PARTS = 8;
+  localparam int AGE_W = 16;
 
   // Miss tracker and writeback buffer
   localparam int MSHRS = 32;
@@ -156,6 +157,7 @@ package rdc_pkg;
     logic [LINE_ADDR_W-1:0] line;
     logic                   write;
     logic [PART_W-1:0]      part;
+    logic mshr_waiter;
   } bank_req_t;
 
   // Write data carried one cycle behind a granted write
@@ -233,6 +235,7 @@ package rdc_pkg;
   // Wake events of one bank, seen by every port
   typedef struct packed {
     logic             mshr_any;
+    logic mshr_pass;
     logic [MSHRS-1:0] mshr;
     logic             wbb_any;
     logic [WBBS-1:0]  wbb;
