@@ -43,6 +43,7 @@ module rdc_tag_bank_decide
     input bias_e                   i_bias,
     input logic                    i_hold,
     input logic                    i_mshr_walk,
+    input logic                    i_fill_ahead,
     input logic                    i_mshr_upgrade,
     input logic                    i_mshr_free,
     input logic                    i_mshr_stale,
@@ -432,6 +433,10 @@ module rdc_tag_bank_decide
           o_cmd.upgrade      = 1'b1;
           o_evt.miss[i_port] = 1'b1;
         end
+      end else if (i_fill_ahead && !i_own_mshr) begin
+        // The line's MSHR is completing, and the line was taken since
+        o_res_valid     = 1'b1;
+        o_res.wait_kind = WAIT_NOW;
       end else if (mshr_hit) begin
         o_res_valid    = 1'b1;
         o_res.wait_key = mshr_idx;

@@ -260,6 +260,9 @@ module rdc_tag_bank_resolve
   logic                                     c5_vict_valid_r;
   logic       [    WBB_W-1:0]               c5_vict_idx_r;
   logic                                     c6_rmw_r;
+  logic                                     c4_fill_r;
+  logic                                     c5_fill_r;
+  logic                                     fill_ahead;
 
   // A port read cancelled in its C2 changes no state from C2 on and returns
   // no result: it is decided as no op at all
@@ -359,6 +362,10 @@ module rdc_tag_bank_resolve
   assign own_b_wbb = c5_vict_valid_r && c3_seq_b_r && |(c3_hit_r & c5_tag_way_en_r);
   assign own_wbb = own_a_wbb || own_b_wbb;
   assign own_wbb_idx = own_a_wbb ? c4_own_vict_idx_r : c5_vict_idx_r;
+
+  // A fill of this line in C4 or C5 completes the MSHR that the lookup found.
+  // If a snoop has since taken the line, the request must not merge into it.
+  assign fill_ahead = (c4_fill_r && c3_leq_a_r) || (c5_fill_r && c3_leq_b_r);
 
   // Free entries; the C4 op's allocation may not have left the free index yet
   assign mshr_stale = c4_alloc_r && (c4_stale_idx_r == i_mshr_free_idx);
@@ -516,6 +523,7 @@ module rdc_tag_bank_resolve
       .i_bias         (c3_bias_r),
       .i_hold         (c3_hold_r),
       .i_mshr_walk    (c3_mshr_walk_r),
+      .i_fill_ahead   (fill_ahead),
       .i_mshr_upgrade (mshr_upgrade),
       .i_walk_set     (i_walk_set),
       .i_walk_kind    (i_walk_op),
@@ -588,6 +596,7 @@ module rdc_tag_bank_resolve
       c4_cmd_valid_r  <= 1'b0;
       c4_vict_valid_r <= 1'b0;
       c4_walk_r       <= 1'b0;
+      c4_fill_r       <= 1'b0;
       c4_take_valid_r <= 1'b0;
     end else begin
       c4_take_valid_r <= dec_take_valid;
@@ -597,6 +606,7 @@ module rdc_tag_bank_resolve
       c4_cmd_valid_r  <= dec_cmd_valid;
       c4_vict_valid_r <= dec_vict_valid;
       c4_walk_r       <= c3_valid_r && (c3_op_r.kind == OP_WALK);
+      c4_fill_r       <= c3_valid_r && (c3_op_r.kind == OP_FILL);
     end
   end
 
@@ -658,6 +668,7 @@ module rdc_tag_bank_resolve
       c5_walk_alloc_r <= 1'b0;
       c5_walk_vict_r  <= 1'b0;
       c6_rmw_r        <= 1'b0;
+      c5_fill_r       <= 1'b0;
     end else begin
       c5_tag_we_r <= c4_tag_we_r;
       c5_rmw_r <= c4_rmw_r;
@@ -668,6 +679,7 @@ module rdc_tag_bank_resolve
       c5_walk_vict_r <= c4_walk_vict_r;
       c5_vict_valid_r <= c4_vict_valid_r;
       c6_rmw_r <= c5_rmw_r;
+      c5_fill_r <= c4_fill_r;
     end
   end
 
