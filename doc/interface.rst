@@ -796,9 +796,24 @@ Flips and range operations use idle tag-pipeline slots, and at least one
 slot in 32 when a bank is busy. With hits in every slot, a bank issues a
 walk op at least every 36 cycles, and a device-to-host flip needs
 at most 4,352 walk ops per bank (one per device-bias line of the region and
-one per set that holds none), plus a repeat for each op that finds no free
-writeback entry within the quota. A demand flush of a device-to-host flip
-takes the bank's next slot. The walk of a bank uses at most
+one per set that holds none), plus at most one repeat per line that finds no
+free writeback entry within the quota and one for each demand flush that
+takes the entry first. A demand flush of a device-to-host flip
+takes the bank's next slot.
+
+A range operation walks a set of a bank from the ways that hold a line of
+the range when the walk reaches the set, and each walk op finishes one of
+these ways. A set therefore needs one walk op per such way, at most 16, or
+one op if it holds none, plus at most one repeat per way that finds no free
+writeback entry within ``WALK_QUOTA``. After such a miss the bank keeps the
+next entry that is free within the quota for the walk, away from port
+victims, until the repeat has taken it. A range operation needs at most 32
+walk ops per set and 8,192 per bank, however long traffic into the range
+goes on. The bound holds while writeback entries keep freeing: the host
+accepts and completes every evict offered on its evict lane, and device
+memory answers every write. Each repeat waits for one entry of the bank to
+free, at most *L_dw* + 10 cycles when the entries hold device-memory
+writes. The walk of a bank uses at most
 ``WALK_QUOTA`` misses and at most ``WALK_QUOTA`` writeback entries at a time.
 One operation runs at a time. ``STATUS.BUSY`` reads 1 from the first access
 after the COMMIT write that starts it until it ends. ``IRQ_STATUS.OP_DONE``

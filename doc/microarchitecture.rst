@@ -161,9 +161,8 @@ write merge. C2
 chooses the way from the tag row with the tag write of the operation in C4
 applied, because the operation in C3 is still deciding. A read takes the hit
 way (or the way of a fill of the same line in C3), else the victim way, or
-the way a set walk will act on. The operation in C3 can move the victim or
-the walk way of the same set. C3 therefore compares the way it needs with the
-way read. For a dirty victim that differs, the port request parks with
+the way a set walk will act on. The operation in C3 can move the victim of
+the same set. C3 therefore compares the way it needs with the way read. For a dirty victim that differs, the port request parks with
 ``WAIT_NOW``. Clean victims need no data. The way mask of the request's
 partition is also taken at issue. A miss that finds the live way masks
 changed since then parks with ``WAIT_NOW``, so every victim is still chosen
@@ -311,7 +310,7 @@ in the ports' slots, so it can never fill.
      - Cause
      - Wake event
    * - ``WAIT_NOW``
-     - Set or data-array hazard
+     - Set or data-array hazard, a writeback entry kept for the walk
      - Immediately
    * - ``WAIT_MSHR_ANY``
      - No free MSHR, no victim way
@@ -729,17 +728,33 @@ region in the bank and one per set of the range that holds none, at most
 when writeback entries and walk quota are free. An op that finds its
 entry or quota taken changes nothing and is repeated.
 
+A set walk op that needs a writeback entry and finds none free within the
+quota sets a flag in ``rdc_tag_bank_resolve``. While the flag is set and
+``i_walk_wbb_avail`` shows an entry free within the quota, a port miss whose
+victim needs an entry parks with ``WAIT_NOW`` instead of taking it, so the
+port victims that an entry's free wakes cannot take it first. The walker does
+not issue the set walk op again until ``i_walk_wbb_avail`` is set, and then
+issues it at once ahead of port requests. The op takes the entry, or finds
+its way finished by traffic, and either clears the flag. Each way therefore
+costs at most one repeat, and port victims wait at most for that op. A
+demand flush can still take the entry first. Demand flushes are bounded by
+the device-bias lines of the region, so each costs at most one more
+repeat.
+
 Set walk
 ~~~~~~~~
 
-The range compare of all 16 ways and the choice of the way run in C2,
-against the tag row read from the SRAM with the tag write of the op in C4
-applied. A valid entry written by an op always holds that op's own line, and
-the range match of that line travels with the op. Reserved ways are
-removed, and the lowest remaining way is taken. If the op in C3 has written a
-tag or allocated in the same set by the time the walk op reaches C3, the
-walk op does nothing and the set is walked again. Otherwise the way leaves
-like a victim, by its own bias:
+A set is walked from a snapshot of its ways. The walker keeps a 16-bit
+mask per current set, all ones until the first op of the set has its
+outcome. The range compare of all 16 ways and the choice of the way run in
+C2, against the tag row read from the SRAM with the tag write of the op in
+C4 applied, and only ways in the mask are candidates. A valid entry written
+by an op always holds that op's own line, and the range match of that line
+travels with the op. Reserved ways are removed, and the lowest remaining way
+is taken. In C3 the tag write and allocation of the op now in C4 are
+applied to the candidates. If that op has taken the chosen way, or written
+it with a line that the walk does not act on, the way is finished without
+an action. Otherwise it leaves like a victim, by its own bias:
 
 .. list-table::
    :header-rows: 1
@@ -756,10 +771,16 @@ like a victim, by its own bias:
      - Invalidate, nothing sent
 
 The writeback entry must be free and within the walk quota. If it is not,
-the op changes nothing. A set stays current, and is walked again, until a
-walk op finds no way in range left. Its done bit is then set. In a
-device-to-host walk the op that takes the only way left in range also sets
-the done bit, which saves one op per set. This is safe because no
+the op changes nothing and its way stays in the mask (see `Slots`_ for the
+entry kept for it). The outcome registered in C4 carries the candidates
+left after C3, and the walker loads them as the new mask, less the op's own
+way once that way is finished. The first op of a set thereby takes the
+snapshot, and ways that lost their line of the range since leave the mask
+without an op. The set's done bit is set when the mask would become empty,
+so a set holding no line of the range costs one op and a set holding ``k``
+costs ``k`` ops plus the repeats. A line brought into the set after the
+snapshot is not walked, so traffic into the range cannot keep a set
+current. For a device-to-host walk this changes nothing, because no
 device-bias line of the region enters a set once the walk has started (see
 `Holds`_). A set that is already done, or whose index or bank lies outside
 the range, is skipped without a walk op. The index and bank are compared with the base and mask

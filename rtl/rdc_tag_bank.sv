@@ -124,6 +124,8 @@ module rdc_tag_bank
   logic                         walk_set_mode;
   walk_op_e                     walk_op;
   logic       [   NUM_WAYS-1:0] c2_walk_next;
+  logic       [   NUM_WAYS-1:0] walk_snap;
+  logic                         walk_wbb_wait;
   logic                         c3_line_match_r;
   logic                         walk_snooped;
   logic                         walk_flush;
@@ -140,7 +142,7 @@ module rdc_tag_bank
   logic                         c3_direct_write_r;
   logic       [      WAY_W-1:0] c3_walk_way_r;
   logic                         c3_walk_found_r;
-  logic                         c3_walk_last_r;
+  logic       [   NUM_WAYS-1:0] c3_walk_sel_r;
 
   // Decide (C3)
   logic                         c3_valid_r;
@@ -181,6 +183,8 @@ module rdc_tag_bank
   vict_t                        c4_vict_r;
   logic                         c4_walk_r;
   logic                         c4_walk_advance_r;
+  logic       [   NUM_WAYS-1:0] c4_walk_sel_r;
+  logic       [   NUM_WAYS-1:0] c4_walk_rest_r;
   logic                         c4_line_match_r;
   logic                         c5_rmw_r;
   logic       [      SET_W-1:0] c5_set_r;
@@ -261,9 +265,14 @@ module rdc_tag_bank
       .o_op             (walk_op),
       .i_outcome_valid  (c4_walk_r),
       .i_outcome_advance(c4_walk_advance_r),
+      .i_outcome_sel    (c4_walk_sel_r),
+      .i_outcome_rest   (c4_walk_rest_r),
+      .i_wbb_wait       (walk_wbb_wait),
+      .i_walk_wbb_avail (i_walk_wbb_avail),
       .i_row            (tag_rrow),
       .i_line           (c2_op_r.line),
       .o_cand           (c2_walk_next),
+      .o_snap           (walk_snap),
       .o_line_match     (c3_line_match_r),
       .i_flush_req      (flush_req),
       .i_flush_line     (c3_op_r.line),
@@ -309,6 +318,7 @@ module rdc_tag_bank
       .i_hit(c2_hit),
       .i_rsv_ways(i_rsv_ways),
       .i_walk_cand(c2_walk_next),
+      .i_walk_snap(walk_snap),
       .i_seq_a(c2_seq_a),
       .i_leq_a(c2_leq_a),
       .i_ahead_valid(c3_valid_r),
@@ -337,7 +347,7 @@ module rdc_tag_bank
       .o_direct_write(c3_direct_write_r),
       .o_walk_way(c3_walk_way_r),
       .o_walk_found(c3_walk_found_r),
-      .o_walk_last(c3_walk_last_r),
+      .o_walk_sel(c3_walk_sel_r),
       .o_data_en(o_data_en),
       .o_data_we(o_data_we),
       .o_data_way_en(o_data_way_en),
@@ -380,7 +390,8 @@ module rdc_tag_bank
       .i_direct_write   (c3_direct_write_r),
       .i_walk_way       (c3_walk_way_r),
       .i_walk_found     (c3_walk_found_r),
-      .i_walk_last      (c3_walk_last_r),
+      .i_walk_sel       (c3_walk_sel_r),
+      .i_walk_snap      (walk_snap),
       .i_mshr_free_avail(i_mshr_free_avail),
       .i_mshr_free_idx  (i_mshr_free_idx),
       .i_wbb_free_avail (i_wbb_free_avail),
@@ -396,7 +407,10 @@ module rdc_tag_bank
       .i_line_match     (c3_line_match_r),
       .o_c4_walk        (c4_walk_r),
       .o_c4_walk_advance(c4_walk_advance_r),
+      .o_c4_walk_sel    (c4_walk_sel_r),
+      .o_c4_walk_rest   (c4_walk_rest_r),
       .o_c4_line_match  (c4_line_match_r),
+      .o_wbb_wait       (walk_wbb_wait),
       .o_flush_req      (flush_req),
       .o_c4_take_valid  (c4_take_valid),
       .o_c4_take_line   (c4_take_line),

@@ -23,6 +23,7 @@ module rdc_tag_bank_array
     input logic       [NUM_WAYS-1:0] i_hit,
     input logic       [NUM_WAYS-1:0] i_rsv_ways,
     input logic       [NUM_WAYS-1:0] i_walk_cand,
+    input logic       [NUM_WAYS-1:0] i_walk_snap,
 
     // Op in C3, same set and same line
     input logic             i_seq_a,
@@ -60,7 +61,7 @@ module rdc_tag_bank_array
     output logic                o_direct_write,
     output logic [   WAY_W-1:0] o_walk_way,
     output logic                o_walk_found,
-    output logic                o_walk_last,
+    output logic [NUM_WAYS-1:0] o_walk_sel,
 
     // Data macros
     output logic                o_data_en,
@@ -129,7 +130,7 @@ module rdc_tag_bank_array
     walk_cand = i_walk_cand;
     for (int w = 0; w < NUM_WAYS; w++) begin
       if (i_c4_tag_we && i_seq_b && i_c4_tag_way_en[w]) begin
-        walk_cand[w] = i_c4_walk_acts;
+        walk_cand[w] = i_c4_walk_acts && i_walk_snap[w];
       end
     end
     walk_cand = walk_cand & ~rsv;
@@ -208,7 +209,7 @@ module rdc_tag_bank_array
     o_read_way_en  <= op_way_en;
     o_walk_way     <= walk_way;
     o_walk_found   <= |walk_cand;
-    o_walk_last    <= $onehot(walk_cand);
+    o_walk_sel     <= walk_cand;
     o_direct_write <= direct_write;
   end
 

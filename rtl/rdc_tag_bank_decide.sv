@@ -49,6 +49,7 @@ module rdc_tag_bank_decide
     input logic                    i_mshr_stale,
     input logic       [MSHR_W-1:0] i_mshr_free_idx,
     input logic                    i_wbb_free,
+    input logic                    i_wbb_kept,
     input logic                    i_wbb_stale,
     input logic       [ WBB_W-1:0] i_wbb_free_idx,
     input logic                    i_vic_found,
@@ -58,12 +59,10 @@ module rdc_tag_bank_decide
     // Ownership walk
     input logic                 i_walk_set,
     input walk_op_e             i_walk_kind,
-    input logic                 i_walk_found,
-    input logic                 i_walk_last,
+    input logic                 i_walk_still,
     input logic     [WAY_W-1:0] i_walk_way,
     input logic                 i_walk_mshr_ok,
     input logic                 i_walk_wbb_ok,
-    input logic                 i_walk_blocked,
     input logic                 i_walk_snooped,
 
     // Port result
@@ -101,8 +100,10 @@ module rdc_tag_bank_decide
     output logic                  o_fill_done,
     output bank_evt_t             o_evt,
 
-    // Walk op outcome: set done, line stepped or flush acted, else walk it again
+    // Walk op outcome: way of the set done, line stepped or flush acted, else
+    // walk it again; a set walk op that found no writeback entry for its way
     output logic o_walk_advance,
+    output logic o_walk_wbb_miss,
 
     // Demand flush of a device-bias copy that a port request found, and the
     // device-bias line that this op takes, whose requests are woken
@@ -127,6 +128,7 @@ module rdc_tag_bank_decide
   logic                    walk_dirty;
   logic                    walk_needs_entry;
   vict_kind_e              walk_kind;
+  logic                    port_wbb_free;
 
   assign hit_entry = i_row[i_hit_way];
   assign vic_entry = i_vic_entry;
@@ -160,7 +162,11 @@ module rdc_tag_bank_decide
   // leaves the request to the demand flush instead.
   assign own_flush = (hit_entry.state != LINE_M) && !mshr_hit && !i_wbb.hit && !i_own_wbb &&
                      i_mshr_free && !i_mask_moved && i_hit_eligible;
-  assign wbb_wait = i_wbb_stale ? WAIT_NOW : WAIT_WBB_ANY;
+
+  // An entry kept for the walk is taken within a few cycles, so a port victim
+  // retries at once rather than wait for the next entry to free
+  assign port_wbb_free = i_wbb_free && !i_wbb_kept;
+  assign wbb_wait = (i_wbb_stale || i_wbb_kept) ? WAIT_NOW : WAIT_WBB_ANY;
 
   // The touched way needs no decision: a fill's way, else the hit or the victim
   assign o_touch_way = i_fill_op ? i_fill_way : i_hit ? i_hit_way : i_vic_way;
@@ -210,6 +216,7 @@ module rdc_tag_bank_decide
     o_fill_done       = 1'b0;
     o_evt             = '0;
     o_walk_advance    = 1'b0;
+    o_walk_wbb_miss   = 1'b0;
     o_flush_req       = 1'b0;
     o_take_valid      = 1'b0;
     o_take_line       = i_line;
@@ -294,9 +301,12 @@ module rdc_tag_bank_decide
       end
     end
 
-    // Set walk: invalidate the first way in range, the way leaves like a victim
-    if (i_walk_op && !i_flush && i_walk_set && !i_walk_blocked && i_walk_found) begin
+    // Set walk: invalidate the way taken from the snapshot if it still holds a
+    // line in range, the way leaves like a victim
+    if (i_walk_op && !i_flush && i_walk_set && i_walk_still) begin
+      o_walk_wbb_miss = walk_needs_entry && !(i_wbb_free && i_walk_wbb_ok);
       if (!walk_needs_entry || (i_wbb_free && i_walk_wbb_ok)) begin
+        o_walk_advance    = 1'b1;
         o_take_valid      = walk_entry.device;
         o_take_line       = {walk_entry.tag, i_line[SET_W-1:0]};
         o_tag_we          = 1'b1;
@@ -310,13 +320,8 @@ module rdc_tag_bank_decide
         o_vict_data       = walk_dirty;
         o_data_en         = walk_dirty;
         o_data_way        = i_walk_way;
-
-        // End a device-to-host set with its last device-bias way. No
-        // device-bias line of the region can enter the set after the walk
-        // has started, so the op that would find the set empty is saved.
-        o_walk_advance    = i_walk_last && (i_walk_kind == WALK_TO_HOST);
       end
-    end else if (i_walk_op && !i_flush && i_walk_set && !i_walk_blocked) begin
+    end else if (i_walk_op && !i_flush && i_walk_set) begin
       o_walk_advance = 1'b1;
     end
 
@@ -468,7 +473,7 @@ module rdc_tag_bank_decide
       end else if (!i_vic_found) begin
         o_res_valid     = 1'b1;
         o_res.wait_kind = WAIT_MSHR_ANY;
-      end else if (vic_needs_entry && !i_wbb_free) begin
+      end else if (vic_needs_entry && !port_wbb_free) begin
         o_res_valid     = 1'b1;
         o_res.wait_kind = wbb_wait;
       end else if (vic_dirty && !i_vic_read_ok) begin

@@ -41,7 +41,8 @@ module rdc_tag_bank_resolve
     input logic                i_direct_write,
     input logic [   WAY_W-1:0] i_walk_way,
     input logic                i_walk_found,
-    input logic                i_walk_last,
+    input logic [NUM_WAYS-1:0] i_walk_sel,
+    input logic [NUM_WAYS-1:0] i_walk_snap,
 
     // Free entries of the miss tracker and writeback buffer
     input logic              i_mshr_free_avail,
@@ -61,7 +62,10 @@ module rdc_tag_bank_resolve
     input  logic                          i_line_match,
     output logic                          o_c4_walk,
     output logic                          o_c4_walk_advance,
+    output logic        [   NUM_WAYS-1:0] o_c4_walk_sel,
+    output logic        [   NUM_WAYS-1:0] o_c4_walk_rest,
     output logic                          o_c4_line_match,
+    output logic                          o_wbb_wait,
 
     // Demand flush request of the port op in C3, and the device-bias line taken
     // by the op in C4
@@ -120,7 +124,16 @@ module rdc_tag_bank_resolve
 );
 
   // Ownership walk
-  logic                                     walk_blocked;
+  logic                                     walk_way_a;
+  logic                                     walk_rsv_a;
+  logic                                     walk_acts_a;
+  logic                                     walk_still;
+  logic       [ NUM_WAYS-1:0]               walk_left;
+  logic                                     dec_walk_wbb_miss;
+  logic                                     wbb_wait_r;
+  logic                                     wbb_kept;
+  logic       [ NUM_WAYS-1:0]               c4_walk_sel_r;
+  logic       [ NUM_WAYS-1:0]               c4_walk_rest_r;
   logic                                     walk_mshr_ok;
   logic                                     walk_wbb_ok;
   logic                                     dec_walk_advance;
@@ -407,12 +420,45 @@ module rdc_tag_bank_resolve
   end
 
   // Set walk: the way was picked in C2 with the op in C5 applied. The op in
-  // C4 may have changed the set since, so the set is walked again.
-  assign walk_blocked = c3_seq_a_r && (c4_tag_we_r || c4_alloc_r);
+  // C4 is applied here to that way alone, so that traffic in the set can
+  // never stop the walk from acting on it.
+  assign walk_way_a  = a_tag && |(c4_tag_way_en_r & i_read_way_en);
+  assign walk_rsv_a  = c4_rsv_alloc_r && c3_seq_a_r && |(c4_rsv_way_en_r & i_read_way_en);
+  assign walk_acts_a = c4_line_match_r &&
+                       walk_acts(c4_tag_entry_r.state, c4_tag_entry_r.device, i_walk_op);
+  assign walk_still  = i_walk_found && !walk_rsv_a && (!walk_way_a || walk_acts_a);
+
+  // Ways of the set left for the walk, with the op in C4 applied to them all.
+  // The first op of a set takes this as the snapshot.
+  always_comb begin
+    walk_left = i_walk_sel;
+    if (c4_rsv_alloc_r && c3_seq_a_r) begin
+      walk_left = walk_left & ~c4_rsv_way_en_r;
+    end
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (a_tag && c4_tag_way_en_r[w]) begin
+        walk_left[w] = walk_acts_a && i_walk_snap[w];
+      end
+    end
+  end
 
   // Walker quota, counting the walker's own commands not yet seen by the units
   assign walk_mshr_ok = i_walk_mshr_avail && !c4_walk_cmd_r && !c5_walk_alloc_r;
   assign walk_wbb_ok  = i_walk_wbb_avail && !c4_walk_vict_r && !c5_walk_vict_r;
+
+  // A set walk op that found no writeback entry for its way keeps the next
+  // one that is free within the quota: port victims wait for it with a retry
+  // until the op has taken it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (i_walk_phase != PHASE_WALK)) begin
+      wbb_wait_r <= 1'b0;
+    end else if (c3_valid_r && (c3_op_r.kind == OP_WALK) && !c3_op_r.flush && i_walk_set) begin
+      wbb_wait_r <= dec_walk_wbb_miss;
+    end
+  end
+
+  assign wbb_kept   = wbb_wait_r && walk_wbb_ok;
+  assign o_wbb_wait = wbb_wait_r;
 
   // Victim inputs from C2, where the op now in C5 was applied as the op in C4.
   // Only the op in C4 is applied here.
@@ -527,10 +573,8 @@ module rdc_tag_bank_resolve
       .i_mshr_upgrade (mshr_upgrade),
       .i_walk_set     (i_walk_set),
       .i_walk_kind    (i_walk_op),
-      .i_walk_found   (i_walk_found),
-      .i_walk_last    (i_walk_last),
+      .i_walk_still   (walk_still),
       .i_walk_way     (i_walk_way),
-      .i_walk_blocked (walk_blocked),
       .i_walk_snooped (i_walk_snooped),
       .i_walk_mshr_ok (walk_mshr_ok),
       .i_walk_wbb_ok  (walk_wbb_ok),
@@ -538,6 +582,7 @@ module rdc_tag_bank_resolve
       .i_mshr_stale   (mshr_stale),
       .i_mshr_free_idx(i_mshr_free_idx),
       .i_wbb_free     (wbb_free),
+      .i_wbb_kept     (wbb_kept),
       .i_wbb_stale    (wbb_stale),
       .i_wbb_free_idx (i_wbb_free_idx),
       .i_vic_found    (vic_found),
@@ -566,6 +611,7 @@ module rdc_tag_bank_resolve
       .o_touch_way    (dec_touch_way),
       .o_fill_done    (o_fill_done),
       .o_walk_advance (dec_walk_advance),
+      .o_walk_wbb_miss(dec_walk_wbb_miss),
       .o_flush_req    (o_flush_req),
       .o_take_valid   (dec_take_valid),
       .o_take_line    (dec_take_line),
@@ -653,6 +699,8 @@ module rdc_tag_bank_resolve
     c4_cmd_r          <= dec_cmd;
     c4_vict_r         <= dec_vict;
     c4_walk_advance_r <= dec_walk_advance;
+    c4_walk_sel_r     <= walk_left;
+    c4_walk_rest_r    <= walk_left & ~i_read_way_en;
     c4_line_match_r   <= i_line_match;
     c4_take_line_r    <= dec_take_line;
   end
@@ -710,6 +758,8 @@ module rdc_tag_bank_resolve
   assign o_c4_vict         = c4_vict_r;
   assign o_c4_walk         = c4_walk_r;
   assign o_c4_walk_advance = c4_walk_advance_r;
+  assign o_c4_walk_sel     = c4_walk_sel_r;
+  assign o_c4_walk_rest    = c4_walk_rest_r;
   assign o_c4_line_match   = c4_line_match_r;
   assign o_c4_take_valid   = c4_take_valid_r;
   assign o_c4_take_line    = c4_take_line_r;
@@ -767,19 +817,38 @@ module rdc_tag_bank_resolve
     end
   end
 
-  // A set is done only when no line in range is left besides the one taken,
-  // and the walk picks the first
+  // No device-bias line of the region enters a set during a device-to-host
+  // walk, so its set is done only when no line in range is left besides the
+  // one taken
   a_walk_done_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      c3_walk_op && i_walk_set && dec_walk_advance |->
+      c3_walk_op && i_walk_set && (i_walk_op == WALK_TO_HOST) && dec_walk_advance &&
+      ((walk_left & ~i_read_way_en) == '0) |->
       (chk_left & ~(dec_tag_we ? (NUM_WAYS'(1) << i_walk_way) : '0)) == '0);
   a_walk_way_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c3_walk_op && i_walk_set |-> read_way == i_walk_way);
-  a_walk_pick :
+  a_walk_sel_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      c3_walk_op && i_walk_set && i_walk_found && !walk_blocked |-> chk_left[i_walk_way]);
+      c3_walk_op && i_walk_set && i_walk_found |-> |(i_walk_sel & i_read_way_en));
+  a_walk_left_still :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_walk_op && i_walk_set && i_walk_found |-> walk_left[i_walk_way] == walk_still);
 
+  // The C4 op applied to the walked way gives exactly the fresh compare
+  a_walk_still :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_walk_op && i_walk_set && i_walk_found |-> walk_still == chk_left[i_walk_way]);
+
+  // A set walk op acts on its way, or leaves it only for want of a writeback entry
+  a_walk_acts_or_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_walk_op && i_walk_set |-> dec_walk_advance != dec_walk_wbb_miss);
+
+  // A kept entry goes to no port victim
+  a_wbb_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_port_op && wbb_kept |-> !(dec_vict_valid && !dec_vict.walk));
   // Walker resources stay within the quota, own commands in flight included
   a_walk_mshr_quota :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -23,14 +23,23 @@ module rdc_tag_bank_walk
     output logic                       o_flush,
     output walk_op_e                   o_op,
 
-    // Outcome of the walk op, registered after its decision
-    input logic i_outcome_valid,
-    input logic i_outcome_advance,
+    // Outcome of the walk op, registered after its decision, with the ways of
+    // the set that it selected and those left once its own way is done
+    input logic                i_outcome_valid,
+    input logic                i_outcome_advance,
+    input logic [NUM_WAYS-1:0] i_outcome_sel,
+    input logic [NUM_WAYS-1:0] i_outcome_rest,
 
-    // Range compare of the row read in C2, and of the op's line registered for C3
+    // A set walk op is waiting for a writeback entry, and one is free within the quota
+    input logic i_wbb_wait,
+    input logic i_walk_wbb_avail,
+
+    // Range compare of the row read in C2, limited to the ways of the set
+    // snapshot, and of the op's line registered for C3
     input  tag_entry_t [   NUM_WAYS-1:0] i_row,
     input  logic       [BANK_LINE_W-1:0] i_line,
     output logic       [   NUM_WAYS-1:0] o_cand,
+    output logic       [   NUM_WAYS-1:0] o_snap,
     output logic                         o_line_match,
 
     // Demand flushes: a port request in C3 found a device-bias copy of its line
@@ -69,6 +78,11 @@ module rdc_tag_bank_walk
   logic                                      busy_r;
   logic                                      cur_valid_r;
   logic        [       SET_W-1:0]            cur_set_r;
+  logic                                      snap_valid_r;
+  logic        [    NUM_WAYS-1:0]            snap_r;
+  logic        [    NUM_WAYS-1:0]            snap_nxt;
+  logic                                      set_outcome;
+  logic                                      set_stall;
   logic        [         SET_W:0]            seq_r;
   logic        [  LINE_IDX_W-1:0]            idx_r;
   logic        [    NUM_SETS-1:0]            done_r;
@@ -137,7 +151,10 @@ module rdc_tag_bank_walk
     end
   end
 
-  assign set_done_evt = i_outcome_valid && i_outcome_advance && set_walk && !busy_flush_r;
+  // A set is done once no way of its snapshot is left
+  assign set_outcome  = i_outcome_valid && set_walk && !busy_flush_r;
+  assign snap_nxt     = i_outcome_advance ? i_outcome_rest : i_outcome_sel;
+  assign set_done_evt = set_outcome && (snap_nxt == '0);
   assign line_step = i_outcome_valid && i_outcome_advance && !set_walk && !snooped_r &&
                      !busy_flush_r;
   assign finish = active_r && (set_walk ? (!cur_valid_r && !busy_r && !urgent_valid_r[0] && seq_end) :
@@ -258,6 +275,8 @@ module rdc_tag_bank_walk
       busy_r         <= 1'b0;
       cur_valid_r    <= 1'b0;
       cur_set_r      <= '0;
+      snap_valid_r   <= 1'b0;
+      snap_r         <= '0;
       seq_r          <= '0;
       idx_r          <= '0;
       done_r         <= '0;
@@ -268,6 +287,7 @@ module rdc_tag_bank_walk
       active_r       <= 1'b1;
       op_r           <= i_walk.op;
       cur_valid_r    <= 1'b0;
+      snap_valid_r   <= 1'b0;
       seq_r          <= '0;
       idx_r          <= '0;
       done_r         <= '0;
@@ -281,10 +301,16 @@ module rdc_tag_bank_walk
         busy_r <= 1'b0;
       end
 
-      // Set walk: a set stays current until an op finds nothing left in it
+      // Set walk: the first op of a set takes the snapshot of the ways in
+      // range, and every op removes the way it is done with. Lines brought in
+      // later never keep a set current.
       if (set_done_evt) begin
         cur_valid_r       <= 1'b0;
+        snap_valid_r      <= 1'b0;
         done_r[cur_set_r] <= 1'b1;
+      end else if (set_outcome) begin
+        snap_valid_r <= 1'b1;
+        snap_r       <= snap_nxt;
       end else if ((pick_urgent && !done_r[urgent_set_r[0]]) ||
                    (pick_seq && !done_r[seq_r[SET_W-1:0]] && seq_in_range)) begin
         cur_valid_r <= 1'b1;
@@ -329,10 +355,14 @@ module rdc_tag_bank_walk
   end
 
   // Slot rate: after 31 cycles of waiting the walker goes ahead of port
-  // requests. Cycles in which a demand flush is in flight do not count.
-  assign set_want = active_r && !busy_r && (set_walk ? cur_valid_r : 1'b1);
-  assign o_want   = set_want || flush_sel;
-  assign o_force  = flush_sel || (set_want && (wait_r == '1));
+  // requests. Cycles in which a demand flush is in flight do not count. A set
+  // walk op that found no writeback entry is issued again only once one is
+  // free within the quota, and then at once, because port victims are kept
+  // off that entry until the op has taken it.
+  assign set_stall = i_wbb_wait && !i_walk_wbb_avail;
+  assign set_want  = active_r && !busy_r && (set_walk ? (cur_valid_r && !set_stall) : 1'b1);
+  assign o_want    = set_want || flush_sel;
+  assign o_force   = flush_sel || (set_want && ((wait_r == '1) || i_wbb_wait));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -384,9 +414,11 @@ module rdc_tag_bank_walk
   // C2: ways in range that the set walk acts on
   // ---------------------------------------------------------------------------
 
+  assign o_snap = snap_valid_r ? snap_r : '1;
+
   always_comb begin
     for (int w = 0; w < NUM_WAYS; w++) begin
-      cand[w] = walk_acts(i_row[w].state, i_row[w].device, op_r) &&
+      cand[w] = walk_acts(i_row[w].state, i_row[w].device, op_r) && o_snap[w] &&
                 walk_match({i_row[w].tag, i_line[SET_W-1:0], BANK}, i_walk.base, i_walk.mask);
     end
   end
@@ -471,6 +503,11 @@ module rdc_tag_bank_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) snooped_r && !i_walk.start |=> $stable(
       idx_r
   ));
+  a_snap_in_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) snap_valid_r |-> cur_valid_r && set_walk);
+  a_snap_shrinks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      set_outcome && snap_valid_r |-> (snap_nxt & ~snap_r) == '0);
   a_urgent_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       urgent_valid_r

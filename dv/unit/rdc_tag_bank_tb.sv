@@ -2263,6 +2263,118 @@ module rdc_tag_bank_tb;
     walk.op    = WALK_NONE;
   endtask
 
+  // Range invalidate of one set that saturated traffic keeps refilling with
+  // lines of the range, half of them dirty: the walk ends on the lines it found
+  task automatic t_walk_refill();
+    localparam int SET = 70;
+    localparam int LIMIT = 30000;
+    logic [LINE_ADDR_W-1:0] first[NUM_WAYS];
+    logic [LINE_ADDR_W-1:0] miss_line;
+    mshr_cmd_t c;
+    int way;
+    int n;
+    int refills;
+    int tag;
+    int miss_key;
+    int unsigned fill_due;
+    bit miss_out;
+    bit fill_wait;
+    $display("[%0d] walk: range invalidate of a set under constant refills", cycle);
+    walk_reset();
+    install_as(0, 0, mk_line(6000, 3), LINE_E, 1'b0, pattern(370), way);
+    for (int k = 0; k < NUM_WAYS; k++) begin
+      first[k] = mk_line(8000 + k, SET);
+      install_as(0, 1 + k, first[k], (k % 2 == 1) ? LINE_M : LINE_S, 1'b0, pattern(371 + k), way);
+    end
+    srv_on  = 1'b1;
+    srv_lat = 8;
+    walk.op    = WALK_INVAL;
+    walk.base  = mk_line(0, SET);
+    walk.mask  = {{TAG_W{1'b0}}, {SET_W{1'b1}}, {BANK_W{1'b1}}};
+    walk.phase = PHASE_WALK;
+    walk.start = 1'b1;
+    step();
+    walk.start = 1'b0;
+    n          = 0;
+    refills    = 0;
+    tag        = 8100;
+    miss_out   = 1'b0;
+    fill_wait  = 1'b0;
+    miss_key   = 2 * SLOTS + 40;
+    while (!walk_done && n < LIMIT) begin
+      // Fill the miss a few cycles after its command, dirty for every other line
+      if (fill_valid && fill_take_seen) begin
+        fill_valid = 1'b0;
+        miss_out   = 1'b0;
+        refills++;
+      end
+      if (fill_wait && cycle >= fill_due && !fill_valid) begin
+        fill_wait   = 1'b0;
+        fill_valid  = 1'b1;
+        fill.tag_only = 1'b0;
+        fill.idx    = c.idx;
+        fill.set    = line_set(miss_line);
+        fill.tag    = line_tag(miss_line);
+        fill.way    = c.way;
+        fill.state  = (tag % 2 == 1) ? LINE_M : LINE_S;
+        fill.device = 1'b0;
+        fill_data   = pattern(tag);
+      end
+      if (miss_out && !fill_wait && !fill_valid && cmd_n[miss_key] > 0) begin
+        c         = cmd_log[miss_key];
+        fill_wait = 1'b1;
+        fill_due  = cycle + 4;
+      end else if (miss_out && !fill_wait && !fill_valid && res_n[miss_key] > 0) begin
+        miss_out = 1'b0;
+      end
+
+      // A miss into the set whenever none is out, hits to another set otherwise
+      req_valid = 1'b0;
+      if (req_ready && !fill_valid) begin
+        req_valid = 1'b1;
+        req.write = 1'b0;
+        req.part  = '0;
+        if (!miss_out) begin
+          tag++;
+          miss_line = mk_line(tag, SET);
+          req.port = PORT_W'(miss_key / SLOTS);
+          req.slot = SLOT_W'(miss_key % SLOTS);
+          req.line = miss_line;
+          res_n[miss_key] = 0;
+          cmd_n[miss_key] = 0;
+          grant_cyc[miss_key] = cycle;
+          miss_out = 1'b1;
+        end else begin
+          req.port = PORT_W'(n % NUM_PORTS);
+          req.slot = SLOT_W'(60 + (n / NUM_PORTS) % 4);
+          req.line = mk_line(6000, 3);
+        end
+      end
+      step();
+      req_valid = 1'b0;
+      n++;
+    end
+    while (fill_valid && !fill_take_seen) begin
+      step();
+    end
+    fill_valid = 1'b0;
+    settle();
+    check(walk_done, $sformatf("refilled set: walk ends, %0d cycles and %0d refills", n, refills));
+    check(refills > NUM_WAYS, $sformatf("refilled set: %0d refills during the walk", refills));
+    check(walk_wbb_max <= walk_q, "refilled set: walker within its quota");
+    step(40);
+    srv_on = 1'b0;
+    walk.phase = PHASE_IDLE;
+    walk.op    = WALK_NONE;
+    // Every line valid at the start has left: it misses, or parks for a buffer entry
+    for (int k = 0; k < NUM_WAYS; k++) begin
+      send(1, k, first[k]);
+      settle();
+      check(!(res_n[SLOTS+k] == 1 && res_log[SLOTS+k].kind == RES_READ),
+            $sformatf("refilled set: line %0d of the set at the start misses", k));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random traffic against a data model
   // ---------------------------------------------------------------------------
@@ -2668,6 +2780,7 @@ module rdc_tag_bank_tb;
     t_victim_behind();
     t_cancel();
     t_walk_urgent_full();
+    t_walk_refill();
     t_random(4000);
     t_random(30000, 1'b1);
     step(5);
