@@ -313,7 +313,7 @@ in the ports' slots, so it can never fill.
      - Set or data-array hazard, a writeback entry kept for the walk
      - Immediately
    * - ``WAIT_MSHR_ANY``
-     - No free MSHR, no victim way
+     - No free MSHR, a free MSHR kept for older requests, no victim way
      - Some MSHR of the bank freed
    * - ``WAIT_MSHR``
      - Write to a line with a busy MSHR, full merge list, speculative
@@ -349,6 +349,20 @@ kept for the four cycles of the window. It wakes only the first such park
 that arrives in it. A woken request can merge into another MSHR or hit, which leaves the freed MSHR unused with no further pulse
 to come, so a bank whose FIFO is not empty and that gives no pulse for 16
 cycles also wakes the oldest request.
+
+The tag bank keeps a freed MSHR for the requests that already wait for one.
+A request carries ``mshr_waiter`` once it has parked with
+``WAIT_MSHR_ANY``. A port request without it that would allocate an MSHR
+parks with ``WAIT_MSHR_ANY``, as if every MSHR were busy, while
+``i_mshr_waiting`` is set or the bank itself parked a request with
+``WAIT_MSHR_ANY`` in the last five cycles. The ports' flag shows a park five
+cycles after its C3: the slot table takes it in C6, the port registers the
+flag from the table, and the bank registers the flag before its decision.
+A request with ``mshr_waiter`` allocates whenever an MSHR is free. If it
+hits, merges or parks for any reason other than ``WAIT_MSHR_ANY`` or
+``WAIT_NOW``, the bank pulses ``o_wake_mshr_pass`` from a register two
+cycles after its C3, so that the MSHR it was woken for goes to the next
+waiter. Merges, hits and walk ops are not affected.
 
 While a bank has requests in this FIFO, the port offers its requests to
 ``rdc_dispatch`` only when no bank without parked requests has one. They

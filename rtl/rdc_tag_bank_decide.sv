@@ -46,6 +46,7 @@ module rdc_tag_bank_decide
     input logic                    i_fill_ahead,
     input logic                    i_mshr_upgrade,
     input logic                    i_mshr_free,
+    input logic                    i_mshr_held,
     input logic                    i_mshr_stale,
     input logic       [MSHR_W-1:0] i_mshr_free_idx,
     input logic                    i_wbb_free,
@@ -128,6 +129,7 @@ module rdc_tag_bank_decide
   logic                    walk_dirty;
   logic                    walk_needs_entry;
   vict_kind_e              walk_kind;
+  logic                    port_mshr_free;
   logic                    port_wbb_free;
 
   assign hit_entry = i_row[i_hit_way];
@@ -154,14 +156,16 @@ module rdc_tag_bank_decide
   assign mshr_hit = i_mshr_hit || i_own_mshr;
   assign mshr_idx = i_own_mshr ? i_own_mshr_idx : i_mshr_idx;
 
-  // A free index that may be the one allocated by the op in C4 retries at once
-  assign mshr_wait = i_mshr_stale ? WAIT_NOW : WAIT_MSHR_ANY;
+  // A port op that is no claimant while claimants wait finds no free MSHR. A
+  // free index that may be the one allocated by the op in C4 retries at once.
+  assign port_mshr_free = i_mshr_free && !i_mshr_held;
+  assign mshr_wait = (i_mshr_stale && !i_mshr_held) ? WAIT_NOW : WAIT_MSHR_ANY;
 
   // A clean device-bias copy of a device-to-host region is its own flush.
   // Device memory already holds the data. Anything that stops a plain miss
   // leaves the request to the demand flush instead.
   assign own_flush = (hit_entry.state != LINE_M) && !mshr_hit && !i_wbb.hit && !i_own_wbb &&
-                     i_mshr_free && !i_mask_moved && i_hit_eligible;
+                     port_mshr_free && !i_mask_moved && i_hit_eligible;
 
   // An entry kept for the walk is taken within a few cycles, so a port victim
   // retries at once rather than wait for the next entry to free
@@ -429,7 +433,7 @@ module rdc_tag_bank_decide
           o_res_valid     = 1'b1;
           o_res.wait_kind = WAIT_MSHR;
           o_res.wait_key  = mshr_idx;
-        end else if (!i_mshr_free) begin
+        end else if (!port_mshr_free) begin
           o_res_valid     = 1'b1;
           o_res.wait_kind = mshr_wait;
         end else begin
@@ -464,7 +468,7 @@ module rdc_tag_bank_decide
         o_res_valid     = 1'b1;
         o_res.wait_kind = WAIT_WBB;
         o_res.wait_key  = MSHR_W'(i_own_wbb ? i_own_wbb_idx : i_wbb.idx);
-      end else if (!i_mshr_free) begin
+      end else if (!port_mshr_free) begin
         o_res_valid     = 1'b1;
         o_res.wait_kind = mshr_wait;
       end else if (i_mask_moved) begin

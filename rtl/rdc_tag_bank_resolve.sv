@@ -50,6 +50,11 @@ module rdc_tag_bank_resolve
     input logic              i_wbb_free_avail,
     input logic [ WBB_W-1:0] i_wbb_free_idx,
 
+    // Requests of the ports that keep a claim on the next free MSHR, and a
+    // claimant that left without one
+    input  logic i_mshr_waiting,
+    output logic o_wake_mshr_pass,
+
     // Ownership walk
     input  walk_phase_e                   i_walk_phase,
     input  logic        [LINE_ADDR_W-1:0] i_walk_base,
@@ -122,6 +127,8 @@ module rdc_tag_bank_resolve
     output logic [WBB_W-1:0] o_c5_vict_idx,
     output logic             o_c6_rmw
 );
+
+  localparam int PARK_HISTORY = 3;
 
   // Ownership walk
   logic                                     walk_way_a;
@@ -276,6 +283,17 @@ module rdc_tag_bank_resolve
   logic                                     c4_fill_r;
   logic                                     c5_fill_r;
   logic                                     fill_ahead;
+
+  // Claims on free MSHRs
+  logic                                     c4_res_valid_r;
+  res_kind_e                                c4_res_kind_r;
+  wait_e                                    c4_wait_kind_r;
+  logic                                     c4_waiter_r;
+  logic                                     park_any;
+  logic       [PARK_HISTORY-1:0]            park_hist_r;
+  logic                                     mshr_claim_r;
+  logic                                     mshr_held;
+  logic                                     wake_pass_r;
 
   // A port read cancelled in its C2 changes no state from C2 on and returns
   // no result: it is decided as no op at all
@@ -460,6 +478,40 @@ module rdc_tag_bank_resolve
   assign wbb_kept   = wbb_wait_r && walk_wbb_ok;
   assign o_wbb_wait = wbb_wait_r;
 
+  // A port op that is no MSHR claimant leaves a free MSHR to the claimants.
+  // The ports' flag shows a park of this bank five cycles after its C3: the
+  // slot table takes it in C6, the port registers its flag from the table,
+  // and the flag is registered here. Parks of the last five cycles therefore
+  // count from this bank's own results.
+  assign park_any = c4_res_valid_r && (c4_res_kind_r == RES_PARK) &&
+                    (c4_wait_kind_r == WAIT_MSHR_ANY);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c4_res_valid_r <= 1'b0;
+      c4_waiter_r    <= 1'b0;
+      park_hist_r    <= '0;
+      mshr_claim_r   <= 1'b0;
+      wake_pass_r    <= 1'b0;
+    end else begin
+      c4_res_valid_r <= dec_res_valid;
+      c4_waiter_r    <= c3_port_op && c3_op_r.waiter;
+      park_hist_r    <= {park_hist_r[PARK_HISTORY-2:0], park_any};
+      mshr_claim_r   <= i_mshr_waiting || park_any || (|park_hist_r);
+      wake_pass_r    <= c4_waiter_r && !c4_alloc_r &&
+                        !(c4_res_valid_r && (c4_res_kind_r == RES_PARK) &&
+                          ((c4_wait_kind_r == WAIT_MSHR_ANY) || (c4_wait_kind_r == WAIT_NOW)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c4_res_kind_r  <= dec_res.kind;
+    c4_wait_kind_r <= dec_res.wait_kind;
+  end
+
+  assign mshr_held        = (mshr_claim_r || park_any) && !c3_op_r.waiter;
+  assign o_wake_mshr_pass = wake_pass_r;
+
   // Victim inputs from C2, where the op now in C5 was applied as the op in C4.
   // Only the op in C4 is applied here.
   always_comb begin
@@ -579,6 +631,7 @@ module rdc_tag_bank_resolve
       .i_walk_mshr_ok (walk_mshr_ok),
       .i_walk_wbb_ok  (walk_wbb_ok),
       .i_mshr_free    (mshr_free),
+      .i_mshr_held    (mshr_held),
       .i_mshr_stale   (mshr_stale),
       .i_mshr_free_idx(i_mshr_free_idx),
       .i_wbb_free     (wbb_free),
@@ -845,10 +898,15 @@ module rdc_tag_bank_resolve
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c3_walk_op && i_walk_set |-> dec_walk_advance != dec_walk_wbb_miss);
 
-  // A kept entry goes to no port victim
+  // A kept entry goes to no port victim, and a port op that is no claimant
+  // takes no MSHR while one waits
   a_wbb_kept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c3_port_op && wbb_kept |-> !(dec_vict_valid && !dec_vict.walk));
+  a_mshr_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_port_op && mshr_held |-> !(dec_cmd_valid && (dec_cmd.op == MCMD_ALLOC)));
+
   // Walker resources stay within the quota, own commands in flight included
   a_walk_mshr_quota :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -71,6 +71,8 @@ module rdc_tag_bank_tb;
   logic                                        wake_line;
   logic        [ WAKE_KEY_W-1:0]               wake_line_key;
   logic                                        req_cancel;
+  logic                                        mshr_waiting;
+  logic                                        wake_mshr_pass;
 
   // Snoop engine exports
   typedef logic [SNOOPS-1:0][LINE_ADDR_W-1:0] snp_lines_t;
@@ -102,6 +104,8 @@ module rdc_tag_bank_tb;
       .i_rsv_ways       (rsv_ways),
       .i_mshr_free_avail(mshr_free_avail),
       .i_mshr_free_idx  (mshr_free_idx),
+      .i_mshr_waiting   (mshr_waiting),
+      .o_wake_mshr_pass (wake_mshr_pass),
       .o_mshr_cmd_valid (cmd_valid),
       .o_mshr_cmd       (cmd),
       .o_mshr_wdata     (cmd_wdata),
@@ -590,6 +594,7 @@ module rdc_tag_bank_tb;
     req.line = line;
     req.write = write;
     req.part = PART_W'(part);
+    req.mshr_waiter = 1'b0;
     grant_cyc[key] = cycle;
     step();
     req_valid  = 1'b0;
@@ -2334,6 +2339,7 @@ module rdc_tag_bank_tb;
         req_valid = 1'b1;
         req.write = 1'b0;
         req.part  = '0;
+        req.mshr_waiter = 1'b0;
         if (!miss_out) begin
           tag++;
           miss_line = mk_line(tag, SET);
@@ -2415,6 +2421,7 @@ module rdc_tag_bank_tb;
   logic        [     DATA_W-1:0] kdata          [  KEYS];
   logic        [     STRB_W-1:0] kstrb          [  KEYS];
   int                            kpart          [  KEYS];
+  bit                            kclaim         [  KEYS];
   int                            mreq           [ MSHRS]                     [$];
   logic        [     DATA_W-1:0] mwdata         [ MSHRS];
   logic        [     STRB_W-1:0] mstrb          [ MSHRS];
@@ -2466,6 +2473,12 @@ module rdc_tag_bank_tb;
           kst[key]  = K_WAIT;
           kdue[key] = cycle + ((res.wait_kind == WAIT_NOW) ? 1 : $urandom_range(2, 12));
         end
+        // A port keeps an MSHR claim through its retries, as the ports do
+        if (res.kind == RES_PARK && res.wait_kind == WAIT_MSHR_ANY) begin
+          kclaim[key] = 1'b1;
+        end else if (!(res.kind == RES_PARK && res.wait_kind == WAIT_NOW)) begin
+          kclaim[key] = 1'b0;
+        end
       end
       if (snp_res_valid && !snp_res.retry && snp_res.rsp == RSP_FWD_M) begin
         l = bank_line(snp_line[snp_res.tracker]);
@@ -2484,6 +2497,7 @@ module rdc_tag_bank_tb;
       if (cmd_valid) begin
         key = int'({cmd.port, cmd.slot});
         kst[key] = K_MSHR;
+        kclaim[key] = 1'b0;
         if (cmd.op == MCMD_ALLOC) begin
           mreq[cmd.idx].delete();
           mwrite[cmd.idx] = cmd.write;
@@ -2602,6 +2616,7 @@ module rdc_tag_bank_tb;
             req.line = kline[rkey];
             req.write = kwrite[rkey];
             req.part = PART_W'(kpart[rkey]);
+            req.mshr_waiter = kclaim[rkey];
             grant_cyc[rkey] = cycle;
             if (kst[rkey] == K_IDLE) begin
               kst[rkey]  = K_WAIT;
@@ -2611,6 +2626,16 @@ module rdc_tag_bank_tb;
         end
       end
     end
+  end
+
+  // Registered flag of the MSHR claimants, as the ports drive it
+  always @(posedge clk) begin
+    bit any;
+    any = 1'b0;
+    for (int k = 0; k < KEYS; k++) begin
+      any |= kclaim[k];
+    end
+    mshr_waiting <= (rnd_on || rnd_drain) && any;
   end
 
   // Flushes and invalidates of ranges of the random lines, one after another
@@ -2674,7 +2699,8 @@ module rdc_tag_bank_tb;
     host_mem.delete();
     fillq.delete();
     for (int k = 0; k < KEYS; k++) begin
-      kst[k] = K_IDLE;
+      kst[k]    = K_IDLE;
+      kclaim[k] = 1'b0;
     end
     rnd_walks    = 0;
     rnd_walk_gap = cycle;
