@@ -747,7 +747,7 @@ quota sets a flag in ``rdc_tag_bank_resolve``. While the flag is set and
 ``i_walk_wbb_avail`` shows an entry free within the quota, a port miss whose
 victim needs an entry parks with ``WAIT_NOW`` instead of taking it, so the
 port victims that an entry's free wakes cannot take it first. The walker does
-not issue the set walk op again until ``i_walk_wbb_avail`` is set, and then
+not issue the set walk op again until it has registered ``i_walk_wbb_avail`` set, and then
 issues it at once ahead of port requests. The op takes the entry, or finds
 its way finished by traffic, and either clears the flag. Each way therefore
 costs at most one repeat, and port victims wait at most for that op. A

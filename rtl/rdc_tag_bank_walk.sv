@@ -83,6 +83,7 @@ module rdc_tag_bank_walk
   logic        [    NUM_WAYS-1:0]            snap_nxt;
   logic                                      set_outcome;
   logic                                      set_stall;
+  logic                                      wbb_avail_r;
   logic        [         SET_W:0]            seq_r;
   logic        [  LINE_IDX_W-1:0]            idx_r;
   logic        [    NUM_SETS-1:0]            done_r;
@@ -354,12 +355,23 @@ module rdc_tag_bank_walk
     end
   end
 
+  // The buffer's flag is registered again, to keep it off the path to
+  // o_req_ready. Only the walk can take a kept entry, so the flag a cycle
+  // late is still true when the op reaches C3.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wbb_avail_r <= 1'b0;
+    end else begin
+      wbb_avail_r <= i_walk_wbb_avail;
+    end
+  end
+
   // Slot rate: after 31 cycles of waiting the walker goes ahead of port
   // requests. Cycles in which a demand flush is in flight do not count. A set
   // walk op that found no writeback entry is issued again only once one is
   // free within the quota, and then at once, because port victims are kept
   // off that entry until the op has taken it.
-  assign set_stall = i_wbb_wait && !i_walk_wbb_avail;
+  assign set_stall = i_wbb_wait && !wbb_avail_r;
   assign set_want  = active_r && !busy_r && (set_walk ? (cur_valid_r && !set_stall) : 1'b1);
   assign o_want    = set_want || flush_sel;
   assign o_force   = flush_sel || (set_want && ((wait_r == '1) || i_wbb_wait));
