@@ -41,13 +41,19 @@ module rdc_tag_bank_resolve
     input logic                i_direct_write,
     input logic [   WAY_W-1:0] i_walk_way,
     input logic                i_walk_found,
-    input logic                i_walk_last,
+    input logic [NUM_WAYS-1:0] i_walk_sel,
+    input logic [NUM_WAYS-1:0] i_walk_snap,
 
     // Free entries of the miss tracker and writeback buffer
     input logic              i_mshr_free_avail,
     input logic [MSHR_W-1:0] i_mshr_free_idx,
     input logic              i_wbb_free_avail,
     input logic [ WBB_W-1:0] i_wbb_free_idx,
+
+    // Requests of the ports that keep a claim on the next free MSHR, and a
+    // claimant that left without one
+    input  logic i_mshr_waiting,
+    output logic o_wake_mshr_pass,
 
     // Ownership walk
     input  walk_phase_e                   i_walk_phase,
@@ -61,7 +67,10 @@ module rdc_tag_bank_resolve
     input  logic                          i_line_match,
     output logic                          o_c4_walk,
     output logic                          o_c4_walk_advance,
+    output logic        [   NUM_WAYS-1:0] o_c4_walk_sel,
+    output logic        [   NUM_WAYS-1:0] o_c4_walk_rest,
     output logic                          o_c4_line_match,
+    output logic                          o_wbb_wait,
 
     // Demand flush request of the port op in C3, and the device-bias line taken
     // by the op in C4
@@ -119,8 +128,19 @@ module rdc_tag_bank_resolve
     output logic             o_c6_rmw
 );
 
+  localparam int PARK_HISTORY = 3;
+
   // Ownership walk
-  logic                                     walk_blocked;
+  logic                                     walk_way_a;
+  logic                                     walk_rsv_a;
+  logic                                     walk_acts_a;
+  logic                                     walk_still;
+  logic       [ NUM_WAYS-1:0]               walk_left;
+  logic                                     dec_walk_wbb_miss;
+  logic                                     wbb_wait_r;
+  logic                                     wbb_kept;
+  logic       [ NUM_WAYS-1:0]               c4_walk_sel_r;
+  logic       [ NUM_WAYS-1:0]               c4_walk_rest_r;
   logic                                     walk_mshr_ok;
   logic                                     walk_wbb_ok;
   logic                                     dec_walk_advance;
@@ -260,6 +280,20 @@ module rdc_tag_bank_resolve
   logic                                     c5_vict_valid_r;
   logic       [    WBB_W-1:0]               c5_vict_idx_r;
   logic                                     c6_rmw_r;
+  logic                                     c4_fill_r;
+  logic                                     c5_fill_r;
+  logic                                     fill_ahead;
+
+  // Claims on free MSHRs
+  logic                                     c4_res_valid_r;
+  res_kind_e                                c4_res_kind_r;
+  wait_e                                    c4_wait_kind_r;
+  logic                                     c4_waiter_r;
+  logic                                     park_any;
+  logic       [PARK_HISTORY-1:0]            park_hist_r;
+  logic                                     mshr_claim_r;
+  logic                                     mshr_held;
+  logic                                     wake_pass_r;
 
   // A port read cancelled in its C2 changes no state from C2 on and returns
   // no result: it is decided as no op at all
@@ -360,6 +394,10 @@ module rdc_tag_bank_resolve
   assign own_wbb = own_a_wbb || own_b_wbb;
   assign own_wbb_idx = own_a_wbb ? c4_own_vict_idx_r : c5_vict_idx_r;
 
+  // A fill of this line in C4 or C5 completes the MSHR that the lookup found.
+  // If a snoop has since taken the line, the request must not merge into it.
+  assign fill_ahead = (c4_fill_r && c3_leq_a_r) || (c5_fill_r && c3_leq_b_r);
+
   // Free entries; the C4 op's allocation may not have left the free index yet
   assign mshr_stale = c4_alloc_r && (c4_stale_idx_r == i_mshr_free_idx);
   assign mshr_free = i_mshr_free_avail && !mshr_stale;
@@ -400,12 +438,79 @@ module rdc_tag_bank_resolve
   end
 
   // Set walk: the way was picked in C2 with the op in C5 applied. The op in
-  // C4 may have changed the set since, so the set is walked again.
-  assign walk_blocked = c3_seq_a_r && (c4_tag_we_r || c4_alloc_r);
+  // C4 is applied here to that way alone, so that traffic in the set can
+  // never stop the walk from acting on it.
+  assign walk_way_a  = a_tag && |(c4_tag_way_en_r & i_read_way_en);
+  assign walk_rsv_a  = c4_rsv_alloc_r && c3_seq_a_r && |(c4_rsv_way_en_r & i_read_way_en);
+  assign walk_acts_a = c4_line_match_r &&
+                       walk_acts(c4_tag_entry_r.state, c4_tag_entry_r.device, i_walk_op);
+  assign walk_still  = i_walk_found && !walk_rsv_a && (!walk_way_a || walk_acts_a);
+
+  // Ways of the set left for the walk, with the op in C4 applied to them all.
+  // The first op of a set takes this as the snapshot.
+  always_comb begin
+    walk_left = i_walk_sel;
+    if (c4_rsv_alloc_r && c3_seq_a_r) begin
+      walk_left = walk_left & ~c4_rsv_way_en_r;
+    end
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (a_tag && c4_tag_way_en_r[w]) begin
+        walk_left[w] = walk_acts_a && i_walk_snap[w];
+      end
+    end
+  end
 
   // Walker quota, counting the walker's own commands not yet seen by the units
   assign walk_mshr_ok = i_walk_mshr_avail && !c4_walk_cmd_r && !c5_walk_alloc_r;
   assign walk_wbb_ok  = i_walk_wbb_avail && !c4_walk_vict_r && !c5_walk_vict_r;
+
+  // A set walk op that found no writeback entry for its way keeps the next
+  // one that is free within the quota: port victims wait for it with a retry
+  // until the op has taken it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || (i_walk_phase != PHASE_WALK)) begin
+      wbb_wait_r <= 1'b0;
+    end else if (c3_valid_r && (c3_op_r.kind == OP_WALK) && !c3_op_r.flush && i_walk_set) begin
+      wbb_wait_r <= dec_walk_wbb_miss;
+    end
+  end
+
+  assign wbb_kept   = wbb_wait_r && walk_wbb_ok;
+  assign o_wbb_wait = wbb_wait_r;
+
+  // A port op that is no MSHR claimant leaves a free MSHR to the claimants.
+  // The ports' flag shows a park of this bank five cycles after its C3: the
+  // slot table takes it in C6, the port registers its flag from the table,
+  // and the flag is registered here. Parks of the last five cycles therefore
+  // count from this bank's own results.
+  assign park_any = c4_res_valid_r && (c4_res_kind_r == RES_PARK) &&
+                    (c4_wait_kind_r == WAIT_MSHR_ANY);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      c4_res_valid_r <= 1'b0;
+      c4_waiter_r    <= 1'b0;
+      park_hist_r    <= '0;
+      mshr_claim_r   <= 1'b0;
+      wake_pass_r    <= 1'b0;
+    end else begin
+      c4_res_valid_r <= dec_res_valid;
+      c4_waiter_r    <= c3_port_op && c3_op_r.waiter;
+      park_hist_r    <= {park_hist_r[PARK_HISTORY-2:0], park_any};
+      mshr_claim_r   <= i_mshr_waiting || park_any || (|park_hist_r);
+      wake_pass_r    <= c4_waiter_r && !c4_alloc_r &&
+                        !(c4_res_valid_r && (c4_res_kind_r == RES_PARK) &&
+                          ((c4_wait_kind_r == WAIT_MSHR_ANY) || (c4_wait_kind_r == WAIT_NOW)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    c4_res_kind_r  <= dec_res.kind;
+    c4_wait_kind_r <= dec_res.wait_kind;
+  end
+
+  assign mshr_held        = (mshr_claim_r || park_any) && !c3_op_r.waiter;
+  assign o_wake_mshr_pass = wake_pass_r;
 
   // Victim inputs from C2, where the op now in C5 was applied as the op in C4.
   // Only the op in C4 is applied here.
@@ -516,20 +621,21 @@ module rdc_tag_bank_resolve
       .i_bias         (c3_bias_r),
       .i_hold         (c3_hold_r),
       .i_mshr_walk    (c3_mshr_walk_r),
+      .i_fill_ahead   (fill_ahead),
       .i_mshr_upgrade (mshr_upgrade),
       .i_walk_set     (i_walk_set),
       .i_walk_kind    (i_walk_op),
-      .i_walk_found   (i_walk_found),
-      .i_walk_last    (i_walk_last),
+      .i_walk_still   (walk_still),
       .i_walk_way     (i_walk_way),
-      .i_walk_blocked (walk_blocked),
       .i_walk_snooped (i_walk_snooped),
       .i_walk_mshr_ok (walk_mshr_ok),
       .i_walk_wbb_ok  (walk_wbb_ok),
       .i_mshr_free    (mshr_free),
+      .i_mshr_held    (mshr_held),
       .i_mshr_stale   (mshr_stale),
       .i_mshr_free_idx(i_mshr_free_idx),
       .i_wbb_free     (wbb_free),
+      .i_wbb_kept     (wbb_kept),
       .i_wbb_stale    (wbb_stale),
       .i_wbb_free_idx (i_wbb_free_idx),
       .i_vic_found    (vic_found),
@@ -558,6 +664,7 @@ module rdc_tag_bank_resolve
       .o_touch_way    (dec_touch_way),
       .o_fill_done    (o_fill_done),
       .o_walk_advance (dec_walk_advance),
+      .o_walk_wbb_miss(dec_walk_wbb_miss),
       .o_flush_req    (o_flush_req),
       .o_take_valid   (dec_take_valid),
       .o_take_line    (dec_take_line),
@@ -588,6 +695,7 @@ module rdc_tag_bank_resolve
       c4_cmd_valid_r  <= 1'b0;
       c4_vict_valid_r <= 1'b0;
       c4_walk_r       <= 1'b0;
+      c4_fill_r       <= 1'b0;
       c4_take_valid_r <= 1'b0;
     end else begin
       c4_take_valid_r <= dec_take_valid;
@@ -597,6 +705,7 @@ module rdc_tag_bank_resolve
       c4_cmd_valid_r  <= dec_cmd_valid;
       c4_vict_valid_r <= dec_vict_valid;
       c4_walk_r       <= c3_valid_r && (c3_op_r.kind == OP_WALK);
+      c4_fill_r       <= c3_valid_r && (c3_op_r.kind == OP_FILL);
     end
   end
 
@@ -643,6 +752,8 @@ module rdc_tag_bank_resolve
     c4_cmd_r          <= dec_cmd;
     c4_vict_r         <= dec_vict;
     c4_walk_advance_r <= dec_walk_advance;
+    c4_walk_sel_r     <= walk_left;
+    c4_walk_rest_r    <= walk_left & ~i_read_way_en;
     c4_line_match_r   <= i_line_match;
     c4_take_line_r    <= dec_take_line;
   end
@@ -658,6 +769,7 @@ module rdc_tag_bank_resolve
       c5_walk_alloc_r <= 1'b0;
       c5_walk_vict_r  <= 1'b0;
       c6_rmw_r        <= 1'b0;
+      c5_fill_r       <= 1'b0;
     end else begin
       c5_tag_we_r <= c4_tag_we_r;
       c5_rmw_r <= c4_rmw_r;
@@ -668,6 +780,7 @@ module rdc_tag_bank_resolve
       c5_walk_vict_r <= c4_walk_vict_r;
       c5_vict_valid_r <= c4_vict_valid_r;
       c6_rmw_r <= c5_rmw_r;
+      c5_fill_r <= c4_fill_r;
     end
   end
 
@@ -698,6 +811,8 @@ module rdc_tag_bank_resolve
   assign o_c4_vict         = c4_vict_r;
   assign o_c4_walk         = c4_walk_r;
   assign o_c4_walk_advance = c4_walk_advance_r;
+  assign o_c4_walk_sel     = c4_walk_sel_r;
+  assign o_c4_walk_rest    = c4_walk_rest_r;
   assign o_c4_line_match   = c4_line_match_r;
   assign o_c4_take_valid   = c4_take_valid_r;
   assign o_c4_take_line    = c4_take_line_r;
@@ -755,18 +870,42 @@ module rdc_tag_bank_resolve
     end
   end
 
-  // A set is done only when no line in range is left besides the one taken,
-  // and the walk picks the first
+  // No device-bias line of the region enters a set during a device-to-host
+  // walk, so its set is done only when no line in range is left besides the
+  // one taken
   a_walk_done_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      c3_walk_op && i_walk_set && dec_walk_advance |->
+      c3_walk_op && i_walk_set && (i_walk_op == WALK_TO_HOST) && dec_walk_advance &&
+      ((walk_left & ~i_read_way_en) == '0) |->
       (chk_left & ~(dec_tag_we ? (NUM_WAYS'(1) << i_walk_way) : '0)) == '0);
   a_walk_way_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c3_walk_op && i_walk_set |-> read_way == i_walk_way);
-  a_walk_pick :
+  a_walk_sel_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      c3_walk_op && i_walk_set && i_walk_found && !walk_blocked |-> chk_left[i_walk_way]);
+      c3_walk_op && i_walk_set && i_walk_found |-> |(i_walk_sel & i_read_way_en));
+  a_walk_left_still :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_walk_op && i_walk_set && i_walk_found |-> walk_left[i_walk_way] == walk_still);
+
+  // The C4 op applied to the walked way gives exactly the fresh compare
+  a_walk_still :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_walk_op && i_walk_set && i_walk_found |-> walk_still == chk_left[i_walk_way]);
+
+  // A set walk op acts on its way, or leaves it only for want of a writeback entry
+  a_walk_acts_or_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_walk_op && i_walk_set |-> dec_walk_advance != dec_walk_wbb_miss);
+
+  // A kept entry goes to no port victim, and a port op that is no claimant
+  // takes no MSHR while one waits
+  a_wbb_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_port_op && wbb_kept |-> !(dec_vict_valid && !dec_vict.walk));
+  a_mshr_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_port_op && mshr_held |-> !(dec_cmd_valid && (dec_cmd.op == MCMD_ALLOC)));
 
   // Walker resources stay within the quota, own commands in flight included
   a_walk_mshr_quota :
