@@ -314,8 +314,8 @@ in the ports' slots, so it can never fill.
      - Set or data-array hazard
      - Immediately
    * - ``WAIT_MSHR_ANY``
-     - No free MSHR, no victim way
-     - Some MSHR of the bank freed
+     - No free MSHR, no victim way, or an older claimant waits
+     - A token of the bank, one claimant at a time
    * - ``WAIT_MSHR``
      - Write to a line with a busy MSHR, full merge list, speculative
        limit reached
@@ -340,23 +340,77 @@ C5, and the port registers it, so it reaches the slot table in C6. To avoid a
 lost wake-up, the port checks the park against the registered wake events of
 C2 to C5. An event in C6 wakes the request in C7 like any other parked
 request. The port takes the park's bank from the result, which carries it.
+A ``WAIT_MSHR_ANY`` park is not checked this way, because the port counts the
+bank's freed MSHRs as tokens that stay until a claimant takes them.
 
 One freed MSHR can serve only one request, so requests parked with
-``WAIT_MSHR_ANY`` are not all woken at once. Each port keeps them in a FIFO
-per bank, in the order in which they parked. Every ``mshr_any`` pulse of the
-bank wakes the oldest one, which goes back to the tail if it parks again. A
-pulse that finds the FIFO empty counts for a park in the same cycle and is
-kept for the four cycles of the window. It wakes only the first such park
-that arrives in it. A woken request can merge into another MSHR or hit, which leaves the freed MSHR unused with no further pulse
-to come, so a bank whose FIFO is not empty and that gives no pulse for 16
-cycles also wakes the oldest request.
+``WAIT_MSHR_ANY`` are not all woken at once. Such a request becomes an MSHR
+claimant of its bank. It keeps the claim through every later wake, every
+``WAIT_NOW`` retry and every further ``WAIT_MSHR_ANY`` park, and it loses the
+claim with any other result. Claimants are served in order of their
+acceptance stamp. Every port counts cycles from reset in a 16-bit counter
+(``AGE_W``), and a request takes the count of the cycle in which its AR or AW
+handshake was made. The lines of one burst share the stamp, and a stamp never
+changes. Stamp a is older than stamp b when ``b - a``, taken modulo 2\ :sup:`16`,
+is nonzero and below 2\ :sup:`15`, so the order holds for requests accepted less
+than 32,768 cycles apart. Equal stamps of different ports go to the lower
+port.
 
-While a bank has requests in this FIFO, the port offers its requests to
-``rdc_dispatch`` only when no bank without parked requests has one. They
-would most likely park again, and each of them takes the port's one grant of
-the cycle from the other banks. A request that has been offered for 4 cycles
-without a grant no longer yields, so a freed MSHR still reaches a parked
-request soon.
+Each port searches its parked claimants of every bank for the oldest and
+reports it to every port. The search runs over the 64 slots in two register
+stages, first in groups of eight and then across the groups, and it drops a
+group's oldest that was woken in the meantime, so a report never names a
+woken claimant. The ports share these signals:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width per port
+     - Meaning
+   * - ``o_mshr_wait_any``
+     - one bit per bank
+     - The port holds a claimant of the bank that is parked or woken and not yet
+       granted
+   * - ``o_mshr_oldest_valid``, ``o_mshr_oldest_age``
+     - one bit and 16 bits per bank
+     - Stamp of the port's oldest parked claimant of the bank
+
+All outputs are registers. The banks take the OR of ``o_mshr_wait_any`` over
+the ports as ``i_mshr_waiting``, and a request sent while its slot holds the
+claim carries ``mshr_waiter``.
+
+Every ``mshr_any`` and ``mshr_pass`` pulse of a bank is one token, and every
+port counts the tokens of each bank in the same way. A token wakes exactly one
+claimant in the block, the oldest of the reported ones. All ports take the
+decision from the same registered reports and wake events, so they agree on
+it without further signals, and only the winning port wakes its slot. A new
+report needs three cycles after a wake, so a bank wakes at most one claimant
+every three cycles and keeps the other tokens until then. While no claimant
+is reported, a token is kept for 8 cycles only. That covers a park that is
+still on its way to the slot table, and it keeps the pulses of a bank with
+free MSHRs from piling up.
+
+A woken claimant can merge into another MSHR or hit, and the MSHR it was woken
+for may then stay free with no pulse to come. A bank that has claimants and
+gets no token for 16 cycles therefore wakes the oldest claimant as well. That
+claimant most likely finds no MSHR and parks again, still the oldest, so the
+tokens of the bank wait 16 cycles after such a wake, to avoid giving a freed
+MSHR to a younger claimant while the oldest is on its way.
+
+A woken claimant does not join the round robin of ready slots. It goes into a
+queue of woken claimants of its bank, which the port dispatches ahead of every
+other request of that bank, so the claimants of a port reach the bank in the
+order in which they were woken. A claimant that the bank retries with
+``WAIT_NOW`` goes through the same queue, ahead of a claimant woken in the same
+cycle.
+
+While a bank has parked claimants in any port, the port offers its requests to
+that bank only when no bank without parked claimants has one. A new miss of
+that bank would park behind the claimants, and each such request takes the
+port's one grant of the cycle from the other banks. A request that has been
+offered for 4 cycles without a grant no longer yields, so a woken claimant
+still reaches the bank soon.
 
 The other wait conditions wake every matching request. A hold is released
 by a phase change, which comes once per phase. ``WAIT_LINE`` carries no key

@@ -17,9 +17,9 @@ writes: smtbmc yices
 cover: smtbmc yices
 
 [script]
-reads: read_slang -DFORMAL rdc_pkg.sv rdc_sram_1r1w.sv fakeregfile_64x64.sv rdc_fifo.sv rdc_rr_arb.sv rdc_port_queue.sv rdc_port_resp.sv rdc_port_split.sv rdc_port_wdata.sv rdc_port_wake.sv rdc_port.sv rdc_port_fv.sv --top rdc_port_fv -G WRITES=0
-writes: read_slang -DFORMAL rdc_pkg.sv rdc_sram_1r1w.sv fakeregfile_64x64.sv rdc_fifo.sv rdc_rr_arb.sv rdc_port_queue.sv rdc_port_resp.sv rdc_port_split.sv rdc_port_wdata.sv rdc_port_wake.sv rdc_port.sv rdc_port_fv.sv --top rdc_port_fv -G READS=0
-cover: read_slang -DFORMAL rdc_pkg.sv rdc_sram_1r1w.sv fakeregfile_64x64.sv rdc_fifo.sv rdc_rr_arb.sv rdc_port_queue.sv rdc_port_resp.sv rdc_port_split.sv rdc_port_wdata.sv rdc_port_wake.sv rdc_port.sv rdc_port_fv.sv --top rdc_port_fv -G WRITES=0
+reads: read_slang -DFORMAL rdc_pkg.sv rdc_sram_1r1w.sv fakeregfile_64x64.sv rdc_fifo.sv rdc_rr_arb.sv rdc_port_queue.sv rdc_port_resp.sv rdc_port_split.sv rdc_port_wdata.sv rdc_port_oldest.sv rdc_port_wake.sv rdc_port.sv rdc_port_fv.sv --top rdc_port_fv -G WRITES=0
+writes: read_slang -DFORMAL rdc_pkg.sv rdc_sram_1r1w.sv fakeregfile_64x64.sv rdc_fifo.sv rdc_rr_arb.sv rdc_port_queue.sv rdc_port_resp.sv rdc_port_split.sv rdc_port_wdata.sv rdc_port_oldest.sv rdc_port_wake.sv rdc_port.sv rdc_port_fv.sv --top rdc_port_fv -G READS=0
+cover: read_slang -DFORMAL rdc_pkg.sv rdc_sram_1r1w.sv fakeregfile_64x64.sv rdc_fifo.sv rdc_rr_arb.sv rdc_port_queue.sv rdc_port_resp.sv rdc_port_split.sv rdc_port_wdata.sv rdc_port_oldest.sv rdc_port_wake.sv rdc_port.sv rdc_port_fv.sv --top rdc_port_fv -G WRITES=0
 prep -top rdc_port_fv
 
 [files]
@@ -32,6 +32,7 @@ prep -top rdc_port_fv
 ../rtl/rdc_port_resp.sv
 ../rtl/rdc_port_split.sv
 ../rtl/rdc_port_wdata.sv
+../rtl/rdc_port_oldest.sv
 ../rtl/rdc_port_wake.sv
 ../rtl/rdc_port.sv
 rdc_port_fv.sv

@@ -72,6 +72,12 @@ module rdc_port_fv
   logic      [   DATA_W-1:0]                   res_data;
   logic                                        rbeat_valid;
   logic      [SPEC_ID_W-1:0]                   rbeat_id;
+  logic      [NUM_BANKS-1:0]                   wait_any;
+  logic      [NUM_BANKS-1:0]                   oldest_valid;
+  logic      [NUM_BANKS-1:0][    AGE_W-1:0]    oldest_age;
+
+  // Slots that hold an MSHR claim
+  logic      [    SLOTS-1:0]                   claim_r;
 
   logic                                        started_r = 1'b0;
   logic      [   SLOT_W-1:0]                   watch_r;
@@ -200,6 +206,12 @@ module rdc_port_fv
       .i_res        (res),
       .i_res_data   (res_data),
       .i_wake       (i_wake),
+      .o_mshr_wait_any    (wait_any),
+      .o_mshr_oldest_valid(oldest_valid),
+      .o_mshr_oldest_age  (oldest_age),
+      // The other ports report no claimant
+      .i_mshr_oldest_valid({{(NUM_PORTS - 1) * NUM_BANKS{1'b0}}, oldest_valid}),
+      .i_mshr_oldest_age  ({{(NUM_PORTS - 1) * NUM_BANKS * AGE_W{1'b0}}, oldest_age}),
       .o_rbeat_valid(rbeat_valid),
       .o_rbeat_id   (rbeat_id)
   );
@@ -454,6 +466,17 @@ module rdc_port_fv
     bid_r   <= bid;
   end
 
+  // Follow the MSHR claim of every slot: a park for want of an MSHR gives it, a retry
+  // at once keeps it, and every other result takes it away
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claim_r <= '0;
+    end else if (res_valid) begin
+      claim_r[res_slot] <= (res.kind == RES_PARK)
+          && ((i_wait_kind == WAIT_MSHR_ANY) || ((i_wait_kind == WAIT_NOW) && claim_r[res_slot]));
+    end
+  end
+
   // Count the cycles the watched slot waits to be offered again after a park
   // with WAIT_NOW, leaving out the cycles in which its bank is offered a
   // request and does not take it
@@ -516,6 +539,14 @@ module rdc_port_fv
   a_cancel_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !cancel || c2_valid_r);
 
+  // Check that a request is sent as an MSHR claimant exactly while its slot holds the
+  // claim, and that the port reports a claimant only while it flags one
+  a_waiter_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !grant_any || (req[grant_bank].mshr_waiter == claim_r[req[grant_bank].slot]));
+  a_report_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (oldest_valid & ~wait_any) == '0);
+
   // Check that a parked request is offered again within the bound
   a_wake :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wake_wait_r < 4'(WAKE_BOUND));
@@ -530,6 +561,8 @@ module rdc_port_fv
   cover property (@(posedge i_clk) disable iff (!i_rst_n) parked_r && watch_offered);
   c_cancel :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) cancel);
+  c_claim_report :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) oldest_valid != '0);
 
 `ifndef SYNTHESIS
   // Reach a B of a burst of two lines

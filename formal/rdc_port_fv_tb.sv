@@ -190,6 +190,7 @@ module rdc_port_fv_tb;
         wake[b].wbb_any  = ($urandom_range(7) == 0);
         wake[b].wbb      = ($urandom_range(7) == 0) ? WBBS'(1 << $urandom_range(3)) : '0;
         wake[b].hold     = ($urandom_range(7) == 0);
+        wake[b].mshr_pass = ($urandom_range(15) == 0);
       end
 
       if (cycle == CYCLES / 2) begin

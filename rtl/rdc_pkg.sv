@@ -27,6 +27,7 @@ package rdc_pkg;
   localparam int RUSER_W = SPEC_ID_W + 1;
   localparam int PART_W = 3;
   localparam int NUM_PARTS = 8;
+  localparam int AGE_W = 16;
 
   // Miss tracker and writeback buffer
   localparam int MSHRS = 32;
@@ -156,6 +157,7 @@ package rdc_pkg;
     logic [LINE_ADDR_W-1:0] line;
     logic                   write;
     logic [PART_W-1:0]      part;
+    logic                   mshr_waiter;
   } bank_req_t;
 
   // Write data carried one cycle behind a granted write
@@ -183,6 +185,14 @@ package rdc_pkg;
   function automatic logic [WAKE_KEY_W-1:0] line_wake_key(input logic [LINE_ADDR_W-1:0] line);
     return line[WAKE_KEY_W-1:0] ^ line[2*WAKE_KEY_W-1:WAKE_KEY_W]
         ^ WAKE_KEY_W'(line[LINE_ADDR_W-1:2*WAKE_KEY_W]);
+  endfunction
+
+  // Acceptance stamps wrap, so a stamp is older when the other is less than half
+  // the stamp range ahead of it
+  function automatic logic age_older(input logic [AGE_W-1:0] stamp, input logic [AGE_W-1:0] other);
+    logic [AGE_W-1:0] ahead;
+    ahead = other - stamp;
+    return (ahead != '0) && !ahead[AGE_W-1];
   endfunction
 
   // Result kinds returned to a port slot
@@ -233,6 +243,7 @@ package rdc_pkg;
   // Wake events of one bank, seen by every port
   typedef struct packed {
     logic             mshr_any;
+    logic             mshr_pass;
     logic [MSHRS-1:0] mshr;
     logic             wbb_any;
     logic [WBBS-1:0]  wbb;

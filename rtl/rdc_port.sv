@@ -3,7 +3,8 @@
 module rdc_port
   import rdc_pkg::*;
 #(
-    parameter int AXI_ID_W = 8
+    parameter int AXI_ID_W = 8,
+    parameter int PORT     = 0
 ) (
     input logic              i_clk,
     input logic              i_rst_n,
@@ -69,6 +70,13 @@ module rdc_port
     // Wake events of every bank
     input wake_t [NUM_BANKS-1:0] i_wake,
 
+    // MSHR claimants of this port and the oldest parked one of every port
+    output logic [NUM_BANKS-1:0]                            o_mshr_wait_any,
+    output logic [NUM_BANKS-1:0]                            o_mshr_oldest_valid,
+    output logic [NUM_BANKS-1:0][     AGE_W-1:0]            o_mshr_oldest_age,
+    input  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0]            i_mshr_oldest_valid,
+    input  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0][AGE_W-1:0] i_mshr_oldest_age,
+
     // Speculative R beat transferred
     output logic                 o_rbeat_valid,
     output logic [SPEC_ID_W-1:0] o_rbeat_id
@@ -107,6 +115,8 @@ module rdc_port
     logic [SLOT_W-1:0]     id_pred;
     wait_e                 wait_kind;
     logic [MSHR_W-1:0]     wait_key;
+    logic                  mshr_claim;
+    logic [AGE_W-1:0]      age;
   } slot_t;
 
   slot_t     [      SLOTS-1:0]                 slot_r;
@@ -122,6 +132,11 @@ module rdc_port
   logic      [      SLOTS-1:0]                 line_tail;
   logic      [      SLOTS-1:0][LINE_KEY_W-1:0] slot_line_key;
   logic      [      SLOTS-1:0]                 id_tail;
+  logic      [      SLOTS-1:0]                 slot_claim;
+  logic      [      SLOTS-1:0][     AGE_W-1:0] slot_age;
+  logic      [  NUM_BANKS-1:0]                 wait_any;
+  logic      [  NUM_BANKS-1:0]                 wait_any_r;
+  logic      [      AGE_W-1:0]                 age_r;
 
   // Allocation
   logic                                        free_avail_r;
@@ -146,6 +161,7 @@ module rdc_port
   logic      [LINE_ADDR_W-1:0]                 beat_line;
   logic      [ LINE_KEY_W-1:0]                 beat_key;
   logic                                        beat_last;
+  logic      [      AGE_W-1:0]                 beat_age;
   logic      [      SLOTS-1:0]                 line_hit;
   logic      [     SLOT_W-1:0]                 line_pred;
   logic      [      SLOTS-1:0]                 id_hit;
@@ -192,6 +208,10 @@ module rdc_port
   logic      [      SLOTS-1:0]                 unblock_vec;
   logic                                        park_wake;
   logic      [     BANK_W-1:0]                 res_bank;
+  logic                                        res_retry;
+  logic      [  NUM_BANKS-1:0]                 claim_wake;
+  logic      [  NUM_BANKS-1:0][    SLOT_W-1:0] claim_slot;
+  logic      [      SLOTS-1:0]                 claim_vec;
 
   // Retirement
   logic      [      SLOTS-1:0]                 read_ready;
@@ -235,6 +255,8 @@ module rdc_port
       line_tail[s] = slot_r[s].line_tail;
       slot_line_key[s] = slot_r[s].line_key;
       id_tail[s] = slot_r[s].id_tail;
+      slot_claim[s] = slot_r[s].mshr_claim;
+      slot_age[s] = slot_r[s].age;
       slot_id[s] = slot_r[s].id;
       slot_resp[s] = slot_r[s].resp;
       slot_err[s] = slot_r[s].err;
@@ -272,6 +294,15 @@ module rdc_port
     end
   end
 
+  // Count cycles for the acceptance stamps; every port counts alike from reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      age_r <= '0;
+    end else begin
+      age_r <= age_r + 1'b1;
+    end
+  end
+
   // Register the end of the tag initialization before it reaches the AXI readies
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -289,6 +320,7 @@ module rdc_port
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_init_done      (init_done_r),
+      .i_age            (age_r),
       .i_axi_arvalid    (i_axi_arvalid),
       .o_axi_arready    (o_axi_arready),
       .i_axi_arid       (i_axi_arid),
@@ -320,6 +352,7 @@ module rdc_port
       .o_beat_line      (beat_line),
       .o_beat_key       (beat_key),
       .o_beat_last      (beat_last),
+      .o_beat_age       (beat_age),
       .o_line_hit       (line_hit),
       .o_line_pred      (line_pred),
       .o_id_hit         (id_hit),
@@ -383,6 +416,7 @@ module rdc_port
     new_slot.id_pred = id_pred;
     new_slot.id_tail = 1'b1;
     new_slot.wait_kind = WAIT_NOW;
+    new_slot.age = beat_age;
     if (beat_err) begin
       new_slot.state = beat_write ? SLOT_WAIT : SLOT_DONE;
     end else if (bypass_grant && !line_found) begin
@@ -408,6 +442,10 @@ module rdc_port
         .i_new_req     (new_req),
         .i_bypass_grant(bypass_req[b] && i_req_grant[b]),
         .o_empty       (queue_empty[b]),
+        .i_retry_valid (res_retry && (res_bank == BANK_W'(b))),
+        .i_retry_slot  (res_r.slot),
+        .i_claim_valid (claim_wake[b]),
+        .i_claim_slot  (claim_slot[b]),
         .o_head_valid  (head_valid[b]),
         .o_head        (head[b]),
         .i_grant       (i_req_grant[b]),
@@ -436,11 +474,15 @@ module rdc_port
     end
   end
 
-  // Let a bank with requests parked for want of an MSHR yield the port to the other
-  // banks, since its requests will likely park again. A request that has waited
-  // YIELD_LIMIT cycles no longer yields, so that a freed MSHR is still taken.
+  // Let a bank with MSHR claimants parked in any port yield the port to the other
+  // banks, since a new miss of that bank parks behind them. A request that has waited
+  // YIELD_LIMIT cycles no longer yields, so that a claimant still takes its MSHR soon.
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_parked[b] = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        bank_parked[b] |= i_mshr_oldest_valid[p][b];
+      end
       req_fresh[b] = req_offer[b] && !bank_parked[b];
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -520,25 +562,65 @@ module rdc_port
   end
 
   // Wake parked requests
-  rdc_port_wake u_wake (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_wake       (i_wake),
-      .i_parked     (parked),
-      .i_bank       (slot_bank),
-      .i_wait_kind  (slot_wait_kind),
-      .i_wait_key   (slot_wait_key),
-      .i_line_key   (slot_line_key),
-      .i_park_valid (res_park),
-      .i_park_slot  (res_r.slot),
-      .i_park_bank  (res_bank),
-      .i_park_kind  (res_r.wait_kind),
-      .i_park_key   (res_r.wait_key),
+  rdc_port_wake #(
+      .PORT(PORT)
+  ) u_wake (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_wake         (i_wake),
+      .i_parked       (parked),
+      .i_bank         (slot_bank),
+      .i_wait_kind    (slot_wait_kind),
+      .i_wait_key     (slot_wait_key),
+      .i_line_key     (slot_line_key),
+      .i_claim        (slot_claim),
+      .i_age          (slot_age),
+      .i_park_valid   (res_park),
+      .i_park_bank    (res_bank),
+      .i_park_kind    (res_r.wait_kind),
+      .i_park_key     (res_r.wait_key),
       .i_park_line_key(slot_line_key[res_r.slot]),
-      .o_park_wake  (park_wake),
-      .o_bank_parked(bank_parked),
-      .o_slot_wake  (slot_wake)
+      .o_park_wake    (park_wake),
+      .o_slot_wake    (slot_wake),
+      .o_oldest_valid (o_mshr_oldest_valid),
+      .o_oldest_age   (o_mshr_oldest_age),
+      .i_oldest_valid (i_mshr_oldest_valid),
+      .i_oldest_age   (i_mshr_oldest_age),
+      .o_claim_wake   (claim_wake),
+      .o_claim_slot   (claim_slot)
   );
+
+  // Send a claimant that must look again at once back through the claimant queue,
+  // so that it keeps its turn among the woken claimants
+  assign res_retry = res_park && slot_r[res_r.slot].mshr_claim && (res_r.wait_kind == WAIT_NOW);
+
+  always_comb begin
+    claim_vec = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      claim_vec |= slot_onehot(claim_wake[b], claim_slot[b]);
+    end
+  end
+
+  // Flag the banks with claimants that have not gone back to the bank yet
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      wait_any[b] = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        wait_any[b] |= slot_r[s].mshr_claim && (slot_r[s].bank == BANK_W'(b))
+                       && (slot_r[s].state inside {SLOT_PARKED, SLOT_QUEUED});
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_any_r <= '0;
+    end else begin
+      wait_any_r <= wait_any;
+    end
+  end
+
+  assign o_mshr_wait_any = wait_any_r;
 
   // Offer ID heads for retirement
   always_comb begin
@@ -622,9 +704,12 @@ module rdc_port
       if (alloc_vec[s]) begin
         slot_nxt[s] = new_slot;
       end else begin
-        // Move through the dispatch states
+        // Move through the dispatch states; a woken claimant is queued at once
         if (slot_wake[s]) begin
           slot_nxt[s].state = SLOT_WAIT;
+        end
+        if (claim_vec[s]) begin
+          slot_nxt[s].state = SLOT_QUEUED;
         end
         if (take_vec[s]) begin
           slot_nxt[s].state = SLOT_QUEUED;
@@ -642,14 +727,21 @@ module rdc_port
         end
 
         // Take the result
+        // A park for want of an MSHR makes the slot a claimant, which it stays through
+        // retries and further such parks
         if (res_vec[s]) begin
-          if (res_park) begin
+          if (res_retry) begin
+            slot_nxt[s].state = SLOT_QUEUED;
+          end else if (res_park) begin
             slot_nxt[s].state = park_wake ? SLOT_WAIT : SLOT_PARKED;
-            slot_nxt[s].wait_kind = res_r.wait_kind;
-            slot_nxt[s].wait_key = res_r.wait_key;
           end else begin
             slot_nxt[s].state = SLOT_DONE;
           end
+          if (res_park) begin
+            slot_nxt[s].wait_kind = res_r.wait_kind;
+            slot_nxt[s].wait_key = res_r.wait_key;
+          end
+          slot_nxt[s].mshr_claim = res_park && ((res_r.wait_kind == WAIT_MSHR_ANY) || res_retry);
         end
         if (unblock_vec[s]) begin
           slot_nxt[s].line_blocked = 1'b0;

@@ -20,6 +20,13 @@ module rdc_port_queue
     input  logic      i_bypass_grant,
     output logic      o_empty,
 
+    // Woken MSHR claimants, which dispatch first and in the order they were woken:
+    // a claimant retried at once goes ahead of one that a freed MSHR woke
+    input logic              i_retry_valid,
+    input logic [SLOT_W-1:0] i_retry_slot,
+    input logic              i_claim_valid,
+    input logic [SLOT_W-1:0] i_claim_slot,
+
     // Head towards the crossbar
     output logic                  o_head_valid,
     output bank_req_t             o_head,
@@ -49,6 +56,15 @@ module rdc_port_queue
   logic                      fifo_empty;
   logic      [  COUNT_W-1:0] fifo_count;
   logic      [   SLOT_W-1:0] load_slot;
+
+  // Claimants woken and not yet at the head
+  logic      [   SLOT_W-1:0] claim_mem_r   [SLOTS];
+  logic      [   SLOT_W-1:0] claim_wr_r;
+  logic      [   SLOT_W-1:0] claim_rd_r;
+  logic      [  COUNT_W-1:0] claim_count_r;
+  logic                      claim_empty;
+  logic                      take_claim;
+  logic                      head_claim_r;
   logic                      req_re;
   bank_req_t                 req_rdata;
   // Pad bits of the macro row are written as zero and never used
@@ -65,10 +81,13 @@ module rdc_port_queue
   // Offer the bypass on registered state only. A slot that became ready in this cycle
   // waits behind the new read for one cycle, and after that the bypass is no longer
   // offered, so it cannot starve.
-  assign o_empty = load && fifo_empty && !any_ready_r;
-  assign take_new = load && fifo_empty && i_new_valid && (!any_ready_r || !any_ready);
-  assign take_pick = load && any_ready && !take_new;
-  assign take_fifo = load && !any_ready && !fifo_empty;
+  assign claim_empty = claim_count_r == '0;
+  assign o_empty = load && fifo_empty && claim_empty && !any_ready_r;
+  assign take_claim = load && !claim_empty;
+  assign take_new = load && fifo_empty && claim_empty && i_new_valid
+                    && (!any_ready_r || !any_ready);
+  assign take_pick = load && claim_empty && any_ready && !take_new;
+  assign take_fifo = load && claim_empty && !any_ready && !fifo_empty;
   assign push = i_new_valid && !take_new;
   assign o_take = take_pick ? pick : '0;
 
@@ -106,11 +125,34 @@ module rdc_port_queue
       .o_count(fifo_count)
   );
 
+  // Queue woken claimants, two a cycle at most
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claim_wr_r    <= '0;
+      claim_rd_r    <= '0;
+      claim_count_r <= '0;
+    end else begin
+      claim_wr_r <= claim_wr_r + SLOT_W'(i_retry_valid) + SLOT_W'(i_claim_valid);
+      claim_rd_r <= claim_rd_r + SLOT_W'(take_claim);
+      claim_count_r <= claim_count_r + COUNT_W'(i_retry_valid) + COUNT_W'(i_claim_valid)
+                       - COUNT_W'(take_claim);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_retry_valid) begin
+      claim_mem_r[claim_wr_r] <= i_retry_slot;
+    end
+    if (i_claim_valid) begin
+      claim_mem_r[claim_wr_r+SLOT_W'(i_retry_valid)] <= i_claim_slot;
+    end
+  end
+
   // Keep the request of each slot; the read data stays on the output while the head waits.
   // Read whenever the head is empty, also when the new read wins, so that the address does
   // not wait for the new read.
-  assign req_re = load && (any_ready || !fifo_empty);
-  assign load_slot = any_ready ? pick_idx : fifo_slot;
+  assign req_re = load && (!claim_empty || any_ready || !fifo_empty);
+  assign load_slot = !claim_empty ? claim_mem_r[claim_rd_r] : any_ready ? pick_idx : fifo_slot;
 
   rdc_sram_1r1w #(
       .ROWS (SLOTS),
@@ -130,10 +172,12 @@ module rdc_port_queue
     if (!i_rst_n) begin
       head_valid_r <= 1'b0;
       head_new_r   <= 1'b0;
+      head_claim_r <= 1'b0;
       head_slot_r  <= '0;
     end else if (load) begin
-      head_valid_r <= take_pick || take_fifo || (take_new && !i_bypass_grant);
+      head_valid_r <= take_claim || take_pick || take_fifo || (take_new && !i_bypass_grant);
       head_new_r   <= take_new;
+      head_claim_r <= take_claim;
       head_slot_r  <= take_new ? i_new_req.slot : load_slot;
     end else if (i_grant) begin
       head_valid_r <= 1'b0;
@@ -148,9 +192,10 @@ module rdc_port_queue
   end
 
   always_comb begin
-    o_head      = head_new_r ? new_req_r : req_rdata;
-    o_head.port = '0;
-    o_head.slot = head_slot_r;
+    o_head             = head_new_r ? new_req_r : req_rdata;
+    o_head.port        = '0;
+    o_head.slot        = head_slot_r;
+    o_head.mshr_waiter = head_claim_r;
   end
 
   assign o_head_valid = head_valid_r;
@@ -174,9 +219,15 @@ module rdc_port_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_new_valid |-> !i_ready[i_new_req.slot]);
   a_read_after_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (take_pick || take_fifo) && i_alloc_valid |-> i_alloc_req.slot != load_slot);
+    (take_claim || take_pick || take_fifo) && i_alloc_valid |-> i_alloc_req.slot != load_slot);
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_count <= COUNT_W'(SLOTS));
+  a_claim_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    claim_count_r + COUNT_W'(i_retry_valid) + COUNT_W'(i_claim_valid) <= COUNT_W'(SLOTS));
+  a_claim_not_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (i_retry_valid && i_ready[i_retry_slot]) == 1'b0 && (i_claim_valid && i_ready[i_claim_slot]) == 1'b0);
 `endif
 
 endmodule

@@ -10,6 +10,9 @@ module rdc_port_split
     input logic i_rst_n,
     input logic i_init_done,
 
+    // Cycle count that stamps each accepted address
+    input logic [AGE_W-1:0] i_age,
+
     // AXI4 read and write address
     input  logic                i_axi_arvalid,
     output logic                o_axi_arready,
@@ -55,6 +58,7 @@ module rdc_port_split
     output logic [LINE_ADDR_W-1:0] o_beat_line,
     output logic [ LINE_KEY_W-1:0] o_beat_key,
     output logic                   o_beat_last,
+    output logic [      AGE_W-1:0] o_beat_age,
 
     // Youngest unfinished request of the line and the ID tail, searched from the split register
     output logic [ SLOTS-1:0] o_line_hit,
@@ -73,6 +77,7 @@ module rdc_port_split
     logic [LEN_W-1:0]       len;
     logic [2:0]             size;
     logic [1:0]             burst;
+    logic [AGE_W-1:0]       age;
   } addr_t;
 
   // Line request of the burst being split
@@ -87,6 +92,7 @@ module rdc_port_split
     logic                   wrap;
     logic [WRAP_W-1:0]      wrap_mask;
     logic                   err_acc;
+    logic [AGE_W-1:0]       age;
   } beat_t;
 
   logic                   beat_valid_r;
@@ -171,6 +177,7 @@ module rdc_port_split
       aw_r.len   <= i_axi_awlen;
       aw_r.size  <= i_axi_awsize;
       aw_r.burst <= i_axi_awburst;
+      aw_r.age   <= i_age;
     end
   end
 
@@ -181,6 +188,7 @@ module rdc_port_split
     ar_in.len = i_axi_arlen;
     ar_in.size = i_axi_arsize;
     ar_in.burst = i_axi_arburst;
+    ar_in.age = i_age;
     in = ar_fire ? ar_in : aw_r;
   end
 
@@ -209,6 +217,7 @@ module rdc_port_split
       beat_nxt.wrap = in.burst == AXI_BURST_WRAP;
       beat_nxt.wrap_mask = in.len[WRAP_W-1:0];
       beat_nxt.err_acc = 1'b0;
+      beat_nxt.age = in.age;
     end else if (alloc) begin
       beat_valid_nxt = !beat_r.last;
       beat_nxt.line = step_line;
@@ -250,6 +259,7 @@ module rdc_port_split
   assign o_beat_line    = beat_r.line;
   assign o_beat_key     = beat_r.key;
   assign o_beat_last    = beat_r.last;
+  assign o_beat_age     = beat_r.age;
   assign o_line_hit     = line_hit;
   assign o_line_pred    = hit_index(line_hit);
   assign o_id_hit       = id_hit;

@@ -7,6 +7,7 @@ rtl/rdc_port_queue.sv
 rtl/rdc_port_resp.sv
 rtl/rdc_port_split.sv
 rtl/rdc_port_wdata.sv
+rtl/rdc_port_oldest.sv
 rtl/rdc_port_wake.sv
 rtl/rdc_port.sv
 rtl/rdc_dispatch.sv

@@ -303,57 +303,73 @@ module rdc_top
 
   assign init_done = &bank_init_done;
 
+  // MSHR claimants between the ports
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]            port_mshr_wait_any;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]            port_mshr_oldest_valid;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][AGE_W-1:0] port_mshr_oldest_age;
+
+  // No bank passes an MSHR on yet
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_wake_pass
+    assign wake[b].mshr_pass = 1'b0;
+  end
+
   // Lookup ports
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     rdc_port #(
-        .AXI_ID_W(AXI_ID_W)
+        .AXI_ID_W(AXI_ID_W),
+        .PORT    (p)
     ) u_port (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_init_done  (init_done),
-        .i_part       (cfg.port_part[p]),
-        .i_axi_arvalid(i_axi_arvalid[p]),
-        .o_axi_arready(o_axi_arready[p]),
-        .i_axi_arid   (i_axi_arid[p]),
-        .i_axi_araddr (i_axi_araddr[p]),
-        .i_axi_arlen  (i_axi_arlen[p]),
-        .i_axi_arsize (i_axi_arsize[p]),
-        .i_axi_arburst(i_axi_arburst[p]),
-        .o_axi_rvalid (o_axi_rvalid[p]),
-        .i_axi_rready (i_axi_rready[p]),
-        .o_axi_rid    (o_axi_rid[p]),
-        .o_axi_rdata  (o_axi_rdata[p]),
-        .o_axi_rresp  (o_axi_rresp[p]),
-        .o_axi_rlast  (o_axi_rlast[p]),
-        .o_axi_ruser  (o_axi_ruser[p]),
-        .i_axi_awvalid(i_axi_awvalid[p]),
-        .o_axi_awready(o_axi_awready[p]),
-        .i_axi_awid   (i_axi_awid[p]),
-        .i_axi_awaddr (i_axi_awaddr[p]),
-        .i_axi_awlen  (i_axi_awlen[p]),
-        .i_axi_awsize (i_axi_awsize[p]),
-        .i_axi_awburst(i_axi_awburst[p]),
-        .i_axi_wvalid (i_axi_wvalid[p]),
-        .o_axi_wready (o_axi_wready[p]),
-        .i_axi_wdata  (i_axi_wdata[p]),
-        .i_axi_wstrb  (i_axi_wstrb[p]),
-        .i_axi_wlast  (i_axi_wlast[p]),
-        .o_axi_bvalid (o_axi_bvalid[p]),
-        .i_axi_bready (i_axi_bready[p]),
-        .o_axi_bid    (o_axi_bid[p]),
-        .o_axi_bresp  (o_axi_bresp[p]),
-        .o_req_valid  (port_req_valid[p]),
-        .o_req        (port_req[p]),
-        .i_req_grant  (port_grant[p]),
-        .o_req_cancel (port_cancel[p]),
-        .o_wdata_valid(port_wdata_valid[p]),
-        .o_wdata      (port_wdata[p]),
-        .i_res_valid  (port_res_valid[p]),
-        .i_res        (port_res[p]),
-        .i_res_data   (port_res_data[p]),
-        .i_wake       (wake),
-        .o_rbeat_valid(rbeat_valid[p]),
-        .o_rbeat_id   (rbeat_id[p])
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_init_done        (init_done),
+        .i_part             (cfg.port_part[p]),
+        .i_axi_arvalid      (i_axi_arvalid[p]),
+        .o_axi_arready      (o_axi_arready[p]),
+        .i_axi_arid         (i_axi_arid[p]),
+        .i_axi_araddr       (i_axi_araddr[p]),
+        .i_axi_arlen        (i_axi_arlen[p]),
+        .i_axi_arsize       (i_axi_arsize[p]),
+        .i_axi_arburst      (i_axi_arburst[p]),
+        .o_axi_rvalid       (o_axi_rvalid[p]),
+        .i_axi_rready       (i_axi_rready[p]),
+        .o_axi_rid          (o_axi_rid[p]),
+        .o_axi_rdata        (o_axi_rdata[p]),
+        .o_axi_rresp        (o_axi_rresp[p]),
+        .o_axi_rlast        (o_axi_rlast[p]),
+        .o_axi_ruser        (o_axi_ruser[p]),
+        .i_axi_awvalid      (i_axi_awvalid[p]),
+        .o_axi_awready      (o_axi_awready[p]),
+        .i_axi_awid         (i_axi_awid[p]),
+        .i_axi_awaddr       (i_axi_awaddr[p]),
+        .i_axi_awlen        (i_axi_awlen[p]),
+        .i_axi_awsize       (i_axi_awsize[p]),
+        .i_axi_awburst      (i_axi_awburst[p]),
+        .i_axi_wvalid       (i_axi_wvalid[p]),
+        .o_axi_wready       (o_axi_wready[p]),
+        .i_axi_wdata        (i_axi_wdata[p]),
+        .i_axi_wstrb        (i_axi_wstrb[p]),
+        .i_axi_wlast        (i_axi_wlast[p]),
+        .o_axi_bvalid       (o_axi_bvalid[p]),
+        .i_axi_bready       (i_axi_bready[p]),
+        .o_axi_bid          (o_axi_bid[p]),
+        .o_axi_bresp        (o_axi_bresp[p]),
+        .o_req_valid        (port_req_valid[p]),
+        .o_req              (port_req[p]),
+        .i_req_grant        (port_grant[p]),
+        .o_req_cancel       (port_cancel[p]),
+        .o_wdata_valid      (port_wdata_valid[p]),
+        .o_wdata            (port_wdata[p]),
+        .i_res_valid        (port_res_valid[p]),
+        .i_res              (port_res[p]),
+        .i_res_data         (port_res_data[p]),
+        .i_wake             (wake),
+        .o_mshr_wait_any    (port_mshr_wait_any[p]),
+        .o_mshr_oldest_valid(port_mshr_oldest_valid[p]),
+        .o_mshr_oldest_age  (port_mshr_oldest_age[p]),
+        .i_mshr_oldest_valid(port_mshr_oldest_valid),
+        .i_mshr_oldest_age  (port_mshr_oldest_age),
+        .o_rbeat_valid      (rbeat_valid[p]),
+        .o_rbeat_id         (rbeat_id[p])
     );
   end
 

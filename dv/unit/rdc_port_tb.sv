@@ -61,6 +61,7 @@ module rdc_port_tb;
     wait_e                  wait_kind;
     logic [MSHR_W-1:0]      wait_key;
     logic                   spec;
+    logic                   mshr;
   } bank_op_t;
 
   typedef struct packed {
@@ -100,6 +101,9 @@ module rdc_port_tb;
   int go_rate;
   int full_bank;
   int herd_bank;
+  int mshr_bank;
+  int mshr_total;
+  int host_latency;
 
   // AXI
   logic [NUM_PORTS-1:0] arvalid;
@@ -166,6 +170,9 @@ module rdc_port_tb;
   epoch_t [NUM_PORTS-1:0] spec_alloc_epoch;
   epoch_t [NUM_BANKS-1:0][MSHRS-1:0] epoch;
   wake_t [NUM_BANKS-1:0] wake;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] mshr_wait_any;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] mshr_oldest_valid;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][AGE_W-1:0] mshr_oldest_age;
 
   // Master queues and scoreboards
   addr_req_t ar_q[NUM_PORTS][$];
@@ -215,6 +222,20 @@ module rdc_port_tb;
   int go_released;
   logic [RUSER_W-1:0] last_ruser[NUM_PORTS][IDS];
 
+  // MSHR model of one fake bank: a miss takes an MSHR until its delivery, and one that
+  // is not a claimant parks while any port flags a claimant or the bank parked one in
+  // the last MSHR_PARK_WINDOW cycles
+  localparam int MSHR_PARK_WINDOW = 10;
+  localparam int OVERTAKE_MARGIN = 10;
+  int mshr_used;
+  int last_mshr_park;
+  int accept_cycle[logic [PORT_W+LINE_ADDR_W-1:0]];
+  int mshr_waiting[logic [PORT_W+LINE_ADDR_W-1:0]];
+  logic [NUM_BANKS-1:0] dlv_mshr;
+  logic [LINE_ADDR_W-1:0] port0_allocs[$];
+  int overtakes;
+  int longest_wait;
+
   // Lines that port 0 sends to bank 0 while watched
   logic watch_bank0;
   logic [LINE_ADDR_W-1:0] bank0_sent[$];
@@ -237,7 +258,8 @@ module rdc_port_tb;
   // Devices under test
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     rdc_port #(
-        .AXI_ID_W(ID_W)
+        .AXI_ID_W(ID_W),
+        .PORT    (p)
     ) u_port (
         .i_clk        (clk),
         .i_rst_n      (rst_n),
@@ -283,6 +305,11 @@ module rdc_port_tb;
         .i_res        (port_res[p]),
         .i_res_data   (port_res_data[p]),
         .i_wake       (wake),
+        .o_mshr_wait_any    (mshr_wait_any[p]),
+        .o_mshr_oldest_valid(mshr_oldest_valid[p]),
+        .o_mshr_oldest_age  (mshr_oldest_age[p]),
+        .i_mshr_oldest_valid(mshr_oldest_valid),
+        .i_mshr_oldest_age  (mshr_oldest_age),
         .o_rbeat_valid(rbeat_valid[p]),
         .o_rbeat_id   (rbeat_id[p])
     );
@@ -427,6 +454,7 @@ module rdc_port_tb;
       exp.err = !burst_legal(req) || err_line(exp.line);
       exp.last = i == int'(req.len);
       rexp_q[p][req.id].push_back(exp);
+      accept_cycle[{PORT_W'(p), exp.line}] = cyc;
     end
   endtask
 
@@ -578,6 +606,7 @@ module rdc_port_tb;
       dlv_valid      <= '0;
       epoch          <= '0;
       wake           <= '0;
+      dlv_mshr = '0;
       spec_avail     <= '0;
       spec_id        <= '0;
     end else begin
@@ -621,6 +650,7 @@ module rdc_port_tb;
       end
       for (int i = dlv_q[b].size() - 1; i >= 0; i--) begin
         if (dlv_q[b][i].port == c2_req[b].port && dlv_q[b][i].slot == c2_req[b].slot) begin
+          mshr_used -= int'(dlv_q[b][i].mshr);
           dlv_q[b].delete(i);
         end
       end
@@ -681,6 +711,8 @@ module rdc_port_tb;
       op.resp = AXI_RESP_SLVERR;
       op.due  = cyc + RES_DELAY;
       res_q[b].push_back(op);
+    end else if (mshr_bank == b && !req.write && req.line[30:28] == REGION_MISS) begin
+      take_mshr(b, req, op);
     end else if (full_bank == b) begin
       // Every MSHR of this bank is busy
       op.kind = RES_PARK;
@@ -713,6 +745,52 @@ module rdc_port_tb;
     end
     if (req.write) begin
       wapply_q[b].push_back(wa);
+    end
+  endtask
+
+  // Give the read an MSHR or park it for want of one, and check that no request that
+  // waits for an MSHR and was accepted well before it is overtaken
+  task automatic take_mshr(input int b, input bank_req_t req, inout bank_op_t op);
+    logic [PORT_W+LINE_ADDR_W-1:0] key;
+    logic flagged;
+    key = {req.port, req.line};
+    flagged = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      flagged |= mshr_wait_any[p][b];
+    end
+    if (mshr_used < mshr_total
+        && (req.mshr_waiter || (!flagged && cyc - last_mshr_park > MSHR_PARK_WINDOW))) begin
+      mshr_used++;
+      op.mshr = 1'b1;
+      op.due  = cyc + host_latency;
+      dlv_q[b].push_back(op);
+      foreach (mshr_waiting[other]) begin
+        if (other != key && mshr_waiting[other] + OVERTAKE_MARGIN < accept_cycle[key]) begin
+          overtakes++;
+          if (overtakes <= 5) begin
+            $error("bank %0d: port %0d line %h accepted in cycle %0d took an MSHR before port %0d line %h accepted in cycle %0d",
+                   b, req.port, req.line, accept_cycle[key], other[PORT_W+LINE_ADDR_W-1:LINE_ADDR_W],
+                   other[LINE_ADDR_W-1:0], mshr_waiting[other]);
+          end
+          errors++;
+        end
+      end
+      if (mshr_waiting.exists(key) && cyc - accept_cycle[key] > longest_wait) begin
+        longest_wait = cyc - accept_cycle[key];
+      end
+      mshr_waiting.delete(key);
+      if (req.port == '0) begin
+        port0_allocs.push_back(req.line);
+      end
+    end else begin
+      op.kind = RES_PARK;
+      op.wait_kind = WAIT_MSHR_ANY;
+      op.due = cyc + RES_DELAY;
+      res_q[b].push_back(op);
+      last_mshr_park = cyc;
+      if (!mshr_waiting.exists(key)) begin
+        mshr_waiting[key] = accept_cycle[key];
+      end
     end
   endtask
 
@@ -759,6 +837,10 @@ module rdc_port_tb;
     end
     if (dlv_valid[b] && dlv_ready[b]) begin
       check_released(b);
+      if (dlv_mshr[b]) begin
+        mshr_used--;
+        free_mshr(b, 1);
+      end
       dlv_valid[b] <= 1'b0;
       dlv_wait[b] = 0;
       go_done[b]  = GO_NONE;
@@ -777,6 +859,7 @@ module rdc_port_tb;
         dlv[b].resp  <= dlv_q[b][pick].resp;
         dlv[b].spec  <= dlv_q[b][pick].spec;
         dlv[b].mshr  <= MSHR_W'(pick);
+        dlv_mshr[b] = dlv_q[b][pick].mshr;
         attempt = ATTEMPT_W'($urandom);
         dlv[b].epoch <= '{attempt: attempt, go: 1'b0};
         epoch[b][MSHR_W'(pick)] <= '{attempt: attempt, go: 1'b0};
@@ -980,6 +1063,9 @@ module rdc_port_tb;
     go_rate = 0;
     full_bank = -1;
     herd_bank = -1;
+    mshr_bank = -1;
+    mshr_total = MSHRS;
+    host_latency = 300;
   endtask
 
   // Tests
@@ -1439,39 +1525,46 @@ module rdc_port_tb;
     return 1'b1;
   endfunction
 
-  // Send a freed-MSHR wake of bank 0 in a number of cycles
-  task automatic free_bank0_mshr(input int delay);
+  // Send a freed-MSHR wake of a bank in a number of cycles
+  task automatic free_mshr(input int b, input int delay);
     wake_ev_t ev;
     ev.due  = cyc + delay;
-    ev.bank = '0;
+    ev.bank = BANK_W'(b);
     ev.kind = WAIT_MSHR_ANY;
     ev.key  = '0;
     wake_q.push_back(ev);
   endtask
 
-  // Check that retries of parked requests take turns, oldest first: a retry repeats the
-  // line sent as many retries earlier as there are parked requests
-  task automatic check_retry_order(input string name, input int parked, input int first);
+  task automatic free_bank0_mshr(input int delay);
+    free_mshr(0, delay);
+  endtask
+
+  // Check that every retry from the first one counted went to the oldest parked request,
+  // which parks again and stays the oldest
+  task automatic check_retry_oldest(input string name, input int first,
+                                    input logic [LINE_ADDR_W-1:0] oldest);
     for (int k = first; k < bank0_sent.size(); k++) begin
-      if (k >= parked && bank0_sent[k] != bank0_sent[k-parked]) begin
-        $error("%s: retry %0d sent line %h, expected %h", name, k, bank0_sent[k],
-               bank0_sent[k-parked]);
+      if (bank0_sent[k] != oldest) begin
+        $error("%s: retry %0d sent line %h, expected the oldest %h", name, k, bank0_sent[k],
+               oldest);
         errors++;
         return;
       end
     end
   endtask
 
-  // Each freed MSHR wakes one request that parked for want of an MSHR, oldest first, and
-  // a bank that has such requests and no wake for 16 cycles retries one of them
+  // Each freed MSHR wakes one request that parked for want of an MSHR, the oldest, and
+  // a bank that has such requests and no wake for 16 cycles retries the oldest too
   task automatic test_wake_one();
     localparam int PARKED = 8;
     localparam int QUIET = 16;
     localparam int QUIET_RUN = 170;
     localparam int FREES = 10;
-    localparam int FREE_GAP = 4;
+    localparam int FREE_GAP = 14;
+    localparam int BURST = 4;
     int start;
     int sent;
+    logic [LINE_ADDR_W-1:0] oldest;
     $display("[%0d] one wake-up for each freed MSHR", cyc);
     set_quiet();
     full_bank = 0;
@@ -1484,6 +1577,7 @@ module rdc_port_tb;
       @(posedge clk);
     end
     repeat (20) @(posedge clk);
+    oldest = line_addr(3'd2, 0) >> LINE_OFFSET_W;
 
     // Retries with no wake, one in each quiet time
     bank0_sent.delete();
@@ -1495,22 +1589,39 @@ module rdc_port_tb;
              QUIET_RUN, QUIET);
       errors++;
     end
+    check_retry_oldest("wake one, no wake", 0, oldest);
 
-    // Freed MSHRs right after a retry, one retry each
+    // Freed MSHRs once the retried request has parked again, one retry each
     while (bank0_sent.size() == sent) begin
       @(posedge clk);
     end
+    repeat (8) @(posedge clk);
     sent = bank0_sent.size();
+    start = bank0_sent.size();
     for (int n = 0; n < FREES; n++) begin
       free_bank0_mshr(1 + n * FREE_GAP);
     end
-    repeat (FREES * FREE_GAP + 12) @(posedge clk);
+    repeat ((FREES - 1) * FREE_GAP + 12) @(posedge clk);
     $display("[%0d] %0d retries after %0d freed MSHRs", cyc, bank0_sent.size() - sent, FREES);
     if (bank0_sent.size() - sent != FREES) begin
       $error("wake one: %0d retries after %0d freed MSHRs", bank0_sent.size() - sent, FREES);
       errors++;
     end
-    check_retry_order("wake one", PARKED, 0);
+    check_retry_oldest("wake one, freed MSHRs", start, oldest);
+
+    // Freed MSHRs in consecutive cycles, still one retry each
+    sent = bank0_sent.size();
+    for (int n = 0; n < BURST; n++) begin
+      free_bank0_mshr(1 + n);
+    end
+    repeat (BURST * 4 + 12) @(posedge clk);
+    $display("[%0d] %0d retries after %0d MSHRs freed together", cyc, bank0_sent.size() - sent,
+             BURST);
+    if (bank0_sent.size() - sent != BURST) begin
+      $error("wake one: %0d retries after %0d MSHRs freed together", bank0_sent.size() - sent,
+             BURST);
+      errors++;
+    end
 
     // Parked requests finish without any wake once the bank takes them
     full_bank = -1;
@@ -1530,6 +1641,85 @@ module rdc_port_tb;
     end
     watch_bank0 = 1'b0;
     wait_idle("wake one");
+  endtask
+
+  // Line of bank 0 for MSHR tests, one per port and number
+  function automatic logic [ADDR_W-1:0] miss_addr(input int p, input int n);
+    logic [LINE_ADDR_W-1:0] line;
+    line = '0;
+    line[30:28] = REGION_MISS;
+    line[27:26] = 2'(p);
+    line[14:2] = 13'(n);
+    return {line, 6'd0};
+  endfunction
+
+  // Start the MSHR model of bank 0
+  task automatic start_mshr_model(input int latency);
+    set_quiet();
+    mshr_bank = 0;
+    host_latency = latency;
+    mshr_used = 0;
+    last_mshr_park = -MSHR_PARK_WINDOW - 1;
+    mshr_waiting.delete();
+    port0_allocs.delete();
+    overtakes = 0;
+    longest_wait = 0;
+  endtask
+
+  // Reads of port 0 that find every MSHR of bank 0 busy take the MSHRs as they are
+  // freed, in the order the port accepted them
+  task automatic test_mshr_order();
+    localparam int READS = 40;
+    $display("[%0d] reads parked for want of an MSHR take freed MSHRs oldest first", cyc);
+    start_mshr_model(300);
+    for (int n = 0; n < READS; n++) begin
+      send_read(0, n % 2, miss_addr(0, n), 0);
+    end
+    wait_idle("MSHR order");
+    $display("[%0d] %0d reads took an MSHR, longest wait %0d cycles", cyc, port0_allocs.size(),
+             longest_wait);
+    if (port0_allocs.size() != READS) begin
+      $error("MSHR order: %0d of %0d reads took an MSHR", port0_allocs.size(), READS);
+      errors++;
+    end
+    for (int n = 0; n < port0_allocs.size(); n++) begin
+      if (port0_allocs[n] != (miss_addr(0, n) >> LINE_OFFSET_W)) begin
+        $error("MSHR order: MSHR %0d went to line %h, expected read %0d", n, port0_allocs[n], n);
+        errors++;
+        break;
+      end
+    end
+    mshr_bank = -1;
+  endtask
+
+  // New misses of other ports never take a freed MSHR ahead of a read that has waited
+  // for one since well before they were accepted
+  task automatic test_mshr_overtake();
+    localparam int READS = 40;
+    localparam int RUN = 3000;
+    localparam int RATE = 30;
+    int count[NUM_PORTS];
+    $display("[%0d] new misses of other ports behind parked reads", cyc);
+    start_mshr_model(200);
+    for (int n = 0; n < READS; n++) begin
+      send_read(0, n % 2, miss_addr(0, n), 0);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      count[p] = 0;
+    end
+    repeat (RUN) begin
+      @(posedge clk);
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        if ($urandom_range(99) < RATE) begin
+          send_read(p, $urandom_range(3), miss_addr(p, count[p]), 0);
+          count[p]++;
+        end
+      end
+    end
+    wait_idle("MSHR overtake");
+    $display("[%0d] %0d misses overtook a waiting request, longest wait %0d cycles", cyc,
+             overtakes, longest_wait);
+    mshr_bank = -1;
   endtask
 
   // Drop everything the models hold, as the block loses it in reset
@@ -1674,6 +1864,8 @@ module rdc_port_tb;
     test_random_go(150);
     test_full_bank();
     test_wake_one();
+    test_mshr_order();
+    test_mshr_overtake();
 
     $display("R beats %0d, B responses %0d, bank grants %0d, cancels %0d (%0d with the older request finishing)",
              r_beats, b_resps, bank_grants, bank_cancels, cancels_free);
