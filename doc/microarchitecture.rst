@@ -395,8 +395,10 @@ A woken claimant can merge into another MSHR or hit, and the MSHR it was woken
 for may then stay free with no pulse to come. A bank that has claimants and
 gets no token for 16 cycles therefore wakes the oldest claimant as well. That
 claimant most likely finds no MSHR and parks again, still the oldest, so the
-tokens of the bank wait 16 cycles after such a wake, to avoid giving a freed
-MSHR to a younger claimant while the oldest is on its way.
+tokens of the bank wait 32 cycles after such a wake, to avoid giving a freed
+MSHR to a younger claimant while the oldest is on its way. The fallback itself
+is not held, so a bank with claimants and no token still retries its oldest
+claimant every 16 cycles.
 
 A woken claimant does not join the round robin of ready slots. It goes into a
 queue of woken claimants of its bank, which the port dispatches ahead of every

@@ -183,6 +183,7 @@ module rdc_port
   logic      [  NUM_BANKS-1:0]                 req_offer;
   logic      [  NUM_BANKS-1:0]                 req_fresh;
   logic      [  NUM_BANKS-1:0]                 req_yield;
+  logic      [  NUM_BANKS-1:0]                 bank_claimed;
   logic      [  NUM_BANKS-1:0]                 bank_parked;
   logic      [  NUM_BANKS-1:0][   YIELD_W-1:0] yield_wait_r;
   logic      [      SLOTS-1:0]                 take_vec;
@@ -477,12 +478,25 @@ module rdc_port
   // Let a bank with MSHR claimants parked in any port yield the port to the other
   // banks, since a new miss of that bank parks behind them. A request that has waited
   // YIELD_LIMIT cycles no longer yields, so that a claimant still takes its MSHR soon.
+  // Take the reports of the other ports through a register, so that no port input
+  // reaches the request valids
+  always_comb begin
+    bank_claimed = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bank_claimed |= i_mshr_oldest_valid[p];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_parked <= '0;
+    end else begin
+      bank_parked <= bank_claimed;
+    end
+  end
+
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      bank_parked[b] = 1'b0;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        bank_parked[b] |= i_mshr_oldest_valid[p][b];
-      end
       req_fresh[b] = req_offer[b] && !bank_parked[b];
     end
     for (int b = 0; b < NUM_BANKS; b++) begin

@@ -50,7 +50,7 @@ module rdc_port_wake
   localparam int SPARE_HOLD = 8;
   localparam int WAKE_GAP = 3;
   localparam int GAP_W = $clog2(WAKE_GAP);
-  localparam int RETRY_HOLD = 16;
+  localparam int RETRY_HOLD = 32;
   localparam int HOLD_W = $clog2(RETRY_HOLD + 1);
 
   wake_t [NUM_BANKS-1:0]                      wake_hist_r   [WAKE_HISTORY];
@@ -195,8 +195,8 @@ module rdc_port_wake
     for (int b = 0; b < NUM_BANKS; b++) begin
       fallback[b] = quiet_r[b] == QUIET_W'(QUIET_LIMIT);
       arrive[b] = 2'(i_wake[b].mshr_any) + 2'(i_wake[b].mshr_pass);
-      consume[b] = claim_seen[b] && ((token_r[b] != '0) || fallback[b]) && (gap_r[b] == '0)
-                   && (hold_r[b] == '0);
+      consume[b] = claim_seen[b] && (((token_r[b] != '0) && (hold_r[b] == '0)) || fallback[b])
+                   && (gap_r[b] == '0);
       spare_recent[b] = '0;
       for (int h = 0; h < SPARE_HOLD - 1; h++) begin
         spare_recent[b] += TOKEN_W'(arrive_hist_r[b][h]);

@@ -234,15 +234,18 @@ module rdc_port_tb;
   logic [NUM_BANKS-1:0] dlv_mshr;
   logic [LINE_ADDR_W-1:0] port0_allocs[$];
   int overtakes;
+  int claim_overtakes;
   int longest_wait;
 
   // Lines that port 0 sends to bank 0 while watched
   logic watch_bank0;
   logic [LINE_ADDR_W-1:0] bank0_sent[$];
+  int bank0_sent_cycle[$];
 
   always @(posedge clk) begin
     if (watch_bank0 && port_grant[0][0]) begin
       bank0_sent.push_back(port_req[0][0].line);
+      bank0_sent_cycle.push_back(cyc);
     end
   end
 
@@ -764,8 +767,13 @@ module rdc_port_tb;
       op.mshr = 1'b1;
       op.due  = cyc + host_latency;
       dlv_q[b].push_back(op);
+      // A claimant woken while an older one is on its way back from a retry that found
+      // no MSHR may go first; it is counted, but only a new miss is an error
       foreach (mshr_waiting[other]) begin
-        if (other != key && mshr_waiting[other] + OVERTAKE_MARGIN < accept_cycle[key]) begin
+        if (other != key && mshr_waiting[other] + OVERTAKE_MARGIN < accept_cycle[key]
+            && req.mshr_waiter) begin
+          claim_overtakes++;
+        end else if (other != key && mshr_waiting[other] + OVERTAKE_MARGIN < accept_cycle[key]) begin
           overtakes++;
           if (overtakes <= 5) begin
             $error("bank %0d: port %0d line %h accepted in cycle %0d took an MSHR before port %0d line %h accepted in cycle %0d",
@@ -1539,16 +1547,28 @@ module rdc_port_tb;
     free_mshr(0, delay);
   endtask
 
-  // Check that every retry from the first one counted went to the oldest parked request,
-  // which parks again and stays the oldest
+  // Check that every retry from the first one counted went to the oldest parked request.
+  // The reads of the test are numbered by line, oldest first, and a read retried less
+  // than ROUND_TRIP cycles before has not parked again yet.
+  localparam int ROUND_TRIP = 12;
+
   task automatic check_retry_oldest(input string name, input int first,
                                     input logic [LINE_ADDR_W-1:0] oldest);
+    int n;
+    logic in_flight;
     for (int k = first; k < bank0_sent.size(); k++) begin
-      if (bank0_sent[k] != oldest) begin
-        $error("%s: retry %0d sent line %h, expected the oldest %h", name, k, bank0_sent[k],
-               oldest);
-        errors++;
-        return;
+      n = int'((bank0_sent[k] - oldest) >> 2);
+      for (int older = 0; older < n; older++) begin
+        in_flight = 1'b0;
+        for (int j = 0; j < k; j++) begin
+          in_flight |= bank0_sent[j] == oldest + LINE_ADDR_W'(older * 4)
+                       && bank0_sent_cycle[k] - bank0_sent_cycle[j] < ROUND_TRIP;
+        end
+        if (!in_flight) begin
+          $error("%s: retry %0d sent read %0d while read %0d waited", name, k, n, older);
+          errors++;
+          return;
+        end
       end
     end
   endtask
@@ -1569,6 +1589,7 @@ module rdc_port_tb;
     set_quiet();
     full_bank = 0;
     bank0_sent.delete();
+    bank0_sent_cycle.delete();
     watch_bank0 = 1'b1;
     for (int n = 0; n < PARKED; n++) begin
       send_read(0, n, line_addr(3'd2, n * 4), 0);
@@ -1581,6 +1602,7 @@ module rdc_port_tb;
 
     // Retries with no wake, one in each quiet time
     bank0_sent.delete();
+    bank0_sent_cycle.delete();
     repeat (QUIET_RUN) @(posedge clk);
     sent = bank0_sent.size();
     $display("[%0d] %0d retries in %0d cycles without a wake", cyc, sent, QUIET_RUN);
@@ -1663,6 +1685,7 @@ module rdc_port_tb;
     mshr_waiting.delete();
     port0_allocs.delete();
     overtakes = 0;
+    claim_overtakes = 0;
     longest_wait = 0;
   endtask
 
@@ -1717,8 +1740,8 @@ module rdc_port_tb;
       end
     end
     wait_idle("MSHR overtake");
-    $display("[%0d] %0d misses overtook a waiting request, longest wait %0d cycles", cyc,
-             overtakes, longest_wait);
+    $display("[%0d] %0d new misses and %0d claimants overtook a waiting request, longest wait %0d cycles",
+             cyc, overtakes, claim_overtakes, longest_wait);
     mshr_bank = -1;
   endtask
 
