@@ -303,14 +303,17 @@ module rdc_top
 
   assign init_done = &bank_init_done;
 
-  // MSHR claimants between the ports
+  // MSHR claimants between the ports and to the banks
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0]            port_mshr_wait_any;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0]            port_mshr_oldest_valid;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0][AGE_W-1:0] port_mshr_oldest_age;
+  logic [NUM_BANKS-1:0]                           mshr_waiting;
 
-  // No bank passes an MSHR on yet
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_wake_pass
-    assign wake[b].mshr_pass = 1'b0;
+  always_comb begin
+    mshr_waiting = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      mshr_waiting |= port_mshr_wait_any[p];
+    end
   end
 
   // Lookup ports
@@ -473,6 +476,8 @@ module rdc_top
         .o_wake_hold      (wake[b].hold),
         .o_wake_line      (wake[b].line),
         .o_wake_line_key  (wake[b].line_key),
+        .i_mshr_waiting   (mshr_waiting[b]),
+        .o_wake_mshr_pass (wake[b].mshr_pass),
         .i_snp_pend_valid (snp_pend_valid),
         .i_snp_pend_line  (snp_pend_line),
         .i_snp_new_valid  (snp_new_valid),
