@@ -26,11 +26,14 @@ out by ``dv/coverage/coverage.vlt``. A line is counted when a statement on it
 has run, and a branch is an arm of an ``if``, a ``case`` or a ``?:``
 operator. Continuous assignments without ``?:`` and the functions of the
 packages carry no points. Exclusions are listed in
-``dv/coverage/exclusions.txt``, one a line with its reason. The report fails
-on missing or stale data, a line it cannot parse, an exclusion that matches
-nothing, a figure below 90 % and a cover point that was never hit, unless
-that figure is listed in ``known_unmet`` in the script with its reason and in
-the README's known issues.
+``dv/coverage/exclusions.txt`` with their reasons. Each names its lines by
+their text rather than their numbers, and the report finds that text in the
+current source and prints the line numbers it resolved. The report fails on
+missing or stale data, a line it cannot parse, an exclusion whose text
+matches no place of its file or more than one, an exclusion that removes no
+point, a figure below 90 % and a cover point that was never hit, unless that
+figure is listed in ``known_unmet`` in the script with its reason and in the
+README's known issues.
 
 The instrumentation makes the Verilator runs slower by about 22 % at the top
 level (CPU time, best of six runs each of ``read_hit_miss`` and ``random``

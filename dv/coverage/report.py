@@ -166,28 +166,62 @@ def read_points(path):
     return list(points.values())
 
 
-# Read the exclusions: file, line or range, reason
+# Read the exclusions, one paragraph each: file, reason and the text of every
+# excluded line
 def read_exclusions(path):
-    exclusions = []
     if not os.path.exists(path):
         raise CoverageError(f"no exclusion file {path}")
+    paragraphs = []
+    current = None
     with open(path, encoding="utf-8") as listing:
         for number, text in enumerate(listing, 1):
             text = text.strip()
-            if not text or text.startswith("#"):
+            if text.startswith("#"):
                 continue
-            match = re.fullmatch(r"(\S+)\s+(\d+)(?:-(\d+))?\s+(\S.*)", text)
-            if not match:
-                raise CoverageError(f"{path}:{number}: expected file, line or range, reason")
-            file, first, last, reason = match.groups()
-            last = last or first
-            if not in_scope(file) or not os.path.exists(file):
-                raise CoverageError(f"{path}:{number}: {file} is no RTL file")
-            if int(last) < int(first):
-                raise CoverageError(f"{path}:{number}: empty range {first}-{last}")
-            exclusions.append({"file": file, "first": int(first), "last": int(last),
-                               "reason": reason, "where": f"{path}:{number}", "used": 0})
-    return exclusions
+            if not text:
+                current = None
+                continue
+            key, _, value = text.partition(" ")
+            value = value.strip()
+            if current is None:
+                current = {"where": f"{path}:{number}", "file": None, "reason": None,
+                           "lines": []}
+                paragraphs.append(current)
+            if key not in ("file", "reason", "line") or not value:
+                raise CoverageError(f"{path}:{number}: expected file, reason or line "
+                                    "and its text")
+            if key == "line":
+                current["lines"].append(value)
+            elif current[key] is not None:
+                raise CoverageError(f"{path}:{number}: second {key} in one exclusion")
+            else:
+                current[key] = value
+    return [resolve_exclusion(item) for item in paragraphs]
+
+
+# Find the one place of a file whose lines read as the exclusion's lines
+def resolve_exclusion(item):
+    where = item["where"]
+    for key in ("file", "reason"):
+        if item[key] is None:
+            raise CoverageError(f"{where}: exclusion without {key}")
+    if not item["lines"]:
+        raise CoverageError(f"{where}: exclusion without a line")
+    file = item["file"]
+    if not in_scope(file) or not os.path.isfile(file):
+        raise CoverageError(f"{where}: {file} is no RTL file")
+    with open(file, encoding="utf-8") as handle:
+        source = [line.strip() for line in handle.read().split("\n")]
+    count = len(item["lines"])
+    places = [index + 1 for index in range(len(source) - count + 1)
+              if source[index:index + count] == item["lines"]]
+    if len(places) != 1:
+        found = "no place" if not places else \
+            f"{len(places)} places (lines {', '.join(str(line) for line in places)})"
+        raise CoverageError(f"{where}: the lines of the exclusion match {found} of {file}")
+    first = places[0]
+    return {"file": file, "first": first, "last": first + count - 1, "reason": item["reason"],
+            "where": where, "used": 0}
 
 
 def excluded(exclusions, file, line):
@@ -229,6 +263,13 @@ def main():
     os.chdir(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
     os.makedirs(OUT, exist_ok=True)
 
+    # Resolve the exclusions to lines of the current sources
+    exclusions = read_exclusions(EXCLUSIONS)
+    for item in exclusions:
+        span = f"{item['first']}-{item['last']}" if item["last"] > item["first"] \
+            else f"{item['first']}"
+        print(f"coverage: exclusion {item['where']} is {item['file']} {span}")
+
     # Collect the data of the unit and top-level runs
     if args.data:
         files, missing = sorted(args.data), []
@@ -265,7 +306,6 @@ def main():
     points = read_points(merged)
     if not points:
         raise CoverageError(f"{merged} holds no coverage point")
-    exclusions = read_exclusions(EXCLUSIONS)
 
     # Count lines and branches per file
     files_seen = {}
