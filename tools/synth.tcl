@@ -44,8 +44,13 @@ foreach macro {fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64} {
 }
 read_liberty {*}$cell_libs {*}$macro_libs
 
-# Read the design; the macros come from their Liberty cells
-set_thread_count 8
+# Read the design; the macros come from their Liberty cells. SYNTH_THREADS
+# sets the threads, which change the run time but not the netlist.
+if {[info exists env(SYNTH_THREADS)]} {
+  set_thread_count $env(SYNTH_THREADS)
+} else {
+  set_thread_count 8
+}
 read_rtl -top $top -ignore_assertions {*}$sources
 if {$keep_modules eq "all"} {
   set_keep_hierarchy -all -across
