@@ -53,9 +53,15 @@ slow corner with ``syn/rdc_top.sdc`` and reports the synthesis estimate of
 the placed timing (wires, clock tree and port buffers) and the worst slack of
 the netlist before buffering. It fails when an array above 4,096 bits is
 left outside the RAM wrappers. The port constraints give every data input
-and output a maximum delay of 520 ps (30 % of the period) and a minimum
-delay of 0 ps. The reset input is not timed, because its net is not
-buffered before placement.
+and output, the reset (``i_rst_n``) included, a maximum delay of 520 ps
+(30 % of the period) and a minimum delay of 0 ps. The reset is synchronous
+and reaches every unit without a register, so it is a data input of every
+register with a reset and is timed like any other input. Its net from the
+pin is marked as an ideal network, because it has no buffer tree before
+placement. The cells behind that net are timed as usual. When you time a
+placed netlist with these constraints, remove the ideal network setting so
+that the buffer tree counts. The unit constraints bound that tree (see
+"Interface budgets").
 
 The table below gives the figures by unit, all instances together, with the
 worst slack before buffering at registers and at macro pins. It comes from
@@ -187,10 +193,39 @@ that all pass ``make pnr`` also meets the 1739 ps clock between units. By
 default the sender must have the signal valid 400 ps after the clock edge
 (an output delay of 1339 ps), and the receiver gets it at 520 ps, which
 leaves 120 ps for the wire and the few gates of the top level between units
-(the error collection and ``init_done``). The block's own ports, the reset
-included, keep 520 ps outside the block on each side. The unit is named by
+(the error collection and ``init_done``). The block's own ports keep
+520 ps outside the block on each side. The unit is named by
 ``DESIGN_NAME``, which the layout flow and the synthesis script both set, and
 the constraints list the block ports of each unit by name.
+
+The reset has a budget of its own, ``reset_tree``. It is valid at the block
+pin at 520 ps like every block input, and the buffer tree of the top level
+from that pin to the reset pins of the 27 unit instances may take 300 ps, so
+every unit receives the reset at 820 ps. That leaves 919 ps in each unit for
+its own reset distribution to its registers, setup included. The share
+assumes that the top level drives the reset from the block pin through one
+buffer tree with no logic in it, and that the tree ends at the unit pins,
+because the top level has no registers of its own. The top level is not
+laid out, so the share is a budget for its tree rather than a measured
+figure. In unit synthesis every unit meets the budget, with the least room
+in ``rdc_regs`` (811 ps from the pin to its latest register, 108 ps to
+spare) and the most in ``rdc_dmem_master`` (117 ps from the pin, 802 ps to
+spare). No unit has a path from the reset to an output.
+
+Hold is budgeted the same way. Every input between units has a minimum
+input delay of 50 ps, and every output between units a minimum output delay
+of -50 ps, so a unit passes hold at its outputs only if they change no
+earlier than 50 ps after the clock edge at its registers, which is the
+minimum that its receivers assume. Block inputs, the reset included,
+keep the block's minimum of 0 ps at the units, and block outputs keep a
+minimum output delay of 0 ps. A set of units that all pass hold at the fast
+corner therefore also holds on every path between units and at every block
+port, as long as the clock at the receiving registers is no later than at
+the sending registers by more than the receiver's hold slack on that path.
+Each unit is timed against a clock aligned with its own tree, so the skew
+between the trees of two units is the one term that these budgets leave to
+the top-level clock tree. The top-level wires and gates between units only
+add delay, which helps hold.
 
 A signal that cannot keep the default has a named budget, given in the
 constraints as the time at which the input arrives or the output must be
@@ -523,12 +558,12 @@ macros, as in ``make synth``. A unit whose pins do not fit along the edges of
 a die at 45 % utilization is placed on a square die sized by its pin count
 (``rdc_dispatch``, ``rdc_host_req`` and ``rdc_dmem_master``).
 
-The constraints give a 1739 ps clock (575 MHz) on ``i_clk`` and the port
-budgets of the section above as maximum delays, with a minimum delay of
-50 ps on inputs and 0 ps on outputs. The port delays count from a virtual
-clock of the same period, which the router aligns with the clock at the
-unit's registers, because a neighbouring unit launches and captures these
-signals on the same balanced tree. Timing is read at the slow (WC) and fast
+The constraints give a 1739 ps clock (575 MHz) on ``i_clk``, the port
+budgets of the section above as maximum delays and the hold budgets as
+minimum delays. The port delays count from a virtual clock of the same
+period, which the router aligns with the clock at the unit's registers,
+because a neighbouring unit launches and captures these signals on the same
+balanced tree. Timing is read at the slow (WC) and fast
 (BC) corners of the platform, from the parasitics extracted after routing.
 Because the budgets add up across every border, a set of units that all pass
 also meets the clock on the paths between units, within the 100 ps reserve

@@ -11,9 +11,17 @@ set unit_output_valid 400
 set unit_wire 120
 set unit_input_arrival [expr {$unit_output_valid + $unit_wire}]
 
-# Hold side of every data port
-set input_delay_min 50
-set output_delay_min 0
+# Reset distribution. The block input is valid at 520 ps, and the top-level
+# buffer tree from the block pin to the 27 unit instances may take 300 ps of
+# the rest, so every unit pin has the reset by 820 ps.
+set reset_tree 300
+set reset_arrival [expr {$block_delay + $reset_tree}]
+
+# Hold side of every data port. A sender's output must not change until
+# 50 ps after the edge, because its receivers assume 50 ps, and block ports
+# keep the 0 ps that the block constraints give them.
+set unit_delay_min 50
+set block_delay_min 0
 
 # The layout flow and the synthesis script both set DESIGN_NAME to the unit.
 # Without it every port would be taken as one between units, so stop.
@@ -48,11 +56,11 @@ if {[dict exists $block_port_names $unit]} {
 # Default budgets of ports between units
 set data_inputs [all_inputs -no_clocks]
 set_input_delay -max $unit_input_arrival -clock core_clk_ports $data_inputs
-set_input_delay -min $input_delay_min -clock core_clk_ports $data_inputs
+set_input_delay -min $unit_delay_min -clock core_clk_ports $data_inputs
 set_output_delay -max [expr {$clock_period - $unit_output_valid}] -clock core_clk_ports [all_outputs]
-set_output_delay -min $output_delay_min -clock core_clk_ports [all_outputs]
+set_output_delay -min [expr {-$unit_delay_min}] -clock core_clk_ports [all_outputs]
 
-# Block ports and the reset, which comes from outside the block
+# Block ports, the reset included
 set block_inputs [get_ports i_rst_n]
 set block_outputs {}
 foreach port $block_ports {
@@ -63,9 +71,14 @@ foreach port $block_ports {
   }
 }
 set_input_delay -max $block_delay -clock core_clk_ports $block_inputs
+set_input_delay -min $block_delay_min -clock core_clk_ports $block_inputs
 if {[llength $block_outputs] > 0} {
   set_output_delay -max $block_delay -clock core_clk_ports $block_outputs
+  set_output_delay -min $block_delay_min -clock core_clk_ports $block_outputs
 }
+
+# reset_tree: the reset after the top-level tree
+set_input_delay -max $reset_arrival -clock core_clk_ports [get_ports i_rst_n]
 
 # Named budgets. Each line gives the time after the clock edge at which an
 # input arrives or by which an output must be valid, for the signals that
