@@ -81,6 +81,17 @@ report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -path_count 200 -format end > $out_dir/endpoints.txt
 report_checks -path_count 20 > $out_dir/paths.txt
 
+# Worst path from the reset, which is timed like every other input
+report_checks -from [get_ports i_rst_n] > $out_dir/reset_path.txt
+set channel [open $out_dir/reset_path.txt r]
+set reset_text [read $channel]
+close $channel
+if {[regexp {Endpoint (\S+), slack (\S+)} $reset_text -> reset_end reset_slack]} {
+  puts "synth: worst slack from i_rst_n before repair $reset_slack ps, at $reset_end"
+} else {
+  set reset_slack none
+}
+
 # Count the macros of the netlist by cell
 set macro_count [dict create]
 foreach cell [get_cells -hierarchical -filter "is_macro == true"] {
@@ -203,6 +214,9 @@ puts "synth: worst setup slack before repair [worst_slack] ps, netlist in $out_d
 foreach word $oversized {
   puts "synth: register array over 4096 bits outside the RAM wrappers: $word"
 }
-if {[llength $oversized] > 0} {
+if {$reset_slack eq "none"} {
+  puts "synth: no timed path from i_rst_n"
+}
+if {[llength $oversized] > 0 || $reset_slack eq "none"} {
   exit 1
 }
