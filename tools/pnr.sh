@@ -109,7 +109,8 @@ report_unit() {
   local unit=$1 dir=$2
   echo "pnr: $unit: sign-off reports"
   local drc_file=$dir/flow/reports/asap7/$unit/base/5_route_drc.rpt
-  (cd "$dir/flow" && REPORT_FILE="$dir/signoff.txt" PORT_CLOCK_TCL="$root/tools/pnr_port_clock.tcl" nice -n 10 make -f "$FLOW_HOME/Makefile" \
+  (cd "$dir/flow" && REPORT_FILE="$dir/signoff.txt" PORT_CLOCK_TCL="$root/tools/pnr_port_clock.tcl" \
+    PORT_CLOCK_CORNER_TCL="$root/tools/pnr_port_clock_corner.tcl" nice -n 10 make -f "$FLOW_HOME/Makefile" \
     DESIGN_CONFIG="$root/syn/pnr/config.mk" \
     UNIT="$unit" UNIT_NETLIST="$dir/$unit.v" UNIT_MACROS="$(macros_of "$unit")" \
     OPENROAD_EXE="$pnr_exe" NUM_CORES="$cores" \
