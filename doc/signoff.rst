@@ -222,9 +222,9 @@ minimum output delay of 0 ps. A set of units that all pass hold at the fast
 corner therefore also holds on every path between units and at every block
 port, as long as the clock at the receiving registers is no later than at
 the sending registers by more than the receiver's hold slack on that path.
-Each unit is timed against a clock aligned with its own tree, so the skew
-between the trees of two units is the one term that these budgets leave to
-the top-level clock tree. The top-level wires and gates between units only
+Each unit is timed against a clock aligned with its own tree at the corner
+being timed, so the skew between the trees of two units is the one term
+that these budgets leave to the top-level clock tree. The top-level wires and gates between units only
 add delay, which helps hold.
 
 A signal that cannot keep the default has a named budget, given in the
@@ -563,8 +563,15 @@ budgets of the section above as maximum delays and the hold budgets as
 minimum delays. The port delays count from a virtual clock of the same
 period, which the router aligns with the clock at the unit's registers,
 because a neighbouring unit launches and captures these signals on the same
-balanced tree. Timing is read at the slow (WC) and fast
-(BC) corners of the platform, from the parasitics extracted after routing.
+balanced tree. During layout that clock has one latency, from the earliest
+arrival at the fast corner to the latest at the slow corner, so the repairs
+time every port against a neighbour at the other corner and pad hold more
+than a die needs. Timing is read at the slow (WC) and fast (BC) corners of
+the platform, from the parasitics extracted after routing. The sign-off
+report times each corner with the virtual clock on the arrivals of that
+corner's own tree, because a unit and its neighbours run at one corner, and
+those are the figures that are judged. ``signoff.txt`` also keeps the figures
+against the clock of layout, under names that begin with ``span_``.
 Because the budgets add up across every border, a set of units that all pass
 also meets the clock on the paths between units, within the 100 ps reserve
 of each named budget. The estimate of ``make synth`` times those paths in
