@@ -212,20 +212,23 @@ in ``rdc_regs`` (811 ps from the pin to its latest register, 108 ps to
 spare) and the most in ``rdc_dmem_master`` (117 ps from the pin, 802 ps to
 spare). No unit has a path from the reset to an output.
 
-Hold is budgeted the same way. Every input between units has a minimum
-input delay of 50 ps, and every output between units a minimum output delay
-of -50 ps, so a unit passes hold at its outputs only if they change no
-earlier than 50 ps after the clock edge at its registers, which is the
-minimum that its receivers assume. Block inputs, the reset included,
-keep the block's minimum of 0 ps at the units, and block outputs keep a
-minimum output delay of 0 ps. A set of units that all pass hold at the fast
-corner therefore also holds on every path between units and at every block
-port, as long as the clock at the receiving registers is no later than at
-the sending registers by more than the receiver's hold slack on that path.
-Each unit is timed against a clock aligned with its own tree at the corner
-being timed, so the skew between the trees of two units is the one term
-that these budgets leave to the top-level clock tree. The top-level wires and gates between units only
-add delay, which helps hold.
+Hold is budgeted the same way, with a minimum delay of 0 ps on every port.
+A receiver must hold against an input that changes right at its clock edge,
+and a sender passes hold only if its outputs do not change before the clock
+edge at its registers, which is what its receivers assume. Block inputs, the
+reset included, keep the block's minimum of 0 ps at the units, and block
+outputs keep a minimum output delay of 0 ps. A set of units that all pass
+hold at the fast corner therefore also holds on every path between units
+and at every block port, as long as the clock at the receiving registers is
+no later than at the sending registers by more than the receiver's hold
+slack on that path. Each unit is timed against a clock aligned with its own
+tree, so the skew between the trees of two units is the one term that these
+budgets leave to the top-level clock tree. The
+top-level wires and gates between units only add delay, which helps hold.
+The margin is not moved to the senders' outputs, because the repairs of
+layout time those against a port clock that spans both corners (see
+"Layout"), so a margin there comes on top of the difference between the two
+corners' trees and conflicts with the outputs' setup budgets.
 
 A signal that cannot keep the default has a named budget, given in the
 constraints as the time at which the input arrives or the output must be
@@ -567,11 +570,12 @@ balanced tree. During layout that clock has one latency, from the earliest
 arrival at the fast corner to the latest at the slow corner, so the repairs
 time every port against a neighbour at the other corner and pad hold more
 than a die needs. Timing is read at the slow (WC) and fast (BC) corners of
-the platform, from the parasitics extracted after routing. The sign-off
-report times each corner with the virtual clock on the arrivals of that
-corner's own tree, because a unit and its neighbours run at one corner, and
-those are the figures that are judged. ``signoff.txt`` also keeps the figures
-against the clock of layout, under names that begin with ``span_``.
+the platform, from the parasitics extracted after routing, against the
+same port clock, and these figures are judged. The sign-off report also
+times each corner with the virtual clock on the arrivals of that corner's
+own tree, which a unit and its neighbours share on one die, and writes those
+figures to ``signoff.txt`` under names that begin with ``corner_``. They
+show how much of a slack the spanning clock takes.
 Because the budgets add up across every border, a set of units that all pass
 also meets the clock on the paths between units, within the 100 ps reserve
 of each named budget. The estimate of ``make synth`` times those paths in

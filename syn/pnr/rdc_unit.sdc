@@ -17,10 +17,12 @@ set unit_input_arrival [expr {$unit_output_valid + $unit_wire}]
 set reset_tree 300
 set reset_arrival [expr {$block_delay + $reset_tree}]
 
-# Hold side of every data port. A sender's output must not change until
-# 50 ps after the edge, because its receivers assume 50 ps, and block ports
-# keep the 0 ps that the block constraints give them.
-set unit_delay_min 50
+# Hold side of every data port. A sender's outputs must hold for
+# unit_delay_min after the edge, the minimum that its receivers assume, and
+# block ports keep the 0 ps of the block constraints. The margin is 0 ps
+# because layout times ports against a virtual clock that spans the trees of
+# both corners, which a margin at the outputs would add to.
+set unit_delay_min 0
 set block_delay_min 0
 
 # The layout flow and the synthesis script both set DESIGN_NAME to the unit.

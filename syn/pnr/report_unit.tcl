@@ -51,18 +51,27 @@ foreach net [$block getNets] {
 puts $report [format "open_nets %d" $open_nets]
 
 # Worst and total negative slack, setup and hold, at both corners, against
-# the port clock as the flow aligned it, which spans the trees of all corners
+# the port clock as the flow aligned it. These figures are judged.
 foreach corner $::env(CORNERS) {
   foreach {check kind} {setup max hold min} {
     set wns [worst_slack -corner $corner -$kind]
     set tns [total_negative_slack -corner $corner -$kind]
-    puts $report [format "span_%s_%s_wns_ps %.1f" $check $corner $wns]
-    puts $report [format "span_%s_%s_tns_ps %.1f" $check $corner $tns]
+    puts $report [format "%s_%s_wns_ps %.1f" $check $corner $wns]
+    puts $report [format "%s_%s_tns_ps %.1f" $check $corner $tns]
   }
 }
 
-# The same with the port clock on the tree of each corner in turn, because
-# a unit and its neighbours run at one corner. These figures are judged.
+# Paths behind the worst figures
+foreach corner $::env(CORNERS) {
+  report_checks -corner $corner -path_delay max -format full_clock_expanded \
+    > $::env(REPORTS_DIR)/signoff_setup_$corner.rpt
+  report_checks -corner $corner -path_delay min -format full_clock_expanded \
+    > $::env(REPORTS_DIR)/signoff_hold_$corner.rpt
+}
+
+# The aligned port clock spans the trees of both corners. Time each corner
+# again with the port clock on that corner's own tree, which a unit and its
+# neighbours share on one die, to show how much slack the span takes.
 if {![info exists ::env(PORT_CLOCK_CORNER_TCL)]} {
   error "report_unit.tcl: PORT_CLOCK_CORNER_TCL must name the port clock setting of one corner"
 }
@@ -70,18 +79,10 @@ source $::env(PORT_CLOCK_CORNER_TCL)
 foreach corner $::env(CORNERS) {
   lassign [align_port_clock_to_corner core_clk_ports core_clk $corner \
     $::env(REPORTS_DIR)/port_clock_$corner.tmp] early late
-  puts $report [format "port_clock_%s_ps %.1f-%.1f" $corner $early $late]
+  puts $report [format "corner_port_clock_%s_ps %.1f-%.1f" $corner $early $late]
   foreach {check kind} {setup max hold min} {
-    set wns [worst_slack -corner $corner -$kind]
-    set tns [total_negative_slack -corner $corner -$kind]
-    puts $report [format "%s_%s_wns_ps %.1f" $check $corner $wns]
-    puts $report [format "%s_%s_tns_ps %.1f" $check $corner $tns]
+    puts $report [format "corner_%s_%s_wns_ps %.1f" $check $corner \
+      [worst_slack -corner $corner -$kind]]
   }
-
-  # Paths behind the worst figures
-  report_checks -corner $corner -path_delay max -format full_clock_expanded \
-    > $::env(REPORTS_DIR)/signoff_setup_$corner.rpt
-  report_checks -corner $corner -path_delay min -format full_clock_expanded \
-    > $::env(REPORTS_DIR)/signoff_hold_$corner.rpt
 }
 close $report
