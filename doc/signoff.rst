@@ -61,7 +61,9 @@ pin is marked as an ideal network, because it has no buffer tree before
 placement. The cells behind that net are timed as usual. When you time a
 placed netlist with these constraints, remove the ideal network setting so
 that the buffer tree counts. The unit constraints bound that tree (see
-"Interface budgets").
+"Interface budgets"). The run writes the worst path from the reset to
+``build/synth/top/reset_path.txt`` and fails when no path from the reset is
+timed.
 
 The table below gives the figures by unit, all instances together, with the
 worst slack before buffering at registers and at macro pins. It comes from
