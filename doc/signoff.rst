@@ -744,6 +744,41 @@ fail on the misses listed above.
      - 9 / 0
      - proved
 
+The data bank has layout settings of its own in ``syn/pnr/config.mk``. Its
+32 macros are placed by ``syn/pnr/rdc_data_bank_macros.tcl`` in quads of
+four on a die of 384 by 386 µm, with two columns and two rows of quads for
+each tile. The macros of a quad face a channel and are flipped so that
+their read pins meet at its centre, which keeps each 16-way read OR short.
+The clock tree is built without skew on purpose (``-max_skew 0``), so that
+repair keeps it as built. Left to the macro placer on a 451 µm die, with a
+tree that spent skew on timing, the tree reached 630 ps at the slow corner
+and the unit missed setup by 717 ps.
+
+The port clock of layout spans the trees of both corners. Its earliest
+arrival is that of the fast corner and its latest that of the slow corner,
+which for the data bank's tree (about 390 ps at the slow corner and 230 ps
+at the fast one) is a window of about 200 ps. The read data (``o_rdata``,
+valid by 600 ps, held for 0 ps) loses that window from its setup at the slow
+corner, and hold repair at the fast corner pads the same paths by it, which
+costs more again at the slow corner. With the interface budgets the data
+bank therefore still fails, by the figures below (21,857 cells, routed with
+no DRC violation, proved equal, 255 s). With the port clock on the tree of
+each corner, the slow-corner setup is -78 ps and hold passes at both
+corners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Slow corner (WC)
+     - Fast corner (BC)
+   * - Setup WNS / TNS (ps)
+     - -200 / -72,856
+     - 125 / 0
+   * - Hold WNS / TNS (ps)
+     - 48 / 0
+     - -13 / -255
+
 Gate-level checks
 -----------------
 

@@ -23,17 +23,21 @@ export MACRO_PLACE_HALO = 4 4
 # The fakeram and fakeregfile macros have no layout of their own
 export GDS_ALLOW_EMPTY = fakeram.*|fakeregfile.*
 
-# Data bank: a die packed around its 32 macros and a balanced clock tree
-# that repair keeps. The port clock spans the tree of both corners, so every
-# picosecond of tree latency or skew at the slow corner widens the window
-# that the read ports and the write data must fit.
+# Data bank: its 32 macros in quads whose read pins meet in the channels, and
+# a balanced clock tree that repair keeps. The port clock spans the tree of
+# both corners, so every picosecond of tree latency or skew at the slow corner
+# widens the window that the read ports and the write data must fit.
 ifeq ($(UNIT),rdc_data_bank)
-export CORE_UTILIZATION = 70
+export MACRO_PLACEMENT_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))rdc_data_bank_macros.tcl)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 0
 endif
 
-# Floorplan, or a die sized by the pins where UNIT_DIE_AREA is given
-ifneq ($(UNIT_DIE_AREA),)
+# Floorplan: the data bank's die fits its quads of macros, another unit's die
+# is sized by the pins where UNIT_DIE_AREA is given
+ifeq ($(UNIT),rdc_data_bank)
+export DIE_AREA = 0 0 384 386
+export CORE_AREA = 2 2 382 384
+else ifneq ($(UNIT_DIE_AREA),)
 export DIE_AREA = $(UNIT_DIE_AREA)
 export CORE_AREA = $(UNIT_CORE_AREA)
 else
