@@ -72,7 +72,7 @@ module rdc_mshr_slice_fv
   logic      [         MSHR_W-1:0]                  squash_idx;
   epoch_t    [          MSHRS-1:0]                  epoch;
   snp_chk_t                                         snp_chk;
-  logic                                             wake_any;
+  logic                 [            MSHR_CNT_W-1:0] free_count;
   logic      [          MSHRS-1:0]                  wake;
   logic                                             proto_err;
   logic                                             dm_rd_err;
@@ -235,7 +235,7 @@ module rdc_mshr_slice_fv
       .i_snp_chk_line   (i_snp_chk_line),
       .i_snp_chk_op     (i_snp_chk_op),
       .o_snp_chk        (snp_chk),
-      .o_wake_mshr_any  (wake_any),
+      .o_free_count     (free_count),
       .o_wake_mshr      (wake),
       .o_proto_err      (proto_err),
       .o_dm_rd_err      (dm_rd_err),

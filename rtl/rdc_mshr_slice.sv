@@ -79,7 +79,7 @@ module rdc_mshr_slice
     output snp_chk_t                   o_snp_chk,
 
     // Wake events, errors and counters
-    output logic                   o_wake_mshr_any,
+    output logic [ MSHR_CNT_W-1:0] o_free_count,
     output logic [      MSHRS-1:0] o_wake_mshr,
     output logic                   o_proto_err,
     output logic                   o_dm_rd_err,
@@ -201,7 +201,8 @@ module rdc_mshr_slice
   logic     [      MSHRS-1:0][MERGE_DEPTH-1:0] busy_prev_r;
   logic     [      MSHRS-1:0]                  event_r;
   logic     [      MSHRS-1:0]                  wake_r;
-  logic                                        wake_any_r;
+  logic     [ MSHR_CNT_W-1:0]                  free_count;
+  logic     [ MSHR_CNT_W-1:0]                  free_count_r;
 
   // Error pulses
   logic                                        proto_err_r;
@@ -567,15 +568,29 @@ module rdc_mshr_slice
     end
   end
 
+  // Count the idle MSHRs for the tag bank's grants
+  always_comb begin
+    free_count = '0;
+    for (int i = 0; i < MSHRS; i++) begin
+      free_count += MSHR_CNT_W'(ctl[i].phase == PH_IDLE);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_count_r <= '0;
+    end else begin
+      free_count_r <= free_count;
+    end
+  end
+
   // Error pulses
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wake_any_r  <= 1'b0;
       proto_err_r <= 1'b0;
       dm_rd_err_r <= 1'b0;
       retry_evt_r <= 1'b0;
     end else begin
-      wake_any_r <= (|free_now) || (free_avail_nxt && !free_avail_r);
       proto_err_r <= (go_valid_r && !(|go_ok)) || (data_valid_r && !host_wr)
                   || (dm_pop && !dm_head_ok);
       dm_rd_err_r <= |dm_err;
@@ -593,7 +608,7 @@ module rdc_mshr_slice
   assign dm_rd_err_line = {info[dm_rd_err_idx_r].line, BANK};
 
   assign o_wake_mshr = wake_r;
-  assign o_wake_mshr_any = wake_any_r;
+  assign o_free_count = free_count_r;
   assign o_proto_err = proto_err_r;
   assign o_dm_rd_err = dm_rd_err_r;
   assign o_dm_rd_err_line = dm_rd_err_line;

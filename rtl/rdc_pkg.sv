@@ -32,6 +32,7 @@ package rdc_pkg;
   // Miss tracker and writeback buffer
   localparam int MSHRS = 32;
   localparam int MSHR_W = 5;
+  localparam int MSHR_CNT_W = $clog2(MSHRS + 1);
   localparam int GMSHR_W = BANK_W + MSHR_W;
   localparam int MERGE_DEPTH = 4;
   localparam int SPEC_PER_PORT = 4;
@@ -157,7 +158,7 @@ package rdc_pkg;
     logic [LINE_ADDR_W-1:0] line;
     logic                   write;
     logic [PART_W-1:0]      part;
-    logic                   mshr_waiter;
+    logic                   mshr_grant;
   } bank_req_t;
 
   // Write data carried one cycle behind a granted write
@@ -187,12 +188,29 @@ package rdc_pkg;
         ^ WAKE_KEY_W'(line[LINE_ADDR_W-1:2*WAKE_KEY_W]);
   endfunction
 
-  // Acceptance stamps wrap, so a stamp is older when the other is less than half
-  // the stamp range ahead of it
-  function automatic logic age_older(input logic [AGE_W-1:0] stamp, input logic [AGE_W-1:0] other);
+  // Acceptance stamp of an MSHR claimant. A slot is marked old once its stamp is
+  // within AGE_FAR_MARGIN cycles of half the stamp range behind the count, and the
+  // mark stays. Stamps without the mark are then less than half the range apart,
+  // so their wrapped difference orders them exactly.
+  localparam int AGE_FAR_MARGIN_W = 10;
+
+  typedef struct packed {
+    logic             old;
+    logic [AGE_W-1:0] stamp;
+  } claim_age_t;
+
+  function automatic logic age_far(input logic [AGE_W-1:0] now, input logic [AGE_W-1:0] stamp);
+    logic [AGE_W-1:0] behind;
+    behind = now - stamp;
+    return behind[AGE_W-1] || (&behind[AGE_W-2:AGE_FAR_MARGIN_W]);
+  endfunction
+
+  // Old claimants rank first; equal ranks are left to the position of the compare
+  function automatic logic age_older(input claim_age_t age, input claim_age_t other);
     logic [AGE_W-1:0] ahead;
-    ahead = other - stamp;
-    return (ahead != '0) && !ahead[AGE_W-1];
+    ahead = other.stamp - age.stamp;
+    return (age.old && !other.old) ||
+        (!age.old && !other.old && (ahead != '0) && !ahead[AGE_W-1]);
   endfunction
 
   // Result kinds returned to a port slot
@@ -242,8 +260,7 @@ package rdc_pkg;
 
   // Wake events of one bank, seen by every port
   typedef struct packed {
-    logic             mshr_any;
-    logic             mshr_pass;
+    logic             mshr_grant;
     logic [MSHRS-1:0] mshr;
     logic             wbb_any;
     logic [WBBS-1:0]  wbb;

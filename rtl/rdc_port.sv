@@ -71,11 +71,11 @@ module rdc_port
     input wake_t [NUM_BANKS-1:0] i_wake,
 
     // MSHR claimants of this port and the oldest parked one of every port
-    output logic [NUM_BANKS-1:0]                            o_mshr_wait_any,
-    output logic [NUM_BANKS-1:0]                            o_mshr_oldest_valid,
-    output logic [NUM_BANKS-1:0][     AGE_W-1:0]            o_mshr_oldest_age,
-    input  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0]            i_mshr_oldest_valid,
-    input  logic [NUM_PORTS-1:0][ NUM_BANKS-1:0][AGE_W-1:0] i_mshr_oldest_age,
+    output logic       [NUM_BANKS-1:0]                o_mshr_wait_any,
+    output logic       [NUM_BANKS-1:0]                o_mshr_oldest_valid,
+    output claim_age_t [NUM_BANKS-1:0]                o_mshr_oldest_age,
+    input  logic       [NUM_PORTS-1:0][NUM_BANKS-1:0] i_mshr_oldest_valid,
+    input  claim_age_t [NUM_PORTS-1:0][NUM_BANKS-1:0] i_mshr_oldest_age,
 
     // Speculative R beat transferred
     output logic                 o_rbeat_valid,
@@ -117,6 +117,7 @@ module rdc_port
     logic [MSHR_W-1:0]     wait_key;
     logic                  mshr_claim;
     logic [AGE_W-1:0]      age;
+    logic                  age_old;
   } slot_t;
 
   slot_t     [      SLOTS-1:0]                 slot_r;
@@ -133,7 +134,7 @@ module rdc_port
   logic      [      SLOTS-1:0][LINE_KEY_W-1:0] slot_line_key;
   logic      [      SLOTS-1:0]                 id_tail;
   logic      [      SLOTS-1:0]                 slot_claim;
-  logic      [      SLOTS-1:0][     AGE_W-1:0] slot_age;
+  claim_age_t [     SLOTS-1:0]                 slot_age;
   logic      [  NUM_BANKS-1:0]                 wait_any;
   logic      [  NUM_BANKS-1:0]                 wait_any_r;
   logic      [      AGE_W-1:0]                 age_r;
@@ -257,7 +258,7 @@ module rdc_port
       slot_line_key[s] = slot_r[s].line_key;
       id_tail[s] = slot_r[s].id_tail;
       slot_claim[s] = slot_r[s].mshr_claim;
-      slot_age[s] = slot_r[s].age;
+      slot_age[s] = '{old: slot_r[s].age_old, stamp: slot_r[s].age};
       slot_id[s] = slot_r[s].id;
       slot_resp[s] = slot_r[s].resp;
       slot_err[s] = slot_r[s].err;
@@ -418,6 +419,7 @@ module rdc_port
     new_slot.id_tail = 1'b1;
     new_slot.wait_kind = WAIT_NOW;
     new_slot.age = beat_age;
+    new_slot.age_old = 1'b0;
     if (beat_err) begin
       new_slot.state = beat_write ? SLOT_WAIT : SLOT_DONE;
     end else if (bypass_grant && !line_found) begin
@@ -718,6 +720,11 @@ module rdc_port
       if (alloc_vec[s]) begin
         slot_nxt[s] = new_slot;
       end else begin
+        // Mark a stamp that nears half the stamp range behind the count
+        if (age_far(age_r, slot_r[s].age)) begin
+          slot_nxt[s].age_old = 1'b1;
+        end
+
         // Move through the dispatch states; a woken claimant is queued at once
         if (slot_wake[s]) begin
           slot_nxt[s].state = SLOT_WAIT;

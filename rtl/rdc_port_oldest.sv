@@ -7,12 +7,12 @@ module rdc_port_oldest
     input logic i_rst_n,
 
     // Parked claimants of the bank and the stamps of every slot
-    input logic [SLOTS-1:0]            i_elig,
-    input logic [SLOTS-1:0][AGE_W-1:0] i_age,
+    input logic       [SLOTS-1:0] i_elig,
+    input claim_age_t [SLOTS-1:0] i_age,
 
     // Oldest claimant, two cycles behind the slot table
     output logic              o_valid,
-    output logic [ AGE_W-1:0] o_age,
+    output claim_age_t        o_age,
     output logic [SLOT_W-1:0] o_slot
 );
 
@@ -23,7 +23,7 @@ module rdc_port_oldest
 
   typedef struct packed {
     logic                valid;
-    logic [AGE_W-1:0]    age;
+    claim_age_t          age;
     logic [MEMBER_W-1:0] member;
   } cand_t;
 
@@ -35,13 +35,12 @@ module rdc_port_oldest
   cand_t                               best;
   logic  [   GROUP_W-1:0]              best_group;
   logic                                valid_r;
-  logic  [     AGE_W-1:0]              age_r;
+  claim_age_t                          age_r;
   logic  [    SLOT_W-1:0]              slot_r;
 
   // Keep the first candidate unless the second is valid and strictly older
-  function automatic logic second_wins(input logic first_valid, input logic [AGE_W-1:0] first_age,
-                                       input logic second_valid,
-                                       input logic [AGE_W-1:0] second_age);
+  function automatic logic second_wins(input logic first_valid, input claim_age_t first_age,
+                                       input logic second_valid, input claim_age_t second_age);
     return second_valid && (!first_valid || age_older(second_age, first_age));
   endfunction
 

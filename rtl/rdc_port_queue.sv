@@ -195,7 +195,7 @@ module rdc_port_queue
     o_head             = head_new_r ? new_req_r : req_rdata;
     o_head.port        = '0;
     o_head.slot        = head_slot_r;
-    o_head.mshr_waiter = head_claim_r;
+    o_head.mshr_grant  = head_claim_r;
   end
 
   assign o_head_valid = head_valid_r;

@@ -163,12 +163,12 @@ module rdc_tag_bank_lookup
       c1_op.line  = i_walk_line;
       c1_op.flush = i_walk_flush;
     end else begin
-      c1_op.kind   = OP_PORT;
-      c1_op.line   = i_req.line[LINE_ADDR_W-1:BANK_W];
-      c1_op.port   = i_req.port;
-      c1_op.slot   = i_req.slot;
-      c1_op.write  = i_req.write;
-      c1_op.waiter = i_req.mshr_waiter;
+      c1_op.kind    = OP_PORT;
+      c1_op.line    = i_req.line[LINE_ADDR_W-1:BANK_W];
+      c1_op.port    = i_req.port;
+      c1_op.slot    = i_req.slot;
+      c1_op.write   = i_req.write;
+      c1_op.granted = i_req.mshr_grant;
     end
   end
 

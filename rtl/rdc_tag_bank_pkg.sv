@@ -25,7 +25,7 @@ package rdc_tag_bank_pkg;
     logic [SNOOP_W-1:0]     tracker;
     snp_op_e                snp;
     logic                   flush;
-    logic                   waiter;
+    logic                   granted;
   } op_t;
 
   typedef tag_entry_t [NUM_WAYS-1:0] tag_row_t;

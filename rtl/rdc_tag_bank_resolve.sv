@@ -50,10 +50,12 @@ module rdc_tag_bank_resolve
     input logic              i_wbb_free_avail,
     input logic [ WBB_W-1:0] i_wbb_free_idx,
 
-    // Requests of the ports that keep a claim on the next free MSHR, and a
-    // claimant that left without one
-    input  logic i_mshr_waiting,
-    output logic o_wake_mshr_pass,
+    // MSHR claimants of the ports, idle MSHRs, and grants of free MSHRs to the
+    // oldest parked claimant
+    input  logic                  i_mshr_waiting,
+    input  logic                  i_mshr_claimant,
+    input  logic [MSHR_CNT_W-1:0] i_mshr_free_count,
+    output logic                  o_wake_mshr_grant,
 
     // Ownership walk
     input  walk_phase_e                   i_walk_phase,
@@ -129,6 +131,10 @@ module rdc_tag_bank_resolve
 );
 
   localparam int PARK_HISTORY = 3;
+  localparam int GRANT_GAP = 3;
+  localparam int GAP_W = $clog2(GRANT_GAP);
+  localparam int REPARK_HOLD = 5;
+  localparam int HOLD_W = $clog2(REPARK_HOLD + 1);
 
   // Ownership walk
   logic                                     walk_way_a;
@@ -284,16 +290,26 @@ module rdc_tag_bank_resolve
   logic                                     c5_fill_r;
   logic                                     fill_ahead;
 
-  // Claims on free MSHRs
+  // Grants of free MSHRs to claimants
   logic                                     c4_res_valid_r;
   res_kind_e                                c4_res_kind_r;
   wait_e                                    c4_wait_kind_r;
-  logic                                     c4_waiter_r;
+  logic                                     c4_granted_r;
+  logic                                     c5_alloc_any_r;
   logic                                     park_any;
+  logic                                     grant_kept;
+  logic                                     grant_used;
+  logic                                     grant_repark;
+  logic       [  MSHR_CNT_W:0]              mshr_claimed;
+  logic                                     grant_nxt;
+  logic       [  MSHR_CNT_W-1:0]            granted_nxt;
+  logic       [  MSHR_CNT_W-1:0]            granted_r;
+  logic                                     grant_r;
+  logic       [       GAP_W-1:0]            grant_gap_r;
+  logic       [      HOLD_W-1:0]            grant_hold_r;
   logic       [PARK_HISTORY-1:0]            park_hist_r;
   logic                                     mshr_claim_r;
   logic                                     mshr_held;
-  logic                                     wake_pass_r;
 
   // A port read cancelled in its C2 changes no state from C2 on and returns
   // no result: it is decided as no op at all
@@ -478,29 +494,50 @@ module rdc_tag_bank_resolve
   assign wbb_kept   = wbb_wait_r && walk_wbb_ok;
   assign o_wbb_wait = wbb_wait_r;
 
-  // A port op that is no MSHR claimant leaves a free MSHR to the claimants.
-  // The ports' flag shows a park of this bank five cycles after its C3: the
-  // slot table takes it in C6, the port registers its flag from the table,
-  // and the flag is registered here. Parks of the last five cycles therefore
-  // count from this bank's own results.
+  // Grant free MSHRs to the parked claimants, one at a time. A grant is counted
+  // until the op that carries it is decided, whatever the decision, unless the
+  // op is retried at once. MSHRs allocated in C4 and C5 are not in the idle count
+  // yet. The claimant reports need GRANT_GAP cycles to drop a woken claimant.
   assign park_any = c4_res_valid_r && (c4_res_kind_r == RES_PARK) &&
                     (c4_wait_kind_r == WAIT_MSHR_ANY);
+  assign grant_kept = c4_res_valid_r && (c4_res_kind_r == RES_PARK) &&
+                      (c4_wait_kind_r == WAIT_NOW);
+  assign grant_used = c4_granted_r && !grant_kept;
+  assign grant_repark = c4_granted_r && park_any;
+  assign mshr_claimed = (MSHR_CNT_W + 1)'(granted_r) + (MSHR_CNT_W + 1)'(c4_alloc_r)
+                        + (MSHR_CNT_W + 1)'(c5_alloc_any_r);
+
+  // A claimant that found no MSHR parks again, and its report takes five cycles
+  // from its C4. Grants wait for it, because it is still the oldest.
+  assign grant_nxt = i_mshr_claimant && ((MSHR_CNT_W + 1)'(i_mshr_free_count) > mshr_claimed)
+                     && (grant_gap_r == '0) && (grant_hold_r == '0) && !grant_repark;
+  assign granted_nxt = granted_r + MSHR_CNT_W'(grant_nxt) - MSHR_CNT_W'(grant_used);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       c4_res_valid_r <= 1'b0;
-      c4_waiter_r    <= 1'b0;
-      park_hist_r    <= '0;
-      mshr_claim_r   <= 1'b0;
-      wake_pass_r    <= 1'b0;
+      c4_granted_r   <= 1'b0;
+      c5_alloc_any_r <= 1'b0;
+      granted_r      <= '0;
+      grant_r        <= 1'b0;
+      grant_gap_r    <= '0;
+      grant_hold_r   <= '0;
     end else begin
       c4_res_valid_r <= dec_res_valid;
-      c4_waiter_r    <= c3_port_op && c3_op_r.waiter;
-      park_hist_r    <= {park_hist_r[PARK_HISTORY-2:0], park_any};
-      mshr_claim_r   <= i_mshr_waiting || park_any || (|park_hist_r);
-      wake_pass_r    <= c4_waiter_r && !c4_alloc_r &&
-                        !(c4_res_valid_r && (c4_res_kind_r == RES_PARK) &&
-                          ((c4_wait_kind_r == WAIT_MSHR_ANY) || (c4_wait_kind_r == WAIT_NOW)));
+      c4_granted_r   <= c3_port_op && c3_op_r.granted;
+      c5_alloc_any_r <= c4_alloc_r;
+      granted_r      <= granted_nxt;
+      grant_r        <= grant_nxt;
+      if (grant_nxt) begin
+        grant_gap_r <= GAP_W'(GRANT_GAP - 1);
+      end else if (grant_gap_r != '0) begin
+        grant_gap_r <= grant_gap_r - 1'b1;
+      end
+      if (grant_repark) begin
+        grant_hold_r <= HOLD_W'(REPARK_HOLD);
+      end else if (grant_hold_r != '0) begin
+        grant_hold_r <= grant_hold_r - 1'b1;
+      end
     end
   end
 
@@ -509,8 +546,24 @@ module rdc_tag_bank_resolve
     c4_wait_kind_r <= dec_res.wait_kind;
   end
 
-  assign mshr_held        = (mshr_claim_r || park_any) && !c3_op_r.waiter;
-  assign o_wake_mshr_pass = wake_pass_r;
+  assign o_wake_mshr_grant = grant_r;
+
+  // A port op without a grant leaves a free MSHR to the claimants. The ports'
+  // flag shows a park of this bank five cycles after its C3: the slot table
+  // takes it in C6, the port registers its flag from the table, and the flag is
+  // registered here. Parks of the last five cycles therefore count from this
+  // bank's own results, and grants on their way from the bank's own count.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      park_hist_r  <= '0;
+      mshr_claim_r <= 1'b0;
+    end else begin
+      park_hist_r  <= {park_hist_r[PARK_HISTORY-2:0], park_any};
+      mshr_claim_r <= i_mshr_waiting || park_any || (|park_hist_r) || (granted_nxt != '0);
+    end
+  end
+
+  assign mshr_held = (mshr_claim_r || park_any) && !c3_op_r.granted;
 
   // Victim inputs from C2, where the op now in C5 was applied as the op in C4.
   // Only the op in C4 is applied here.
@@ -906,6 +959,30 @@ module rdc_tag_bank_resolve
   a_mshr_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c3_port_op && mshr_held |-> !(dec_cmd_valid && (dec_cmd.op == MCMD_ALLOC)));
+
+  // A grant is never lost: a granted op is never cancelled, the count stays
+  // within the MSHRs, and a free MSHR that is neither granted nor allocating
+  // goes to a reported claimant within GRANT_BOUND cycles
+  localparam int GRANT_BOUND = 8;
+  int grant_wait;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || grant_nxt ||
+        !(i_mshr_claimant && ((MSHR_CNT_W + 1)'(i_mshr_free_count) > mshr_claimed))) begin
+      grant_wait <= 0;
+    end else begin
+      grant_wait <= grant_wait + 1;
+    end
+  end
+
+  a_grant_not_cancelled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      c3_valid_r && (c3_op_r.kind == OP_PORT) && c3_op_r.granted |-> !c3_cancel_r);
+  a_grant_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (granted_r <= MSHR_CNT_W'(MSHRS)) && !(grant_used && (granted_r == '0)));
+  a_grant_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_wait < GRANT_BOUND);
 
   // Walker resources stay within the quota, own commands in flight included
   a_walk_mshr_quota :

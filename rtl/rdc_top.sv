@@ -185,6 +185,7 @@ module rdc_top
   logic      [  NUM_BANKS-1:0][   NUM_WAYS-1:0] rsv_ways;
   logic      [  NUM_BANKS-1:0]                  mshr_free_avail;
   logic      [  NUM_BANKS-1:0][     MSHR_W-1:0] mshr_free_idx;
+  logic      [  NUM_BANKS-1:0][ MSHR_CNT_W-1:0] mshr_free_count;
   logic      [  NUM_BANKS-1:0]                  mshr_cmd_valid;
   mshr_cmd_t [  NUM_BANKS-1:0]                  mshr_cmd;
   logic      [  NUM_BANKS-1:0][     DATA_W-1:0] mshr_wdata;
@@ -304,15 +305,18 @@ module rdc_top
   assign init_done = &bank_init_done;
 
   // MSHR claimants between the ports and to the banks
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]            port_mshr_wait_any;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]            port_mshr_oldest_valid;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][AGE_W-1:0] port_mshr_oldest_age;
-  logic [NUM_BANKS-1:0]                           mshr_waiting;
+  logic       [NUM_PORTS-1:0][NUM_BANKS-1:0] port_mshr_wait_any;
+  logic       [NUM_PORTS-1:0][NUM_BANKS-1:0] port_mshr_oldest_valid;
+  claim_age_t [NUM_PORTS-1:0][NUM_BANKS-1:0] port_mshr_oldest_age;
+  logic       [NUM_BANKS-1:0]                mshr_waiting;
+  logic       [NUM_BANKS-1:0]                mshr_claimant;
 
   always_comb begin
-    mshr_waiting = '0;
+    mshr_waiting  = '0;
+    mshr_claimant = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      mshr_waiting |= port_mshr_wait_any[p];
+      mshr_waiting  |= port_mshr_wait_any[p];
+      mshr_claimant |= port_mshr_oldest_valid[p];
     end
   end
 
@@ -477,7 +481,9 @@ module rdc_top
         .o_wake_line      (wake[b].line),
         .o_wake_line_key  (wake[b].line_key),
         .i_mshr_waiting   (mshr_waiting[b]),
-        .o_wake_mshr_pass (wake[b].mshr_pass),
+        .i_mshr_claimant  (mshr_claimant[b]),
+        .i_mshr_free_count(mshr_free_count[b]),
+        .o_wake_mshr_grant(wake[b].mshr_grant),
         .i_snp_pend_valid (snp_pend_valid),
         .i_snp_pend_line  (snp_pend_line),
         .i_snp_new_valid  (snp_new_valid),
@@ -549,7 +555,7 @@ module rdc_top
         .i_snp_chk_line   (snp_chk_line),
         .i_snp_chk_op     (snp_chk_op),
         .o_snp_chk        (snp_chk[b]),
-        .o_wake_mshr_any  (wake[b].mshr_any),
+        .o_free_count     (mshr_free_count[b]),
         .o_wake_mshr      (wake[b].mshr),
         .o_proto_err      (mshr_proto_err[b]),
         .o_dm_rd_err      (dm_rd_err[b]),

@@ -89,7 +89,8 @@ module rdc_mshr_slice_tb;
   logic      [BANK_LINE_W-1:0] snp_chk_line;
   snp_op_e                     snp_chk_op;
   snp_chk_t                    snp_chk;
-  logic                        wake_mshr_any;
+  logic      [ MSHR_CNT_W-1:0] free_count;
+  int                          idle_prev;
   logic      [      MSHRS-1:0] wake_mshr;
   logic                        proto_err;
   logic                        dm_rd_err;
@@ -179,7 +180,7 @@ module rdc_mshr_slice_tb;
       .i_snp_chk_line   (snp_chk_line),
       .i_snp_chk_op     (snp_chk_op),
       .o_snp_chk        (snp_chk),
-      .o_wake_mshr_any  (wake_mshr_any),
+      .o_free_count     (free_count),
       .o_wake_mshr      (wake_mshr),
       .o_proto_err      (proto_err),
       .o_dm_rd_err      (dm_rd_err),
@@ -229,6 +230,7 @@ module rdc_mshr_slice_tb;
   always @(posedge i_clk) begin
     if (!i_rst_n) begin
       cycle <= 0;
+      idle_prev = -1;
     end else begin
       cycle <= cycle + 1;
       if (dlv_valid && dlv_ready) begin
@@ -266,8 +268,21 @@ module rdc_mshr_slice_tb;
       if (dm_rd_err) begin
         dm_rd_errs <= dm_rd_errs + 1;
       end
-      if (wake_mshr_any) begin
-        free_wakes <= free_wakes + 1;
+      // Check the free count against the idle MSHRs of the cycle before
+      begin
+        int idle_now;
+        idle_now = 0;
+        for (int i = 0; i < MSHRS; i++) begin
+          idle_now += int'(dut.u_table.ctl_r[i].phase == 3'd0);
+        end
+        if (i_rst_n && idle_prev >= 0 && int'(free_count) != idle_prev) begin
+          $error("free count %0d, expected %0d", free_count, idle_prev);
+          errors++;
+        end
+        if (i_rst_n && idle_prev >= 0 && idle_now > idle_prev) begin
+          free_wakes <= free_wakes + 1;
+        end
+        idle_prev = i_rst_n ? idle_now : -1;
       end
       // Count walker misses from the MSHR state, and walker frees that share a cycle
       begin
@@ -1758,7 +1773,7 @@ module rdc_mshr_slice_tb;
     test_walk_random(60, 3'd6);
     check(walk_frees_same_cycle > 0, "walker misses freed in the same cycle");
 
-    check(free_wakes > 0, "free wake events seen");
+    check(free_wakes > 0, "free count rises seen");
     snoop(mkline(1), SNP_CUR, res);
     check(res.action == SCHK_LOOKUP, "idle slice looks up the tags");
     if (errors == 0) begin

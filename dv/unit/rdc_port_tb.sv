@@ -172,7 +172,7 @@ module rdc_port_tb;
   wake_t [NUM_BANKS-1:0] wake;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] mshr_wait_any;
   logic [NUM_PORTS-1:0][NUM_BANKS-1:0] mshr_oldest_valid;
-  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][AGE_W-1:0] mshr_oldest_age;
+  claim_age_t [NUM_PORTS-1:0][NUM_BANKS-1:0] mshr_oldest_age;
 
   // Master queues and scoreboards
   addr_req_t ar_q[NUM_PORTS][$];
@@ -222,11 +222,22 @@ module rdc_port_tb;
   int go_released;
   logic [RUSER_W-1:0] last_ruser[NUM_PORTS][IDS];
 
-  // MSHR model of one fake bank: a miss takes an MSHR until its delivery, and one that
-  // is not a claimant parks while any port flags a claimant or the bank parked one in
-  // the last MSHR_PARK_WINDOW cycles
+  // MSHR model of one fake bank: a miss takes an MSHR until its delivery, and one
+  // without a grant parks while any port flags a claimant, a grant is out, or the bank
+  // parked one in the last MSHR_PARK_WINDOW cycles
   localparam int MSHR_PARK_WINDOW = 10;
   localparam int OVERTAKE_MARGIN = 10;
+
+  // Grants of the fake banks: at most one every GRANT_GAP cycles, none for
+  // REPARK_HOLD cycles after a granted request parked again, one for every free MSHR
+  // of a full bank, and one for every reported claimant of any other bank
+  localparam int GRANT_GAP = 3;
+  localparam int REPARK_HOLD = RES_DELAY + 6;
+  int granted_out[NUM_BANKS];
+  int grant_free[NUM_BANKS];
+  int grant_gap[NUM_BANKS];
+  int grant_hold[NUM_BANKS];
+  int grants_given;
   int mshr_used;
   int last_mshr_park;
   int accept_cycle[logic [PORT_W+LINE_ADDR_W-1:0]];
@@ -610,6 +621,7 @@ module rdc_port_tb;
       epoch          <= '0;
       wake           <= '0;
       dlv_mshr = '0;
+      clear_grants();
       spec_avail     <= '0;
       spec_id        <= '0;
     end else begin
@@ -642,6 +654,10 @@ module rdc_port_tb;
         $error("bank %0d: cancel without a read granted in the cycle before", b);
         errors++;
         return;
+      end
+      if (c2_req[b].mshr_grant) begin
+        $error("bank %0d: request with a grant cancelled", b);
+        errors++;
       end
       bank_cancels++;
       bank_grants--;
@@ -749,6 +765,21 @@ module rdc_port_tb;
     if (req.write) begin
       wapply_q[b].push_back(wa);
     end
+
+    // A decided request uses up its grant unless it is retried at once
+    if (req.mshr_grant) begin
+      if (granted_out[b] <= 0) begin
+        $error("bank %0d: port %0d slot %0d carries a grant that was not given", b, req.port,
+               req.slot);
+        errors++;
+      end
+      if (!(op.kind == RES_PARK && op.wait_kind == WAIT_NOW)) begin
+        granted_out[b]--;
+      end
+      if (op.kind == RES_PARK && op.wait_kind == WAIT_MSHR_ANY) begin
+        grant_hold[b] = REPARK_HOLD;
+      end
+    end
   endtask
 
   // Give the read an MSHR or park it for want of one, and check that no request that
@@ -761,8 +792,9 @@ module rdc_port_tb;
     for (int p = 0; p < NUM_PORTS; p++) begin
       flagged |= mshr_wait_any[p][b];
     end
-    if (mshr_used < mshr_total
-        && (req.mshr_waiter || (!flagged && cyc - last_mshr_park > MSHR_PARK_WINDOW))) begin
+    if (req.mshr_grant ? mshr_used < mshr_total
+        : (mshr_used + granted_out[b] < mshr_total && !flagged
+           && cyc - last_mshr_park > MSHR_PARK_WINDOW)) begin
       mshr_used++;
       op.mshr = 1'b1;
       op.due  = cyc + host_latency;
@@ -771,7 +803,7 @@ module rdc_port_tb;
       // no MSHR may go first; it is counted, but only a new miss is an error
       foreach (mshr_waiting[other]) begin
         if (other != key && mshr_waiting[other] + OVERTAKE_MARGIN < accept_cycle[key]
-            && req.mshr_waiter) begin
+            && req.mshr_grant) begin
           claim_overtakes++;
         end else if (other != key && mshr_waiting[other] + OVERTAKE_MARGIN < accept_cycle[key]) begin
           overtakes++;
@@ -847,7 +879,6 @@ module rdc_port_tb;
       check_released(b);
       if (dlv_mshr[b]) begin
         mshr_used--;
-        free_mshr(b, 1);
       end
       dlv_valid[b] <= 1'b0;
       dlv_wait[b] = 0;
@@ -948,13 +979,42 @@ module rdc_port_tb;
     end
   endtask
 
+  // Grant a free MSHR when a claimant is reported
+  task automatic drive_grant(input int b, output logic grant);
+    logic claimant;
+    int spare;
+    claimant = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      claimant |= mshr_oldest_valid[p][b];
+    end
+    if (mshr_bank == b) begin
+      spare = mshr_total - mshr_used - granted_out[b];
+    end else if (full_bank == b || herd_bank == b) begin
+      spare = grant_free[b];
+    end else begin
+      spare = 1;
+    end
+    grant_gap[b]  = grant_gap[b] > 0 ? grant_gap[b] - 1 : 0;
+    grant_hold[b] = grant_hold[b] > 0 ? grant_hold[b] - 1 : 0;
+    grant = claimant && spare > 0 && grant_gap[b] == 0 && grant_hold[b] == 0;
+    if (grant) begin
+      granted_out[b]++;
+      grants_given++;
+      grant_gap[b] = GRANT_GAP;
+      if (mshr_bank != b && (full_bank == b || herd_bank == b)) begin
+        grant_free[b]--;
+      end
+    end
+  endtask
+
   task automatic drive_wakes();
     wake_t [NUM_BANKS-1:0] next;
+    logic grant;
     next = '0;
     for (int i = wake_q.size() - 1; i >= 0; i--) begin
       if (wake_q[i].due == cyc + 1) begin
         case (wake_q[i].kind)
-          WAIT_MSHR_ANY: next[wake_q[i].bank].mshr_any = 1'b1;
+          WAIT_MSHR_ANY: grant_free[wake_q[i].bank]++;
           WAIT_MSHR:     next[wake_q[i].bank].mshr[wake_q[i].key] = 1'b1;
           WAIT_WBB_ANY:  next[wake_q[i].bank].wbb_any = 1'b1;
           WAIT_WBB:      next[wake_q[i].bank].wbb[wake_q[i].key[WBB_W-1:0]] = 1'b1;
@@ -963,8 +1023,12 @@ module rdc_port_tb;
         wake_q.delete(i);
       end
     end
-    if (herd_bank >= 0 && cyc % 4 == 0) begin
-      next[herd_bank].mshr_any = 1'b1;
+    if (herd_bank >= 0 && cyc % 4 == 0 && grant_free[herd_bank] < MSHRS) begin
+      grant_free[herd_bank]++;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      drive_grant(b, grant);
+      next[b].mshr_grant = grant;
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       if ($urandom_range(999) < spurious_wake_rate) begin
@@ -1521,6 +1585,7 @@ module rdc_port_tb;
     full_bank = -1;
     wait_idle("full bank");
     herd_bank = -1;
+    grant_free[0] = 0;
   endtask
 
   // Whether the reads of the first IDs of a port have all returned
@@ -1573,8 +1638,8 @@ module rdc_port_tb;
     end
   endtask
 
-  // Each freed MSHR wakes one request that parked for want of an MSHR, the oldest, and
-  // a bank that has such requests and no wake for 16 cycles retries the oldest too
+  // Each grant of a freed MSHR wakes one request that parked for want of an MSHR, the
+  // oldest, and nothing wakes them without a grant
   task automatic test_wake_one();
     localparam int PARKED = 8;
     localparam int QUIET = 16;
@@ -1600,24 +1665,19 @@ module rdc_port_tb;
     repeat (20) @(posedge clk);
     oldest = line_addr(3'd2, 0) >> LINE_OFFSET_W;
 
-    // Retries with no wake, one in each quiet time
+    // No retry without a grant
+    grant_free[0] = 0;
     bank0_sent.delete();
     bank0_sent_cycle.delete();
     repeat (QUIET_RUN) @(posedge clk);
     sent = bank0_sent.size();
-    $display("[%0d] %0d retries in %0d cycles without a wake", cyc, sent, QUIET_RUN);
-    if (sent < QUIET_RUN / QUIET - 1 || sent > QUIET_RUN / QUIET + 1) begin
-      $error("wake one: %0d retries in %0d cycles without a wake, expected one in %0d", sent,
-             QUIET_RUN, QUIET);
+    $display("[%0d] %0d retries in %0d cycles without a grant", cyc, sent, QUIET_RUN);
+    if (sent != 0) begin
+      $error("wake one: %0d retries in %0d cycles without a grant", sent, QUIET_RUN);
       errors++;
     end
-    check_retry_oldest("wake one, no wake", 0, oldest);
 
-    // Freed MSHRs once the retried request has parked again, one retry each
-    while (bank0_sent.size() == sent) begin
-      @(posedge clk);
-    end
-    repeat (8) @(posedge clk);
+    // Freed MSHRs, one retry each
     sent = bank0_sent.size();
     start = bank0_sent.size();
     for (int n = 0; n < FREES; n++) begin
@@ -1636,7 +1696,7 @@ module rdc_port_tb;
     for (int n = 0; n < BURST; n++) begin
       free_bank0_mshr(1 + n);
     end
-    repeat (BURST * 4 + 12) @(posedge clk);
+    repeat (BURST * (REPARK_HOLD + 12) + 12) @(posedge clk);
     $display("[%0d] %0d retries after %0d MSHRs freed together", cyc, bank0_sent.size() - sent,
              BURST);
     if (bank0_sent.size() - sent != BURST) begin
@@ -1644,6 +1704,7 @@ module rdc_port_tb;
              BURST);
       errors++;
     end
+    check_retry_oldest("wake one, MSHRs freed together", sent, oldest);
 
     // Parked requests finish without any wake once the bank takes them
     full_bank = -1;
@@ -1745,6 +1806,15 @@ module rdc_port_tb;
     mshr_bank = -1;
   endtask
 
+  task automatic clear_grants();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      granted_out[b] = 0;
+      grant_free[b]  = 0;
+      grant_gap[b]   = 0;
+      grant_hold[b]  = 0;
+    end
+  endtask
+
   // Drop everything the models hold, as the block loses it in reset
   task automatic clear_models();
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1772,6 +1842,7 @@ module rdc_port_tb;
       wapply_q[b].delete();
     end
     c2_valid = '0;
+    clear_grants();
     wake_q.delete();
     wlog.delete();
     mem.delete();

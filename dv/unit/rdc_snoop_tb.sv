@@ -280,7 +280,7 @@ module rdc_snoop_tb;
         .o_walk_busy      ()
     );
 
-    assign wake[b].mshr_any = 1'b0;
+    assign wake[b].mshr_grant = 1'b0;
     assign wake[b].mshr     = mshr_wake[b];
 
     // Fake tag pipeline: C1 accept, C2 lookups, C3 decide and act, C5 result
