@@ -962,8 +962,9 @@ module rdc_tag_bank_resolve
 
   // A grant is never lost: a granted op is never cancelled, the count stays
   // within the MSHRs, and a free MSHR that is neither granted nor allocating
-  // goes to a reported claimant within GRANT_BOUND cycles
-  localparam int GRANT_BOUND = 8;
+  // goes to a reported claimant within GRANT_BOUND cycles: a grant gap, and a
+  // hold after a claimant parked again
+  localparam int GRANT_BOUND = GRANT_GAP + REPARK_HOLD + 2;
   int grant_wait;
 
   always_ff @(posedge i_clk) begin

@@ -72,7 +72,9 @@ module rdc_tag_bank_tb;
   logic        [ WAKE_KEY_W-1:0]               wake_line_key;
   logic                                        req_cancel;
   logic                                        mshr_waiting;
-  logic                                        wake_mshr_pass;
+  logic                                        mshr_claimant;
+  logic        [ MSHR_CNT_W-1:0]               mshr_free_count;
+  logic                                        wake_mshr_grant;
 
   // Snoop engine exports
   typedef logic [SNOOPS-1:0][LINE_ADDR_W-1:0] snp_lines_t;
@@ -105,7 +107,9 @@ module rdc_tag_bank_tb;
       .i_mshr_free_avail(mshr_free_avail),
       .i_mshr_free_idx  (mshr_free_idx),
       .i_mshr_waiting   (mshr_waiting),
-      .o_wake_mshr_pass (wake_mshr_pass),
+      .i_mshr_claimant  (mshr_claimant),
+      .i_mshr_free_count(mshr_free_count),
+      .o_wake_mshr_grant(wake_mshr_grant),
       .o_mshr_cmd_valid (cmd_valid),
       .o_mshr_cmd       (cmd),
       .o_mshr_wdata     (cmd_wdata),
@@ -238,6 +242,21 @@ module rdc_tag_bank_tb;
         free_c_idx   = MSHR_W'(i);
       end
     end
+  end
+
+  // Idle MSHRs as the miss tracker counts them: its table changes in the cycle
+  // after a command, and the count is registered from the table
+  int free_mid;
+
+  always @(negedge clk) begin
+    free_mid = 0;
+    for (int i = 0; i < MSHRS; i++) begin
+      free_mid += int'(!mshr[i].busy && !mshr_hold[i]);
+    end
+  end
+
+  always @(posedge clk) begin
+    mshr_free_count <= rst_n ? MSHR_CNT_W'(free_mid) : '0;
   end
 
   assign mshr_free_avail = lag_free ? free_r_avail : free_c_avail;
@@ -594,7 +613,7 @@ module rdc_tag_bank_tb;
     req.line = line;
     req.write = write;
     req.part = PART_W'(part);
-    req.mshr_waiter = 1'b0;
+    req.mshr_grant = 1'b0;
     grant_cyc[key] = cycle;
     step();
     req_valid  = 1'b0;
@@ -2339,7 +2358,7 @@ module rdc_tag_bank_tb;
         req_valid = 1'b1;
         req.write = 1'b0;
         req.part  = '0;
-        req.mshr_waiter = 1'b0;
+        req.mshr_grant = 1'b0;
         if (!miss_out) begin
           tag++;
           miss_line = mk_line(tag, SET);
@@ -2422,6 +2441,9 @@ module rdc_tag_bank_tb;
   logic        [     STRB_W-1:0] kstrb          [  KEYS];
   int                            kpart          [  KEYS];
   bit                            kclaim         [  KEYS];
+  bit                            kgrant         [  KEYS];
+  int                            grants_open;
+  int                            grants_seen;
   int                            mreq           [ MSHRS]                     [$];
   logic        [     DATA_W-1:0] mwdata         [ MSHRS];
   logic        [     STRB_W-1:0] mstrb          [ MSHRS];
@@ -2473,11 +2495,15 @@ module rdc_tag_bank_tb;
           kst[key]  = K_WAIT;
           kdue[key] = cycle + ((res.wait_kind == WAIT_NOW) ? 1 : $urandom_range(2, 12));
         end
-        // A port keeps an MSHR claim through its retries, as the ports do
+        // A port keeps an MSHR claim through its retries, as the ports do, and a
+        // grant only through a retry at once
         if (res.kind == RES_PARK && res.wait_kind == WAIT_MSHR_ANY) begin
           kclaim[key] = 1'b1;
         end else if (!(res.kind == RES_PARK && res.wait_kind == WAIT_NOW)) begin
           kclaim[key] = 1'b0;
+        end
+        if (!(res.kind == RES_PARK && res.wait_kind == WAIT_NOW)) begin
+          kgrant[key] = 1'b0;
         end
       end
       if (snp_res_valid && !snp_res.retry && snp_res.rsp == RSP_FWD_M) begin
@@ -2498,6 +2524,7 @@ module rdc_tag_bank_tb;
         key = int'({cmd.port, cmd.slot});
         kst[key] = K_MSHR;
         kclaim[key] = 1'b0;
+        kgrant[key] = 1'b0;
         if (cmd.op == MCMD_ALLOC) begin
           mreq[cmd.idx].delete();
           mwrite[cmd.idx] = cmd.write;
@@ -2585,7 +2612,8 @@ module rdc_tag_bank_tb;
         for (int p = 0; p < NUM_PORTS; p++) begin
           for (int s = RND_SLOT; s < RND_SLOT + RND_SLOTS; s++) begin
             key = p * SLOTS + s;
-            if ((kst[key] == K_IDLE && rnd_on) || (kst[key] == K_WAIT && kdue[key] <= cycle)) begin
+            if ((kst[key] == K_IDLE && rnd_on) ||
+                (kst[key] == K_WAIT && kdue[key] <= cycle && (!kclaim[key] || kgrant[key]))) begin
               pick.push_back(key);
             end
           end
@@ -2616,7 +2644,7 @@ module rdc_tag_bank_tb;
             req.line = kline[rkey];
             req.write = kwrite[rkey];
             req.part = PART_W'(kpart[rkey]);
-            req.mshr_waiter = kclaim[rkey];
+            req.mshr_grant = kgrant[rkey];
             grant_cyc[rkey] = cycle;
             if (kst[rkey] == K_IDLE) begin
               kst[rkey]  = K_WAIT;
@@ -2628,14 +2656,32 @@ module rdc_tag_bank_tb;
     end
   end
 
-  // Registered flag of the MSHR claimants, as the ports drive it
+  // Registered flags of the MSHR claimants, as the ports drive them. A grant goes
+  // to a parked claimant, or to the next one to park if it finds none.
   always @(posedge clk) begin
     bit any;
+    bit parked;
+    if (!rst_n) begin
+      grants_open = 0;
+    end else if (wake_mshr_grant) begin
+      grants_open++;
+      grants_seen++;
+    end
+    for (int k = 0; k < KEYS && grants_open > 0; k++) begin
+      if (kclaim[k] && !kgrant[k] && kst[k] == K_WAIT) begin
+        kgrant[k] = 1'b1;
+        kdue[k] = cycle;
+        grants_open--;
+      end
+    end
     any = 1'b0;
+    parked = 1'b0;
     for (int k = 0; k < KEYS; k++) begin
       any |= kclaim[k];
+      parked |= kclaim[k] && !kgrant[k] && kst[k] == K_WAIT;
     end
-    mshr_waiting <= (rnd_on || rnd_drain) && any;
+    mshr_waiting  <= (rnd_on || rnd_drain) && any;
+    mshr_claimant <= (rnd_on || rnd_drain) && parked;
   end
 
   // Flushes and invalidates of ranges of the random lines, one after another
@@ -2701,6 +2747,7 @@ module rdc_tag_bank_tb;
     for (int k = 0; k < KEYS; k++) begin
       kst[k]    = K_IDLE;
       kclaim[k] = 1'b0;
+      kgrant[k] = 1'b0;
     end
     rnd_walks    = 0;
     rnd_walk_gap = cycle;
