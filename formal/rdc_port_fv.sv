@@ -74,7 +74,12 @@ module rdc_port_fv
   logic      [SPEC_ID_W-1:0]                   rbeat_id;
   logic      [NUM_BANKS-1:0]                   wait_any;
   logic      [NUM_BANKS-1:0]                   oldest_valid;
-  logic      [NUM_BANKS-1:0][    AGE_W-1:0]    oldest_age;
+  claim_age_t [NUM_BANKS-1:0]                  oldest_age;
+
+  // Claimant reports and grants of the cycles before
+  logic      [NUM_BANKS-1:0]                   report_r;
+  logic      [NUM_BANKS-1:0]                   grant_r;
+  logic      [NUM_BANKS-1:0]                   grant_rr;
 
   // Slots that hold an MSHR claim
   logic      [    SLOTS-1:0]                   claim_r;
@@ -211,7 +216,7 @@ module rdc_port_fv
       .o_mshr_oldest_age  (oldest_age),
       // The other ports report no claimant
       .i_mshr_oldest_valid({{(NUM_PORTS - 1) * NUM_BANKS{1'b0}}, oldest_valid}),
-      .i_mshr_oldest_age  ({{(NUM_PORTS - 1) * NUM_BANKS * AGE_W{1'b0}}, oldest_age}),
+      .i_mshr_oldest_age  ({{(NUM_PORTS - 1) * NUM_BANKS * $bits(claim_age_t) {1'b0}}, oldest_age}),
       .o_rbeat_valid(rbeat_valid),
       .o_rbeat_id   (rbeat_id)
   );
@@ -267,6 +272,28 @@ module rdc_port_fv
                                && (wq_count_r != (QUEUE_W + 1)'(BURSTS * 2))));
   am_w_owed :
   assume property (@(posedge i_clk) !i_rst_n || !i_wvalid || (wq_count_r != '0));
+
+  // Grant a free MSHR only to a claimant reported in the cycle before, at most
+  // once in three cycles, as a tag bank does
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      report_r <= '0;
+      grant_r  <= '0;
+      grant_rr <= '0;
+    end else begin
+      report_r <= oldest_valid;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        grant_r[b] <= i_wake[b].mshr_grant;
+      end
+      grant_rr <= grant_r;
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_grant
+    am_grant_reported :
+    assume property (@(posedge i_clk)
+      !i_rst_n || !i_wake[b].mshr_grant || (report_r[b] && !grant_r[b] && !grant_rr[b]));
+  end
 
   // Grant at most one offered bank a cycle
   am_grant_offered :
@@ -539,11 +566,11 @@ module rdc_port_fv
   a_cancel_granted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !cancel || c2_valid_r);
 
-  // Check that a request is sent as an MSHR claimant exactly while its slot holds the
-  // claim, and that the port reports a claimant only while it flags one
+  // Check that a request carries a grant exactly while its slot holds the claim, and
+  // that the port reports a claimant only while it flags one
   a_waiter_flag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !grant_any || (req[grant_bank].mshr_waiter == claim_r[req[grant_bank].slot]));
+    !grant_any || (req[grant_bank].mshr_grant == claim_r[req[grant_bank].slot]));
   a_report_claim :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (oldest_valid & ~wait_any) == '0);
 

@@ -185,12 +185,12 @@ module rdc_port_fv_tb;
       // Send wake events of every kind at random
       for (int b = 0; b < NUM_BANKS; b++) begin
         wake[b]          = '0;
-        wake[b].mshr_any = ($urandom_range(7) == 0);
+        wake[b].mshr_grant = u_fv.report_r[b] && !u_fv.grant_r[b] && !u_fv.grant_rr[b]
+                             && ($urandom_range(3) == 0);
         wake[b].mshr     = ($urandom_range(3) == 0) ? MSHRS'(1 << $urandom_range(3)) : '0;
         wake[b].wbb_any  = ($urandom_range(7) == 0);
         wake[b].wbb      = ($urandom_range(7) == 0) ? WBBS'(1 << $urandom_range(3)) : '0;
         wake[b].hold     = ($urandom_range(7) == 0);
-        wake[b].mshr_pass = ($urandom_range(15) == 0);
       end
 
       if (cycle == CYCLES / 2) begin

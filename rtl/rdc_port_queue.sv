@@ -64,6 +64,7 @@ module rdc_port_queue
   logic      [  COUNT_W-1:0] claim_count_r;
   logic                      claim_empty;
   logic                      take_claim;
+  logic                      take_woken;
   logic                      head_claim_r;
   logic                      req_re;
   bank_req_t                 req_rdata;
@@ -86,8 +87,12 @@ module rdc_port_queue
   assign take_claim = load && !claim_empty;
   assign take_new = load && fifo_empty && claim_empty && i_new_valid
                     && (!any_ready_r || !any_ready);
-  assign take_pick = load && claim_empty && any_ready && !take_new;
-  assign take_fifo = load && claim_empty && !any_ready && !fifo_empty;
+
+  // Load a claimant woken now straight into an empty head, unless a retried one goes
+  // ahead of it or the new read has already been offered
+  assign take_woken = load && claim_empty && i_claim_valid && !i_retry_valid && !take_new;
+  assign take_pick = load && claim_empty && any_ready && !take_new && !take_woken;
+  assign take_fifo = load && claim_empty && !any_ready && !fifo_empty && !take_woken;
   assign push = i_new_valid && !take_new;
   assign o_take = take_pick ? pick : '0;
 
@@ -132,10 +137,10 @@ module rdc_port_queue
       claim_rd_r    <= '0;
       claim_count_r <= '0;
     end else begin
-      claim_wr_r <= claim_wr_r + SLOT_W'(i_retry_valid) + SLOT_W'(i_claim_valid);
+      claim_wr_r <= claim_wr_r + SLOT_W'(i_retry_valid) + SLOT_W'(i_claim_valid && !take_woken);
       claim_rd_r <= claim_rd_r + SLOT_W'(take_claim);
-      claim_count_r <= claim_count_r + COUNT_W'(i_retry_valid) + COUNT_W'(i_claim_valid)
-                       - COUNT_W'(take_claim);
+      claim_count_r <= claim_count_r + COUNT_W'(i_retry_valid)
+                       + COUNT_W'(i_claim_valid && !take_woken) - COUNT_W'(take_claim);
     end
   end
 
@@ -143,7 +148,7 @@ module rdc_port_queue
     if (i_retry_valid) begin
       claim_mem_r[claim_wr_r] <= i_retry_slot;
     end
-    if (i_claim_valid) begin
+    if (i_claim_valid && !take_woken) begin
       claim_mem_r[claim_wr_r+SLOT_W'(i_retry_valid)] <= i_claim_slot;
     end
   end
@@ -151,8 +156,9 @@ module rdc_port_queue
   // Keep the request of each slot; the read data stays on the output while the head waits.
   // Read whenever the head is empty, also when the new read wins, so that the address does
   // not wait for the new read.
-  assign req_re = load && (!claim_empty || any_ready || !fifo_empty);
-  assign load_slot = !claim_empty ? claim_mem_r[claim_rd_r] : any_ready ? pick_idx : fifo_slot;
+  assign req_re = load && (!claim_empty || take_woken || any_ready || !fifo_empty);
+  assign load_slot = !claim_empty ? claim_mem_r[claim_rd_r] : take_woken ? i_claim_slot
+                   : any_ready ? pick_idx : fifo_slot;
 
   rdc_sram_1r1w #(
       .ROWS (SLOTS),
@@ -175,9 +181,10 @@ module rdc_port_queue
       head_claim_r <= 1'b0;
       head_slot_r  <= '0;
     end else if (load) begin
-      head_valid_r <= take_claim || take_pick || take_fifo || (take_new && !i_bypass_grant);
+      head_valid_r <= take_claim || take_woken || take_pick || take_fifo
+                      || (take_new && !i_bypass_grant);
       head_new_r   <= take_new;
-      head_claim_r <= take_claim;
+      head_claim_r <= take_claim || take_woken;
       head_slot_r  <= take_new ? i_new_req.slot : load_slot;
     end else if (i_grant) begin
       head_valid_r <= 1'b0;
@@ -219,7 +226,8 @@ module rdc_port_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_new_valid |-> !i_ready[i_new_req.slot]);
   a_read_after_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (take_claim || take_pick || take_fifo) && i_alloc_valid |-> i_alloc_req.slot != load_slot);
+    (take_claim || take_woken || take_pick || take_fifo) && i_alloc_valid
+    |-> i_alloc_req.slot != load_slot);
   a_count_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_count <= COUNT_W'(SLOTS));
   a_claim_room :

@@ -304,6 +304,9 @@ module rdc_tag_bank_resolve
   logic                                     grant_nxt;
   logic       [  MSHR_CNT_W-1:0]            granted_nxt;
   logic       [  MSHR_CNT_W-1:0]            granted_r;
+  logic                                     c2_granted;
+  logic       [  MSHR_CNT_W-1:0]            grant_travel_r;
+  logic       [  MSHR_CNT_W-1:0]            grant_travel_nxt;
   logic                                     grant_r;
   logic       [       GAP_W-1:0]            grant_gap_r;
   logic       [      HOLD_W-1:0]            grant_hold_r;
@@ -510,8 +513,16 @@ module rdc_tag_bank_resolve
   // A claimant that found no MSHR parks again, and its report takes five cycles
   // from its C4. Grants wait for it, because it is still the oldest.
   assign grant_nxt = i_mshr_claimant && ((MSHR_CNT_W + 1)'(i_mshr_free_count) > mshr_claimed)
-                     && (grant_gap_r == '0) && (grant_hold_r == '0) && !grant_repark;
+                     && (grant_gap_r == '0) && (grant_hold_r == '0) && !grant_repark
+                     && (grant_travel_nxt == '0);
   assign granted_nxt = granted_r + MSHR_CNT_W'(grant_nxt) - MSHR_CNT_W'(grant_used);
+
+  // Give the next grant only once the last one has reached C2, so that granted
+  // claimants reach the decision in the order of their grants. A claimant retried
+  // at once is on its way again.
+  assign c2_granted = i_c2_valid && (i_c2_op.kind == OP_PORT) && i_c2_op.granted;
+  assign grant_travel_nxt = grant_travel_r - MSHR_CNT_W'(c2_granted)
+                            + MSHR_CNT_W'(c4_granted_r && grant_kept);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -519,6 +530,7 @@ module rdc_tag_bank_resolve
       c4_granted_r   <= 1'b0;
       c5_alloc_any_r <= 1'b0;
       granted_r      <= '0;
+      grant_travel_r <= '0;
       grant_r        <= 1'b0;
       grant_gap_r    <= '0;
       grant_hold_r   <= '0;
@@ -527,6 +539,7 @@ module rdc_tag_bank_resolve
       c4_granted_r   <= c3_port_op && c3_op_r.granted;
       c5_alloc_any_r <= c4_alloc_r;
       granted_r      <= granted_nxt;
+      grant_travel_r <= grant_travel_nxt + MSHR_CNT_W'(grant_nxt);
       grant_r        <= grant_nxt;
       if (grant_nxt) begin
         grant_gap_r <= GAP_W'(GRANT_GAP - 1);
@@ -960,15 +973,15 @@ module rdc_tag_bank_resolve
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       c3_port_op && mshr_held |-> !(dec_cmd_valid && (dec_cmd.op == MCMD_ALLOC)));
 
-  // A grant is never lost: a granted op is never cancelled, the count stays
-  // within the MSHRs, and a free MSHR that is neither granted nor allocating
-  // goes to a reported claimant within GRANT_BOUND cycles: a grant gap, and a
-  // hold after a claimant parked again
+  // A grant is never lost: a granted op is never cancelled, the counts stay
+  // within the MSHRs, and with no grant on its way to C2 a free MSHR that is
+  // neither granted nor allocating goes to a reported claimant within
+  // GRANT_BOUND cycles: a grant gap, and a hold after a claimant parked again
   localparam int GRANT_BOUND = GRANT_GAP + REPARK_HOLD + 2;
   int grant_wait;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || grant_nxt ||
+    if (!i_rst_n || grant_nxt || (grant_travel_nxt != '0) ||
         !(i_mshr_claimant && ((MSHR_CNT_W + 1)'(i_mshr_free_count) > mshr_claimed))) begin
       grant_wait <= 0;
     end else begin
@@ -981,7 +994,8 @@ module rdc_tag_bank_resolve
       c3_valid_r && (c3_op_r.kind == OP_PORT) && c3_op_r.granted |-> !c3_cancel_r);
   a_grant_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (granted_r <= MSHR_CNT_W'(MSHRS)) && !(grant_used && (granted_r == '0)));
+      (granted_r <= MSHR_CNT_W'(MSHRS)) && (grant_travel_r <= granted_r)
+      && !(grant_used && (granted_r == '0)) && !(c2_granted && (grant_travel_r == '0)));
   a_grant_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_wait < GRANT_BOUND);
 
