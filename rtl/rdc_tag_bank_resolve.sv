@@ -301,6 +301,9 @@ module rdc_tag_bank_resolve
   logic                                     grant_used;
   logic                                     grant_repark;
   logic       [  MSHR_CNT_W:0]              mshr_claimed;
+  logic       [  MSHR_CNT_W:0]              mshr_free_soon;
+  logic                                     c4_fill_done_r;
+  logic                                     c5_fill_done_r;
   logic                                     grant_nxt;
   logic       [  MSHR_CNT_W-1:0]            granted_nxt;
   logic       [  MSHR_CNT_W-1:0]            granted_r;
@@ -510,9 +513,16 @@ module rdc_tag_bank_resolve
   assign mshr_claimed = (MSHR_CNT_W + 1)'(granted_r) + (MSHR_CNT_W + 1)'(c4_alloc_r)
                         + (MSHR_CNT_W + 1)'(c5_alloc_any_r);
 
+  // Grant ahead on a fill done in C4 or C5: its MSHR frees in C4 and reaches the
+  // idle count in C6, long before a claimant woken now can reach C3. An MSHR whose
+  // deliveries are not done yet frees later, and a claimant that finds no MSHR
+  // parks again and stays the oldest.
+  assign mshr_free_soon = (MSHR_CNT_W + 1)'(i_mshr_free_count) + (MSHR_CNT_W + 1)'(c4_fill_done_r)
+                          + (MSHR_CNT_W + 1)'(c5_fill_done_r);
+
   // A claimant that found no MSHR parks again, and its report takes five cycles
   // from its C4. Grants wait for it, because it is still the oldest.
-  assign grant_nxt = i_mshr_claimant && ((MSHR_CNT_W + 1)'(i_mshr_free_count) > mshr_claimed)
+  assign grant_nxt = i_mshr_claimant && (mshr_free_soon > mshr_claimed)
                      && (grant_gap_r == '0) && (grant_hold_r == '0) && !grant_repark
                      && (grant_travel_nxt == '0);
   assign granted_nxt = granted_r + MSHR_CNT_W'(grant_nxt) - MSHR_CNT_W'(grant_used);
@@ -529,6 +539,8 @@ module rdc_tag_bank_resolve
       c4_res_valid_r <= 1'b0;
       c4_granted_r   <= 1'b0;
       c5_alloc_any_r <= 1'b0;
+      c4_fill_done_r <= 1'b0;
+      c5_fill_done_r <= 1'b0;
       granted_r      <= '0;
       grant_travel_r <= '0;
       grant_r        <= 1'b0;
@@ -538,6 +550,8 @@ module rdc_tag_bank_resolve
       c4_res_valid_r <= dec_res_valid;
       c4_granted_r   <= c3_port_op && c3_op_r.granted;
       c5_alloc_any_r <= c4_alloc_r;
+      c4_fill_done_r <= o_fill_done;
+      c5_fill_done_r <= c4_fill_done_r;
       granted_r      <= granted_nxt;
       grant_travel_r <= grant_travel_nxt + MSHR_CNT_W'(grant_nxt);
       grant_r        <= grant_nxt;
@@ -982,7 +996,7 @@ module rdc_tag_bank_resolve
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || grant_nxt || (grant_travel_nxt != '0) ||
-        !(i_mshr_claimant && ((MSHR_CNT_W + 1)'(i_mshr_free_count) > mshr_claimed))) begin
+        !(i_mshr_claimant && (mshr_free_soon > mshr_claimed))) begin
       grant_wait <= 0;
     end else begin
       grant_wait <= grant_wait + 1;
