@@ -159,7 +159,10 @@ Proofs
        again within 4 cycles, not counting cycles in which the bank is
        offered a request and does not take it. A request is cancelled only
        in the cycle after its grant, and a request that is not cancelled
-       then has no other request of its line in flight.
+       then has no other request of its line in flight. A request carries
+       an MSHR grant exactly while its slot holds an MSHR claim, the port
+       reports a claimant only while it flags one, and a grant always
+       finds the reported claimant that it wakes.
      - Reads and writes in one run, which only the simulation mixes.
        Cycles after 11 (reads) and 14 (writes). FIXED, WRAP and unsupported bursts, speculative
        beats, and wake conditions other than ``WAIT_NOW``. Write results
@@ -539,7 +542,10 @@ Each harness starts in reset and may reset again at any time.
        Every result carries the number of the bank the slot was granted
        to, as ``rdc_dispatch`` adds it. Partition 0, initialization done
        from reset (the port registers it, so AR, AW and W become ready
-       one cycle after reset), wake events free. The result data carries the slot, the line and the response in
+       one cycle after reset), wake events free, except that a bank grants
+       a free MSHR only when the port reported a claimant of the bank in
+       the cycle before, and at most once in three cycles. The other ports
+       report no claimant. The result data carries the slot, the line and the response in
        its low 11 bits and is zero above.
 
 Concurrent assertions

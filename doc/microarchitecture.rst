@@ -314,7 +314,7 @@ in the ports' slots, so it can never fill.
      - Immediately
    * - ``WAIT_MSHR_ANY``
      - No free MSHR, a free MSHR kept for older claimants, no victim way
-     - A token of the bank, one claimant at a time
+     - A grant of the bank, one claimant at a time
    * - ``WAIT_MSHR``
      - Write to a line with a busy MSHR, full merge list, speculative
        limit reached
@@ -339,8 +339,8 @@ C5, and the port registers it, so it reaches the slot table in C6. To avoid a
 lost wake-up, the port checks the park against the registered wake events of
 C2 to C5. An event in C6 wakes the request in C7 like any other parked
 request. The port takes the park's bank from the result, which carries it.
-A ``WAIT_MSHR_ANY`` park is not checked this way, because the port counts the
-bank's freed MSHRs as tokens that stay until a claimant takes them.
+A ``WAIT_MSHR_ANY`` park is not checked this way, because the bank grants a
+freed MSHR only to a claimant that a port reports.
 
 One freed MSHR can serve only one request, so requests parked with
 ``WAIT_MSHR_ANY`` are not all woken at once. Such a request becomes an MSHR
@@ -350,10 +350,13 @@ claim with any other result. Claimants are served in order of their
 acceptance stamp. Every port counts cycles from reset in a 16-bit counter
 (``AGE_W``), and a request takes the count of the cycle in which its AR or AW
 handshake was made. The lines of one burst share the stamp, and a stamp never
-changes. Stamp a is older than stamp b when ``b - a``, taken modulo 2\ :sup:`16`,
-is nonzero and below 2\ :sup:`15`, so the order holds for requests accepted less
-than 32,768 cycles apart. Equal stamps of different ports go to the lower
-port.
+changes. A slot is marked old once the count is within 1,024 cycles of
+running 2\ :sup:`15` ahead of its stamp, and the mark stays until the slot is
+reused. An old claimant ranks above every claimant that is not. The stamps of
+the others then lie less than 2\ :sup:`15` apart, so their difference taken
+modulo 2\ :sup:`16` orders them as their ages do. Old claimants rank equal
+among themselves, which only happens when an AW waits half the stamp range
+for its W data.
 
 Each port searches its parked claimants of every bank for the oldest and
 reports it to every port. The search runs over the 64 slots in two register
@@ -370,55 +373,58 @@ woken claimant. The ports share these signals:
    * - ``o_mshr_wait_any``
      - one bit per bank
      - The port holds a claimant of the bank that is parked or woken and not yet
-       granted
+       sent
    * - ``o_mshr_oldest_valid``, ``o_mshr_oldest_age``
-     - one bit and 16 bits per bank
-     - Stamp of the port's oldest parked claimant of the bank
+     - one bit and 17 bits per bank
+     - Old mark and stamp of the port's oldest parked claimant of the bank
 
 All outputs are registers. The banks take the OR of ``o_mshr_wait_any`` over
-the ports as ``i_mshr_waiting``, and a request sent while its slot holds the
-claim carries ``mshr_waiter``.
+the ports as ``i_mshr_waiting`` and the OR of ``o_mshr_oldest_valid`` as
+``i_mshr_claimant``.
 
-Every ``mshr_any`` and ``mshr_pass`` pulse of a bank is one token, and every
-port counts the tokens of each bank in the same way. A token wakes exactly one
-claimant in the block, the oldest of the reported ones. All ports take the
-decision from the same registered reports and wake events, so they agree on
-it without further signals, and only the winning port wakes its slot. A new
-report needs three cycles after a wake, so a bank wakes at most one claimant
-every three cycles and keeps the other tokens until then. While no claimant
-is reported, a token is kept for 8 cycles only. That covers a park that is
-still on its way to the slot table, and it keeps the pulses of a bank with
-free MSHRs from piling up.
+The tag bank hands out its free MSHRs as grants (``wake_t.mshr_grant``).
+The miss tracker slice reports the number of its idle MSHRs from a register
+(``o_free_count``), which shows an allocation three cycles after its C3 and
+a free two cycles after the fill done of its C4. The bank adds the fills
+done in C4 and C5, whose MSHRs free before a woken claimant can arrive, and
+subtracts its own allocations in C4 and C5 and the grants not yet used.
+While the rest is above zero and a port reports a claimant, the bank grants
+one MSHR, at most one every three cycles and only when the previous granted
+claimant has reached C2. Every port plays the same fixed tournament on the
+registered reports of the cycle of the grant: ports 0 and 1 and ports 2 and
+3 first, then the two winners, the lower port keeping a tie. Exactly one
+port wins and wakes its reported claimant, which is the oldest in the
+block, because a report is current three cycles after a wake.
 
-A woken claimant can merge into another MSHR or hit, and the MSHR it was woken
-for may then stay free with no pulse to come. A bank that has claimants and
-gets no token for 16 cycles therefore wakes the oldest claimant as well. That
-claimant most likely finds no MSHR and parks again, still the oldest, so the
-tokens of the bank wait 32 cycles after such a wake, to avoid giving a freed
-MSHR to a younger claimant while the oldest is on its way. The fallback itself
-is not held, so a bank with claimants and no token still retries its oldest
-claimant every 16 cycles.
-
-A woken claimant does not join the round robin of ready slots. It goes into a
-queue of woken claimants of its bank, which the port dispatches ahead of every
-other request of that bank, so the claimants of a port reach the bank in the
-order in which they were woken. A claimant that the bank retries with
-``WAIT_NOW`` goes through the same queue, ahead of a claimant woken in the same
-cycle.
-
-The tag bank keeps a freed MSHR for the requests that already wait for one.
-A request carries ``mshr_waiter`` once it has parked with
-``WAIT_MSHR_ANY``. A port request without it that would allocate an MSHR
-parks with ``WAIT_MSHR_ANY``, as if every MSHR were busy, while
-``i_mshr_waiting`` is set or the bank itself parked a request with
+The woken claimant goes into a queue of woken claimants of its bank, or
+straight into the bank's head register when that is empty, and the port
+dispatches the queue ahead of every other request of that bank. A request
+sent from this queue carries the grant (``mshr_grant``). The bank counts a
+grant as used in C4 of the request that carries it, whatever the request
+did there, unless the bank retried it with ``WAIT_NOW``. The retried
+claimant keeps the grant and goes through the same queue, ahead of a
+claimant woken in the same cycle. A request that carries a grant allocates
+whenever an MSHR is free. One without a grant that would allocate parks with
+``WAIT_MSHR_ANY``, as if every MSHR were busy, while ``i_mshr_waiting`` is
+set, a grant is not yet used, or the bank itself parked a request with
 ``WAIT_MSHR_ANY`` in the last five cycles. The ports' flag shows a park five
 cycles after its C3: the slot table takes it in C6, the port registers the
 flag from the table, and the bank registers the flag before its decision.
-A request with ``mshr_waiter`` allocates whenever an MSHR is free. If it
-hits, merges or parks for any reason other than ``WAIT_MSHR_ANY`` or
-``WAIT_NOW``, the bank pulses ``o_wake_mshr_pass`` from a register two
-cycles after its C3, so that the MSHR it was woken for goes to the next
-waiter. Merges, hits and walk ops are not affected.
+Merges, hits and walk ops are not affected.
+
+The order holds for these reasons. A grant is never lost, because it is
+counted until a request carrying it is decided, and it is given only while a
+claimant is reported. Granted claimants reach C2 in the order of their
+grants, because the next grant waits for the last one to reach C2. A
+claimant that finds no MSHR (the walker took it, or its fill had not freed
+the MSHR yet) parks again with its stamp, and the bank gives no further
+grant until the claimant is reported again, so it is still the oldest when
+the next grant is played. A new miss never allocates while an older
+claimant waits, and it parks as a claimant with its own stamp. A younger
+claimant can go first in two cases only: a grant played while an older
+granted claimant was between C2 and C4 and then found no MSHR, and a grant
+played while an older request's first park was on its way to the reports. A bank with a free MSHR, no grant on its
+way and a reported claimant grants within ten cycles (``a_grant_bound``).
 
 While a bank has parked claimants in any port, the port offers its requests to
 that bank only when no bank without parked claimants has one. A new miss of

@@ -46,7 +46,6 @@ tests=(
 # failure is reported without failing the run
 known=(
   range_invalidate_traffic:1 range_flush_write_traffic:1
-  park_oldest_first:1 park_under_traffic:1
 )
 
 if [ $# -gt 0 ]; then

@@ -568,7 +568,7 @@ module rdc_port_fv
 
   // Check that a request carries a grant exactly while its slot holds the claim, and
   // that the port reports a claimant only while it flags one
-  a_waiter_flag :
+  a_grant_flag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !grant_any || (req[grant_bank].mshr_grant == claim_r[req[grant_bank].slot]));
   a_report_claim :

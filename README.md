@@ -188,12 +188,6 @@ their per-unit tables are in [doc/signoff.rst](doc/signoff.rst).
   response slots. When a port's 64 slots fill with them, it stops accepting
   ARs for the other banks too. A limit on one bank's slots would only hold
   the in-order AR channel sooner (design review P5).
-- Requests that find every MSHR of their bank busy are not given freed
-  MSHRs oldest first, so `park_oldest_first` and `park_under_traffic` fail
-  (four-state simulator, seed 1). Of 40 reads from port 0, reads 33 to 40
-  reach the host in the order 34, 35, 36, 38, 37, 39, 40, 33. With misses
-  from ports 1 to 3 as well, 438 of 455 waiting reads are overtaken by reads
-  of the bank accepted after them, and the longest wait is 3,618 cycles.
 - `make ci` is above its half-hour aim. A run of `.ci/run` on a clean clone
   of the previous version took 37.6 minutes on this 8-core machine while a
   layout run shared it. Its top-level Verilator build took 1206 s and its
