@@ -75,6 +75,9 @@ module rdc_tag_bank_tb;
   logic                                        mshr_claimant;
   logic        [ MSHR_CNT_W-1:0]               mshr_free_count;
   logic                                        wake_mshr_grant;
+  int                                          grants_seen;
+  bit                                          dir_waiting;
+  bit                                          dir_claimant;
 
   // Snoop engine exports
   typedef logic [SNOOPS-1:0][LINE_ADDR_W-1:0] snp_lines_t;
@@ -599,7 +602,8 @@ module rdc_tag_bank_tb;
   // Port request in C1; write data follows in C2
   task automatic send(input int port, input int slot, input logic [LINE_ADDR_W-1:0] line,
                       input bit write = 1'b0, input int part = 0,
-                      input logic [DATA_W-1:0] data = '0, input logic [STRB_W-1:0] strb = '0);
+                      input logic [DATA_W-1:0] data = '0, input logic [STRB_W-1:0] strb = '0,
+                      input bit grant = 1'b0);
     int key;
     key = port * SLOTS + slot;
     res_n[key] = 0;
@@ -613,7 +617,7 @@ module rdc_tag_bank_tb;
     req.line = line;
     req.write = write;
     req.part = PART_W'(part);
-    req.mshr_grant = 1'b0;
+    req.mshr_grant = grant;
     grant_cyc[key] = cycle;
     step();
     req_valid  = 1'b0;
@@ -859,6 +863,62 @@ module rdc_tag_bank_tb;
     settle();
     expect_park(3, 16, WAIT_MSHR, int'(c0.idx), "merge list full");
     mshr[c0.idx].full = 1'b0;
+  endtask
+
+  // Free MSHRs granted one at a time to reported claimants, and kept from new misses
+  task automatic t_mshr_grant();
+    localparam int WAIT_LIMIT = 20;
+    mshr_cmd_t c;
+    int seen;
+    $display("[%0d] MSHR grants to reported claimants", cycle);
+    mshr_hold    = '1;
+    dir_waiting  = 1'b1;
+    dir_claimant = 1'b1;
+    seen         = grants_seen;
+    step(WAIT_LIMIT);
+    check(grants_seen == seen, "no grant without a free MSHR");
+
+    // One free MSHR gives exactly one grant while the claimant is reported
+    mshr_hold[9] = 1'b0;
+    step(WAIT_LIMIT);
+    check(grants_seen == seen + 1, $sformatf("one grant for one free MSHR, %0d seen",
+                                             grants_seen - seen));
+    send(2, 20, mk_line(520, 9));
+    settle();
+    expect_park(2, 20, WAIT_MSHR_ANY, 0, "new miss behind a granted claimant");
+    send(3, 21, mk_line(521, 9), 1'b0, 0, '0, '0, 1'b1);
+    settle();
+    expect_cmd(3, 21, MCMD_ALLOC, c, "granted claimant");
+    check(c.idx == MSHR_W'(9), "granted claimant takes the free MSHR");
+    step(WAIT_LIMIT);
+    check(grants_seen == seen + 1, "no grant once the MSHR is taken");
+
+    // A granted claimant that finds no MSHR parks again and uses up its grant
+    mshr_hold[10] = 1'b0;
+    step(WAIT_LIMIT);
+    check(grants_seen == seen + 2, "grant for a second free MSHR");
+    mshr_hold[10] = 1'b1;
+    step(4);
+    send(3, 22, mk_line(522, 9), 1'b0, 0, '0, '0, 1'b1);
+    settle();
+    expect_park(3, 22, WAIT_MSHR_ANY, 0, "granted claimant with no MSHR");
+    mshr_hold[10] = 1'b0;
+    step(WAIT_LIMIT);
+    check(grants_seen == seen + 3, "grant again once the claimant parked again");
+    send(3, 22, mk_line(522, 9), 1'b0, 0, '0, '0, 1'b1);
+    settle();
+    expect_cmd(3, 22, MCMD_ALLOC, c, "granted claimant after parking again");
+
+    // No claimant left: a new miss allocates
+    dir_waiting  = 1'b0;
+    dir_claimant = 1'b0;
+    mshr_hold[11] = 1'b0;
+    step(WAIT_LIMIT);
+    check(grants_seen == seen + 3, "no grant without a claimant");
+    send(2, 20, mk_line(520, 9));
+    settle();
+    expect_cmd(2, 20, MCMD_ALLOC, c, "new miss with no claimant");
+    mshr_hold = '0;
   endtask
 
   // A registered free index still showing the index just allocated
@@ -2443,7 +2503,6 @@ module rdc_tag_bank_tb;
   bit                            kclaim         [  KEYS];
   bit                            kgrant         [  KEYS];
   int                            grants_open;
-  int                            grants_seen;
   int                            mreq           [ MSHRS]                     [$];
   logic        [     DATA_W-1:0] mwdata         [ MSHRS];
   logic        [     STRB_W-1:0] mstrb          [ MSHRS];
@@ -2680,8 +2739,8 @@ module rdc_tag_bank_tb;
       any |= kclaim[k];
       parked |= kclaim[k] && !kgrant[k] && kst[k] == K_WAIT;
     end
-    mshr_waiting  <= (rnd_on || rnd_drain) && any;
-    mshr_claimant <= (rnd_on || rnd_drain) && parked;
+    mshr_waiting  <= (rnd_on || rnd_drain) ? any : dir_waiting;
+    mshr_claimant <= (rnd_on || rnd_drain) ? parked : dir_claimant;
   end
 
   // Flushes and invalidates of ranges of the random lines, one after another
@@ -2854,6 +2913,7 @@ module rdc_tag_bank_tb;
     t_cancel();
     t_walk_urgent_full();
     t_walk_refill();
+    t_mshr_grant();
     t_random(4000);
     t_random(30000, 1'b1);
     step(5);
