@@ -209,8 +209,7 @@ package rdc_pkg;
   function automatic logic age_older(input claim_age_t age, input claim_age_t other);
     logic [AGE_W-1:0] ahead;
     ahead = other.stamp - age.stamp;
-    return (age.old && !other.old) ||
-        (!age.old && !other.old && (ahead != '0) && !ahead[AGE_W-1]);
+    return (age.old && !other.old) || (!age.old && !other.old && (ahead != '0) && !ahead[AGE_W-1]);
   endfunction
 
   // Result kinds returned to a port slot

@@ -11,9 +11,9 @@ module rdc_port_oldest
     input claim_age_t [SLOTS-1:0] i_age,
 
     // Oldest claimant, two cycles behind the slot table
-    output logic              o_valid,
-    output claim_age_t        o_age,
-    output logic [SLOT_W-1:0] o_slot
+    output logic                    o_valid,
+    output claim_age_t              o_age,
+    output logic       [SLOT_W-1:0] o_slot
 );
 
   localparam int GROUPS = 8;
@@ -27,16 +27,16 @@ module rdc_port_oldest
     logic [MEMBER_W-1:0] member;
   } cand_t;
 
-  cand_t [GROUP_SIZE-1:0]              member_level;
-  cand_t [    GROUPS-1:0]              group_best;
-  cand_t [    GROUPS-1:0]              group_r;
-  cand_t [    GROUPS-1:0]              group_level;
-  logic  [    GROUPS-1:0][GROUP_W-1:0] group_index;
-  cand_t                               best;
-  logic  [   GROUP_W-1:0]              best_group;
-  logic                                valid_r;
-  claim_age_t                          age_r;
-  logic  [    SLOT_W-1:0]              slot_r;
+  cand_t      [GROUP_SIZE-1:0]              member_level;
+  cand_t      [    GROUPS-1:0]              group_best;
+  cand_t      [    GROUPS-1:0]              group_r;
+  cand_t      [    GROUPS-1:0]              group_level;
+  logic       [    GROUPS-1:0][GROUP_W-1:0] group_index;
+  cand_t                                    best;
+  logic       [   GROUP_W-1:0]              best_group;
+  logic                                     valid_r;
+  claim_age_t                               age_r;
+  logic       [    SLOT_W-1:0]              slot_r;
 
   // Keep the first candidate unless the second is valid and strictly older
   function automatic logic second_wins(input logic first_valid, input claim_age_t first_age,

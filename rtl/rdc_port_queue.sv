@@ -183,9 +183,9 @@ module rdc_port_queue
     end else if (load) begin
       head_valid_r <= take_claim || take_woken || take_pick || take_fifo
                       || (take_new && !i_bypass_grant);
-      head_new_r   <= take_new;
+      head_new_r <= take_new;
       head_claim_r <= take_claim || take_woken;
-      head_slot_r  <= take_new ? i_new_req.slot : load_slot;
+      head_slot_r <= take_new ? i_new_req.slot : load_slot;
     end else if (i_grant) begin
       head_valid_r <= 1'b0;
     end
@@ -199,10 +199,10 @@ module rdc_port_queue
   end
 
   always_comb begin
-    o_head             = head_new_r ? new_req_r : req_rdata;
-    o_head.port        = '0;
-    o_head.slot        = head_slot_r;
-    o_head.mshr_grant  = head_claim_r;
+    o_head            = head_new_r ? new_req_r : req_rdata;
+    o_head.port       = '0;
+    o_head.slot       = head_slot_r;
+    o_head.mshr_grant = head_claim_r;
   end
 
   assign o_head_valid = head_valid_r;

@@ -12,13 +12,13 @@ module rdc_port_wake
     input wake_t [NUM_BANKS-1:0] i_wake,
 
     // Parked slots and their wait conditions
-    input logic  [SLOTS-1:0]                 i_parked,
-    input logic  [SLOTS-1:0][    BANK_W-1:0] i_bank,
-    input wait_e [SLOTS-1:0]                 i_wait_kind,
-    input logic  [SLOTS-1:0][    MSHR_W-1:0] i_wait_key,
-    input logic  [SLOTS-1:0][WAKE_KEY_W-1:0] i_line_key,
-    input logic       [SLOTS-1:0]            i_claim,
-    input claim_age_t [SLOTS-1:0]            i_age,
+    input logic       [SLOTS-1:0]                 i_parked,
+    input logic       [SLOTS-1:0][    BANK_W-1:0] i_bank,
+    input wait_e      [SLOTS-1:0]                 i_wait_kind,
+    input logic       [SLOTS-1:0][    MSHR_W-1:0] i_wait_key,
+    input logic       [SLOTS-1:0][WAKE_KEY_W-1:0] i_line_key,
+    input logic       [SLOTS-1:0]                 i_claim,
+    input claim_age_t [SLOTS-1:0]                 i_age,
 
     // Registered park result
     input  logic                   i_park_valid,
@@ -44,21 +44,21 @@ module rdc_port_wake
 
   localparam int WAKE_HISTORY = 4;
 
-  wake_t      [NUM_BANKS-1:0]                     wake_hist_r [WAKE_HISTORY];
-  wake_t      [NUM_BANKS-1:0]                     wake_now;
-  wake_t                                          park_window;
-  logic                                           park_line;
+  wake_t      [NUM_BANKS-1:0]             wake_hist_r  [WAKE_HISTORY];
+  wake_t      [NUM_BANKS-1:0]             wake_now;
+  wake_t                                  park_window;
+  logic                                   park_line;
 
   // Grants of free MSHRs and the claimants they wake
-  logic       [NUM_BANKS-1:0][       SLOTS-1:0]   elig;
-  logic       [NUM_BANKS-1:0][      SLOT_W-1:0]   oldest_slot;
-  logic       [NUM_BANKS-1:0]                     claim_seen;
-  logic       [NUM_PORTS-1:0]                     match_valid;
-  claim_age_t [NUM_PORTS-1:0]                     match_age;
-  logic       [NUM_PORTS-1:0][PORT_W-1:0]   match_port;
-  logic       [NUM_BANKS-1:0][PORT_W-1:0]   winner;
-  logic       [NUM_BANKS-1:0]                     woke_valid_r;
-  logic       [NUM_BANKS-1:0][      SLOT_W-1:0]   woke_slot_r;
+  logic       [NUM_BANKS-1:0][ SLOTS-1:0] elig;
+  logic       [NUM_BANKS-1:0][SLOT_W-1:0] oldest_slot;
+  logic       [NUM_BANKS-1:0]             claim_seen;
+  logic       [NUM_PORTS-1:0]             match_valid;
+  claim_age_t [NUM_PORTS-1:0]             match_age;
+  logic       [NUM_PORTS-1:0][PORT_W-1:0] match_port;
+  logic       [NUM_BANKS-1:0][PORT_W-1:0] winner;
+  logic       [NUM_BANKS-1:0]             woke_valid_r;
+  logic       [NUM_BANKS-1:0][SLOT_W-1:0] woke_slot_r;
 
   // A request waiting for its line is woken by a wake of the same line key: a
   // phase change, or an op of its bank that took or flushed the line. MSHR
@@ -158,8 +158,9 @@ module rdc_port_wake
       end
       for (int width = NUM_PORTS / 2; width >= 1; width = width / 2) begin
         for (int p = 0; p < width; p++) begin
-          if (match_valid[2*p+1] && (!match_valid[2*p]
-                                     || age_older(match_age[2*p+1], match_age[2*p]))) begin
+          if (match_valid[2*p+1] && (!match_valid[2*p] || age_older(
+                  match_age[2*p+1], match_age[2*p]
+              ))) begin
             match_valid[p] = match_valid[2*p+1];
             match_age[p]   = match_age[2*p+1];
             match_port[p]  = match_port[2*p+1];
@@ -181,8 +182,7 @@ module rdc_port_wake
       woke_slot_r  <= '0;
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        woke_valid_r[b] <= i_wake[b].mshr_grant && claim_seen[b]
-                           && (winner[b] == PORT_W'(PORT));
+        woke_valid_r[b] <= i_wake[b].mshr_grant && claim_seen[b] && (winner[b] == PORT_W'(PORT));
         woke_slot_r[b]  <= oldest_slot[b];
       end
     end

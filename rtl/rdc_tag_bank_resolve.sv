@@ -506,8 +506,7 @@ module rdc_tag_bank_resolve
   // yet. The claimant reports need GRANT_GAP cycles to drop a woken claimant.
   assign park_any = c4_res_valid_r && (c4_res_kind_r == RES_PARK) &&
                     (c4_wait_kind_r == WAIT_MSHR_ANY);
-  assign grant_kept = c4_res_valid_r && (c4_res_kind_r == RES_PARK) &&
-                      (c4_wait_kind_r == WAIT_NOW);
+  assign grant_kept = c4_res_valid_r && (c4_res_kind_r == RES_PARK) && (c4_wait_kind_r == WAIT_NOW);
   assign grant_used = c4_granted_r && !grant_kept;
   assign grant_repark = c4_granted_r && park_any;
   assign mshr_claimed = (MSHR_CNT_W + 1)'(granted_r) + (MSHR_CNT_W + 1)'(c4_alloc_r)

@@ -315,7 +315,7 @@ module rdc_top
     mshr_waiting  = '0;
     mshr_claimant = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      mshr_waiting  |= port_mshr_wait_any[p];
+      mshr_waiting |= port_mshr_wait_any[p];
       mshr_claimant |= port_mshr_oldest_valid[p];
     end
   end
