@@ -72,7 +72,12 @@ module rdc_tag_bank_tb;
   logic        [ WAKE_KEY_W-1:0]               wake_line_key;
   logic                                        req_cancel;
   logic                                        mshr_waiting;
-  logic                                        wake_mshr_pass;
+  logic                                        mshr_claimant;
+  logic        [ MSHR_CNT_W-1:0]               mshr_free_count;
+  logic                                        wake_mshr_grant;
+  int                                          grants_seen;
+  bit                                          dir_waiting;
+  bit                                          dir_claimant;
 
   // Snoop engine exports
   typedef logic [SNOOPS-1:0][LINE_ADDR_W-1:0] snp_lines_t;
@@ -105,7 +110,9 @@ module rdc_tag_bank_tb;
       .i_mshr_free_avail(mshr_free_avail),
       .i_mshr_free_idx  (mshr_free_idx),
       .i_mshr_waiting   (mshr_waiting),
-      .o_wake_mshr_pass (wake_mshr_pass),
+      .i_mshr_claimant  (mshr_claimant),
+      .i_mshr_free_count(mshr_free_count),
+      .o_wake_mshr_grant(wake_mshr_grant),
       .o_mshr_cmd_valid (cmd_valid),
       .o_mshr_cmd       (cmd),
       .o_mshr_wdata     (cmd_wdata),
@@ -238,6 +245,21 @@ module rdc_tag_bank_tb;
         free_c_idx   = MSHR_W'(i);
       end
     end
+  end
+
+  // Idle MSHRs as the miss tracker counts them: its table changes in the cycle
+  // after a command, and the count is registered from the table
+  int free_mid;
+
+  always @(negedge clk) begin
+    free_mid = 0;
+    for (int i = 0; i < MSHRS; i++) begin
+      free_mid += int'(!mshr[i].busy && !mshr_hold[i]);
+    end
+  end
+
+  always @(posedge clk) begin
+    mshr_free_count <= rst_n ? MSHR_CNT_W'(free_mid) : '0;
   end
 
   assign mshr_free_avail = lag_free ? free_r_avail : free_c_avail;
@@ -580,7 +602,8 @@ module rdc_tag_bank_tb;
   // Port request in C1; write data follows in C2
   task automatic send(input int port, input int slot, input logic [LINE_ADDR_W-1:0] line,
                       input bit write = 1'b0, input int part = 0,
-                      input logic [DATA_W-1:0] data = '0, input logic [STRB_W-1:0] strb = '0);
+                      input logic [DATA_W-1:0] data = '0, input logic [STRB_W-1:0] strb = '0,
+                      input bit grant = 1'b0);
     int key;
     key = port * SLOTS + slot;
     res_n[key] = 0;
@@ -594,7 +617,7 @@ module rdc_tag_bank_tb;
     req.line = line;
     req.write = write;
     req.part = PART_W'(part);
-    req.mshr_waiter = 1'b0;
+    req.mshr_grant = grant;
     grant_cyc[key] = cycle;
     step();
     req_valid  = 1'b0;
@@ -840,6 +863,62 @@ module rdc_tag_bank_tb;
     settle();
     expect_park(3, 16, WAIT_MSHR, int'(c0.idx), "merge list full");
     mshr[c0.idx].full = 1'b0;
+  endtask
+
+  // Free MSHRs granted one at a time to reported claimants, and kept from new misses
+  task automatic t_mshr_grant();
+    localparam int WAIT_LIMIT = 20;
+    mshr_cmd_t c;
+    int seen;
+    $display("[%0d] MSHR grants to reported claimants", cycle);
+    mshr_hold    = '1;
+    dir_waiting  = 1'b1;
+    dir_claimant = 1'b1;
+    seen         = grants_seen;
+    step(WAIT_LIMIT);
+    check(grants_seen == seen, "no grant without a free MSHR");
+
+    // One free MSHR gives exactly one grant while the claimant is reported
+    mshr_hold[9] = 1'b0;
+    step(WAIT_LIMIT);
+    check(grants_seen == seen + 1, $sformatf("one grant for one free MSHR, %0d seen",
+                                             grants_seen - seen));
+    send(2, 20, mk_line(520, 9));
+    settle();
+    expect_park(2, 20, WAIT_MSHR_ANY, 0, "new miss behind a granted claimant");
+    send(3, 21, mk_line(521, 9), 1'b0, 0, '0, '0, 1'b1);
+    settle();
+    expect_cmd(3, 21, MCMD_ALLOC, c, "granted claimant");
+    check(c.idx == MSHR_W'(9), "granted claimant takes the free MSHR");
+    step(WAIT_LIMIT);
+    check(grants_seen == seen + 1, "no grant once the MSHR is taken");
+
+    // A granted claimant that finds no MSHR parks again and uses up its grant
+    mshr_hold[10] = 1'b0;
+    step(WAIT_LIMIT);
+    check(grants_seen == seen + 2, "grant for a second free MSHR");
+    mshr_hold[10] = 1'b1;
+    step(4);
+    send(3, 22, mk_line(522, 9), 1'b0, 0, '0, '0, 1'b1);
+    settle();
+    expect_park(3, 22, WAIT_MSHR_ANY, 0, "granted claimant with no MSHR");
+    mshr_hold[10] = 1'b0;
+    step(WAIT_LIMIT);
+    check(grants_seen == seen + 3, "grant again once the claimant parked again");
+    send(3, 22, mk_line(522, 9), 1'b0, 0, '0, '0, 1'b1);
+    settle();
+    expect_cmd(3, 22, MCMD_ALLOC, c, "granted claimant after parking again");
+
+    // No claimant left: a new miss allocates
+    dir_waiting  = 1'b0;
+    dir_claimant = 1'b0;
+    mshr_hold[11] = 1'b0;
+    step(WAIT_LIMIT);
+    check(grants_seen == seen + 3, "no grant without a claimant");
+    send(2, 20, mk_line(520, 9));
+    settle();
+    expect_cmd(2, 20, MCMD_ALLOC, c, "new miss with no claimant");
+    mshr_hold = '0;
   endtask
 
   // A registered free index still showing the index just allocated
@@ -2339,7 +2418,7 @@ module rdc_tag_bank_tb;
         req_valid = 1'b1;
         req.write = 1'b0;
         req.part  = '0;
-        req.mshr_waiter = 1'b0;
+        req.mshr_grant = 1'b0;
         if (!miss_out) begin
           tag++;
           miss_line = mk_line(tag, SET);
@@ -2422,6 +2501,8 @@ module rdc_tag_bank_tb;
   logic        [     STRB_W-1:0] kstrb          [  KEYS];
   int                            kpart          [  KEYS];
   bit                            kclaim         [  KEYS];
+  bit                            kgrant         [  KEYS];
+  int                            grants_open;
   int                            mreq           [ MSHRS]                     [$];
   logic        [     DATA_W-1:0] mwdata         [ MSHRS];
   logic        [     STRB_W-1:0] mstrb          [ MSHRS];
@@ -2473,11 +2554,15 @@ module rdc_tag_bank_tb;
           kst[key]  = K_WAIT;
           kdue[key] = cycle + ((res.wait_kind == WAIT_NOW) ? 1 : $urandom_range(2, 12));
         end
-        // A port keeps an MSHR claim through its retries, as the ports do
+        // A port keeps an MSHR claim through its retries, as the ports do, and a
+        // grant only through a retry at once
         if (res.kind == RES_PARK && res.wait_kind == WAIT_MSHR_ANY) begin
           kclaim[key] = 1'b1;
         end else if (!(res.kind == RES_PARK && res.wait_kind == WAIT_NOW)) begin
           kclaim[key] = 1'b0;
+        end
+        if (!(res.kind == RES_PARK && res.wait_kind == WAIT_NOW)) begin
+          kgrant[key] = 1'b0;
         end
       end
       if (snp_res_valid && !snp_res.retry && snp_res.rsp == RSP_FWD_M) begin
@@ -2498,6 +2583,7 @@ module rdc_tag_bank_tb;
         key = int'({cmd.port, cmd.slot});
         kst[key] = K_MSHR;
         kclaim[key] = 1'b0;
+        kgrant[key] = 1'b0;
         if (cmd.op == MCMD_ALLOC) begin
           mreq[cmd.idx].delete();
           mwrite[cmd.idx] = cmd.write;
@@ -2585,7 +2671,8 @@ module rdc_tag_bank_tb;
         for (int p = 0; p < NUM_PORTS; p++) begin
           for (int s = RND_SLOT; s < RND_SLOT + RND_SLOTS; s++) begin
             key = p * SLOTS + s;
-            if ((kst[key] == K_IDLE && rnd_on) || (kst[key] == K_WAIT && kdue[key] <= cycle)) begin
+            if ((kst[key] == K_IDLE && rnd_on) ||
+                (kst[key] == K_WAIT && kdue[key] <= cycle && (!kclaim[key] || kgrant[key]))) begin
               pick.push_back(key);
             end
           end
@@ -2616,7 +2703,7 @@ module rdc_tag_bank_tb;
             req.line = kline[rkey];
             req.write = kwrite[rkey];
             req.part = PART_W'(kpart[rkey]);
-            req.mshr_waiter = kclaim[rkey];
+            req.mshr_grant = kgrant[rkey];
             grant_cyc[rkey] = cycle;
             if (kst[rkey] == K_IDLE) begin
               kst[rkey]  = K_WAIT;
@@ -2628,14 +2715,32 @@ module rdc_tag_bank_tb;
     end
   end
 
-  // Registered flag of the MSHR claimants, as the ports drive it
+  // Registered flags of the MSHR claimants, as the ports drive them. A grant goes
+  // to a parked claimant, or to the next one to park if it finds none.
   always @(posedge clk) begin
     bit any;
+    bit parked;
+    if (!rst_n) begin
+      grants_open = 0;
+    end else if (wake_mshr_grant) begin
+      grants_open++;
+      grants_seen++;
+    end
+    for (int k = 0; k < KEYS && grants_open > 0; k++) begin
+      if (kclaim[k] && !kgrant[k] && kst[k] == K_WAIT) begin
+        kgrant[k] = 1'b1;
+        kdue[k] = cycle;
+        grants_open--;
+      end
+    end
     any = 1'b0;
+    parked = 1'b0;
     for (int k = 0; k < KEYS; k++) begin
       any |= kclaim[k];
+      parked |= kclaim[k] && !kgrant[k] && kst[k] == K_WAIT;
     end
-    mshr_waiting <= (rnd_on || rnd_drain) && any;
+    mshr_waiting  <= (rnd_on || rnd_drain) ? any : dir_waiting;
+    mshr_claimant <= (rnd_on || rnd_drain) ? parked : dir_claimant;
   end
 
   // Flushes and invalidates of ranges of the random lines, one after another
@@ -2701,6 +2806,7 @@ module rdc_tag_bank_tb;
     for (int k = 0; k < KEYS; k++) begin
       kst[k]    = K_IDLE;
       kclaim[k] = 1'b0;
+      kgrant[k] = 1'b0;
     end
     rnd_walks    = 0;
     rnd_walk_gap = cycle;
@@ -2807,6 +2913,7 @@ module rdc_tag_bank_tb;
     t_cancel();
     t_walk_urgent_full();
     t_walk_refill();
+    t_mshr_grant();
     t_random(4000);
     t_random(30000, 1'b1);
     step(5);
