@@ -45,7 +45,6 @@ tests=(
 # Failing tests listed as known issues in the README: they run, and their
 # failure is reported without failing the run
 known=(
-  range_invalidate_traffic:1 range_flush_write_traffic:1
 )
 
 if [ $# -gt 0 ]; then

@@ -173,14 +173,6 @@ their per-unit tables are in [doc/signoff.rst](doc/signoff.rst).
   after the flush and one after the write response, and a host miss with
   its fill, where the window before the flip had one hit. Fills and flushes
   alone take about 13 % of a bank's slots.
-- A range flush or invalidate does not end while traffic keeps missing and
-  evicting in its range. In `range_invalidate_traffic` and
-  `range_flush_write_traffic` (four-state simulator, seed 1), `STATUS.BUSY`
-  still reads 1 and `IRQ_STATUS.OP_DONE` 0 20,000 cycles after the commit,
-  a later commit is refused, and the operation ends about 1,450 cycles after
-  the traffic stops. Both tests are listed as known failures in
-  `dv/run_tests.sh`. `range_flush_traffic`, with 40 % writes instead of 80 %,
-  ends in 5,006 cycles and passes.
 - The flip request tests (`flip_req_*`, `flip_hostbias_walked`) fail a wait
   only past 2,000 cycles, not at the bounds that the interface
   specification states for each wait.
