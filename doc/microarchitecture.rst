@@ -161,9 +161,8 @@ write merge. C2
 chooses the way from the tag row with the tag write of the operation in C4
 applied, because the operation in C3 is still deciding. A read takes the hit
 way (or the way of a fill of the same line in C3), else the victim way, or
-the way a set walk will act on. The operation in C3 can move the victim or
-the walk way of the same set. C3 therefore compares the way it needs with the
-way read. For a dirty victim that differs, the port request parks with
+the way a set walk will act on. The operation in C3 can move the victim of
+the same set. C3 therefore compares the way it needs with the way read. For a dirty victim that differs, the port request parks with
 ``WAIT_NOW``. Clean victims need no data. The way mask of the request's
 partition is also taken at issue. A miss that finds the live way masks
 changed since then parks with ``WAIT_NOW``, so every victim is still chosen
@@ -311,11 +310,11 @@ in the ports' slots, so it can never fill.
      - Cause
      - Wake event
    * - ``WAIT_NOW``
-     - Set or data-array hazard
+     - Set or data-array hazard, a writeback entry kept for the walk
      - Immediately
    * - ``WAIT_MSHR_ANY``
-     - No free MSHR, no victim way
-     - Some MSHR of the bank freed
+     - No free MSHR, a free MSHR kept for older claimants, no victim way
+     - A grant of the bank, one claimant at a time
    * - ``WAIT_MSHR``
      - Write to a line with a busy MSHR, full merge list, speculative
        limit reached
@@ -340,23 +339,99 @@ C5, and the port registers it, so it reaches the slot table in C6. To avoid a
 lost wake-up, the port checks the park against the registered wake events of
 C2 to C5. An event in C6 wakes the request in C7 like any other parked
 request. The port takes the park's bank from the result, which carries it.
+A ``WAIT_MSHR_ANY`` park is not checked this way, because the bank grants a
+freed MSHR only to a claimant that a port reports.
 
 One freed MSHR can serve only one request, so requests parked with
-``WAIT_MSHR_ANY`` are not all woken at once. Each port keeps them in a FIFO
-per bank, in the order in which they parked. Every ``mshr_any`` pulse of the
-bank wakes the oldest one, which goes back to the tail if it parks again. A
-pulse that finds the FIFO empty counts for a park in the same cycle and is
-kept for the four cycles of the window. It wakes only the first such park
-that arrives in it. A woken request can merge into another MSHR or hit, which leaves the freed MSHR unused with no further pulse
-to come, so a bank whose FIFO is not empty and that gives no pulse for 16
-cycles also wakes the oldest request.
+``WAIT_MSHR_ANY`` are not all woken at once. Such a request becomes an MSHR
+claimant of its bank. It keeps the claim through every later wake, every
+``WAIT_NOW`` retry and every further ``WAIT_MSHR_ANY`` park, and it loses the
+claim with any other result. Claimants are served in order of their
+acceptance stamp. Every port counts cycles from reset in a 16-bit counter
+(``AGE_W``), and a request takes the count of the cycle in which its AR or AW
+handshake was made. The lines of one burst share the stamp, and a stamp never
+changes. A slot is marked old once the count is within 1,024 cycles of
+running 2\ :sup:`15` ahead of its stamp, and the mark stays until the slot is
+reused. An old claimant ranks above every claimant that is not. The stamps of
+the others then lie less than 2\ :sup:`15` apart, so their difference taken
+modulo 2\ :sup:`16` orders them as their ages do. Old claimants rank equal
+among themselves, which only happens when an AW waits half the stamp range
+for its W data.
 
-While a bank has requests in this FIFO, the port offers its requests to
-``rdc_dispatch`` only when no bank without parked requests has one. They
-would most likely park again, and each of them takes the port's one grant of
-the cycle from the other banks. A request that has been offered for 4 cycles
-without a grant no longer yields, so a freed MSHR still reaches a parked
-request soon.
+Each port searches its parked claimants of every bank for the oldest and
+reports it to every port. The search runs over the 64 slots in two register
+stages, first in groups of eight and then across the groups, and it drops a
+group's oldest that was woken in the meantime, so a report never names a
+woken claimant. The ports share these signals:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width per port
+     - Meaning
+   * - ``o_mshr_wait_any``
+     - one bit per bank
+     - The port holds a claimant of the bank that is parked or woken and not yet
+       sent
+   * - ``o_mshr_oldest_valid``, ``o_mshr_oldest_age``
+     - one bit and 17 bits per bank
+     - Old mark and stamp of the port's oldest parked claimant of the bank
+
+All outputs are registers. The banks take the OR of ``o_mshr_wait_any`` over
+the ports as ``i_mshr_waiting`` and the OR of ``o_mshr_oldest_valid`` as
+``i_mshr_claimant``.
+
+The tag bank hands out its free MSHRs as grants (``wake_t.mshr_grant``).
+The miss tracker slice reports the number of its idle MSHRs from a register
+(``o_free_count``), which shows an allocation three cycles after its C3 and
+a free two cycles after the fill done of its C4. The bank adds the fills
+done in C4 and C5, whose MSHRs free before a woken claimant can arrive, and
+subtracts its own allocations in C4 and C5 and the grants not yet used.
+While the rest is above zero and a port reports a claimant, the bank grants
+one MSHR, at most one every three cycles and only when the previous granted
+claimant has reached C2. Every port plays the same fixed tournament on the
+registered reports of the cycle of the grant: ports 0 and 1 and ports 2 and
+3 first, then the two winners, the lower port keeping a tie. Exactly one
+port wins and wakes its reported claimant, which is the oldest in the
+block, because a report is current three cycles after a wake.
+
+The woken claimant goes into a queue of woken claimants of its bank, or
+straight into the bank's head register when that is empty, and the port
+dispatches the queue ahead of every other request of that bank. A request
+sent from this queue carries the grant (``mshr_grant``). The bank counts a
+grant as used in C4 of the request that carries it, whatever the request
+did there, unless the bank retried it with ``WAIT_NOW``. The retried
+claimant keeps the grant and goes through the same queue, ahead of a
+claimant woken in the same cycle. A request that carries a grant allocates
+whenever an MSHR is free. One without a grant that would allocate parks with
+``WAIT_MSHR_ANY``, as if every MSHR were busy, while ``i_mshr_waiting`` is
+set, a grant is not yet used, or the bank itself parked a request with
+``WAIT_MSHR_ANY`` in the last five cycles. The ports' flag shows a park five
+cycles after its C3: the slot table takes it in C6, the port registers the
+flag from the table, and the bank registers the flag before its decision.
+Merges, hits and walk ops are not affected.
+
+The order holds for these reasons. A grant is never lost, because it is
+counted until a request carrying it is decided, and it is given only while a
+claimant is reported. Granted claimants reach C2 in the order of their
+grants, because the next grant waits for the last one to reach C2. A
+claimant that finds no MSHR (the walker took it, or its fill had not freed
+the MSHR yet) parks again with its stamp, and the bank gives no further
+grant until the claimant is reported again, so it is still the oldest when
+the next grant is played. A new miss never allocates while an older
+claimant waits, and it parks as a claimant with its own stamp. A younger
+claimant can go first in two cases only: a grant played while an older
+granted claimant was between C2 and C4 and then found no MSHR, and a grant
+played while an older request's first park was on its way to the reports. A bank with a free MSHR, no grant on its
+way and a reported claimant grants within ten cycles (``a_grant_bound``).
+
+While a bank has parked claimants in any port, the port offers its requests to
+that bank only when no bank without parked claimants has one. A new miss of
+that bank would park behind the claimants, and each such request takes the
+port's one grant of the cycle from the other banks. A request that has been
+offered for 4 cycles without a grant no longer yields, so a woken claimant
+still reaches the bank soon.
 
 The other wait conditions wake every matching request. A hold is released
 by a phase change, which comes once per phase. ``WAIT_LINE`` carries no key
@@ -729,17 +804,33 @@ region in the bank and one per set of the range that holds none, at most
 when writeback entries and walk quota are free. An op that finds its
 entry or quota taken changes nothing and is repeated.
 
+A set walk op that needs a writeback entry and finds none free within the
+quota sets a flag in ``rdc_tag_bank_resolve``. While the flag is set and
+``i_walk_wbb_avail`` shows an entry free within the quota, a port miss whose
+victim needs an entry parks with ``WAIT_NOW`` instead of taking it, so the
+port victims that an entry's free wakes cannot take it first. The walker does
+not issue the set walk op again until it has registered ``i_walk_wbb_avail`` set, and then
+issues it at once ahead of port requests. The op takes the entry, or finds
+its way finished by traffic, and either clears the flag. Each way therefore
+costs at most one repeat, and port victims wait at most for that op. A
+demand flush can still take the entry first. Demand flushes are bounded by
+the device-bias lines of the region, so each costs at most one more
+repeat.
+
 Set walk
 ~~~~~~~~
 
-The range compare of all 16 ways and the choice of the way run in C2,
-against the tag row read from the SRAM with the tag write of the op in C4
-applied. A valid entry written by an op always holds that op's own line, and
-the range match of that line travels with the op. Reserved ways are
-removed, and the lowest remaining way is taken. If the op in C3 has written a
-tag or allocated in the same set by the time the walk op reaches C3, the
-walk op does nothing and the set is walked again. Otherwise the way leaves
-like a victim, by its own bias:
+A set is walked from a snapshot of its ways. The walker keeps a 16-bit
+mask per current set, all ones until the first op of the set has its
+outcome. The range compare of all 16 ways and the choice of the way run in
+C2, against the tag row read from the SRAM with the tag write of the op in
+C4 applied, and only ways in the mask are candidates. A valid entry written
+by an op always holds that op's own line, and the range match of that line
+travels with the op. Reserved ways are removed, and the lowest remaining way
+is taken. In C3 the tag write and allocation of the op now in C4 are
+applied to the candidates. If that op has taken the chosen way, or written
+it with a line that the walk does not act on, the way is finished without
+an action. Otherwise it leaves like a victim, by its own bias:
 
 .. list-table::
    :header-rows: 1
@@ -756,10 +847,16 @@ like a victim, by its own bias:
      - Invalidate, nothing sent
 
 The writeback entry must be free and within the walk quota. If it is not,
-the op changes nothing. A set stays current, and is walked again, until a
-walk op finds no way in range left. Its done bit is then set. In a
-device-to-host walk the op that takes the only way left in range also sets
-the done bit, which saves one op per set. This is safe because no
+the op changes nothing and its way stays in the mask (see `Slots`_ for the
+entry kept for it). The outcome registered in C4 carries the candidates
+left after C3, and the walker loads them as the new mask, less the op's own
+way once that way is finished. The first op of a set thereby takes the
+snapshot, and ways that lost their line of the range since leave the mask
+without an op. The set's done bit is set when the mask would become empty,
+so a set holding no line of the range costs one op and a set holding ``k``
+costs ``k`` ops plus the repeats. A line brought into the set after the
+snapshot is not walked, so traffic into the range cannot keep a set
+current. For a device-to-host walk this changes nothing, because no
 device-bias line of the region enters a set once the walk has started (see
 `Holds`_). A set that is already done, or whose index or bank lies outside
 the range, is skipped without a walk op. The index and bank are compared with the base and mask

@@ -26,11 +26,14 @@ out by ``dv/coverage/coverage.vlt``. A line is counted when a statement on it
 has run, and a branch is an arm of an ``if``, a ``case`` or a ``?:``
 operator. Continuous assignments without ``?:`` and the functions of the
 packages carry no points. Exclusions are listed in
-``dv/coverage/exclusions.txt``, one a line with its reason. The report fails
-on missing or stale data, a line it cannot parse, an exclusion that matches
-nothing, a figure below 90 % and a cover point that was never hit, unless
-that figure is listed in ``known_unmet`` in the script with its reason and in
-the README's known issues.
+``dv/coverage/exclusions.txt`` with their reasons. Each names its lines by
+their text rather than their numbers, and the report finds that text in the
+current source and prints the line numbers it resolved. The report fails on
+missing or stale data, a line it cannot parse, an exclusion whose text
+matches no place of its file or more than one, an exclusion that removes no
+point, a figure below 90 % and a cover point that was never hit, unless that
+figure is listed in ``known_unmet`` in the script with its reason and in the
+README's known issues.
 
 The instrumentation makes the Verilator runs slower by about 22 % at the top
 level (CPU time, best of six runs each of ``read_hit_miss`` and ``random``
@@ -50,9 +53,17 @@ slow corner with ``syn/rdc_top.sdc`` and reports the synthesis estimate of
 the placed timing (wires, clock tree and port buffers) and the worst slack of
 the netlist before buffering. It fails when an array above 4,096 bits is
 left outside the RAM wrappers. The port constraints give every data input
-and output a maximum delay of 520 ps (30 % of the period) and a minimum
-delay of 0 ps. The reset input is not timed, because its net is not
-buffered before placement.
+and output, the reset (``i_rst_n``) included, a maximum delay of 520 ps
+(30 % of the period) and a minimum delay of 0 ps. The reset is synchronous
+and reaches every unit without a register, so it is a data input of every
+register with a reset and is timed like any other input. Its net from the
+pin is marked as an ideal network, because it has no buffer tree before
+placement. The cells behind that net are timed as usual. When you time a
+placed netlist with these constraints, remove the ideal network setting so
+that the buffer tree counts. The unit constraints bound that tree (see
+"Interface budgets"). The run writes the worst path from the reset to
+``build/synth/top/reset_path.txt`` and fails when no path from the reset is
+timed.
 
 The table below gives the figures by unit, all instances together, with the
 worst slack before buffering at registers and at macro pins. It comes from
@@ -184,10 +195,42 @@ that all pass ``make pnr`` also meets the 1739 ps clock between units. By
 default the sender must have the signal valid 400 ps after the clock edge
 (an output delay of 1339 ps), and the receiver gets it at 520 ps, which
 leaves 120 ps for the wire and the few gates of the top level between units
-(the error collection and ``init_done``). The block's own ports, the reset
-included, keep 520 ps outside the block on each side. The unit is named by
+(the error collection and ``init_done``). The block's own ports keep
+520 ps outside the block on each side. The unit is named by
 ``DESIGN_NAME``, which the layout flow and the synthesis script both set, and
 the constraints list the block ports of each unit by name.
+
+The reset has a budget of its own, ``reset_tree``. It is valid at the block
+pin at 520 ps like every block input, and the buffer tree of the top level
+from that pin to the reset pins of the 27 unit instances may take 300 ps, so
+every unit receives the reset at 820 ps. That leaves 919 ps in each unit for
+its own reset distribution to its registers, setup included. The share
+assumes that the top level drives the reset from the block pin through one
+buffer tree with no logic in it, and that the tree ends at the unit pins,
+because the top level has no registers of its own. The top level is not
+laid out, so the share is a budget for its tree rather than a measured
+figure. In unit synthesis every unit meets the budget, with the least room
+in ``rdc_regs`` (811 ps from the pin to its latest register, 108 ps to
+spare) and the most in ``rdc_dmem_master`` (117 ps from the pin, 802 ps to
+spare). No unit has a path from the reset to an output.
+
+Hold is budgeted the same way, with a minimum delay of 0 ps on every port.
+A receiver must hold against an input that changes right at its clock edge,
+and a sender passes hold only if its outputs do not change before the clock
+edge at its registers, which is what its receivers assume. Block inputs, the
+reset included, keep the block's minimum of 0 ps at the units, and block
+outputs keep a minimum output delay of 0 ps. A set of units that all pass
+hold at the fast corner therefore also holds on every path between units
+and at every block port, as long as the clock at the receiving registers is
+no later than at the sending registers by more than the receiver's hold
+slack on that path. Each unit is timed against a clock aligned with its own
+tree, so the skew between the trees of two units is the one term that these
+budgets leave to the top-level clock tree. The
+top-level wires and gates between units only add delay, which helps hold.
+The margin is not moved to the senders' outputs, because the repairs of
+layout time those against a port clock that spans both corners (see
+"Layout"), so a margin there comes on top of the difference between the two
+corners' trees and conflicts with the outputs' setup budgets.
 
 A signal that cannot keep the default has a named budget, given in the
 constraints as the time at which the input arrives or the output must be
@@ -520,13 +563,21 @@ macros, as in ``make synth``. A unit whose pins do not fit along the edges of
 a die at 45 % utilization is placed on a square die sized by its pin count
 (``rdc_dispatch``, ``rdc_host_req`` and ``rdc_dmem_master``).
 
-The constraints give a 1739 ps clock (575 MHz) on ``i_clk`` and the port
-budgets of the section above as maximum delays, with a minimum delay of
-50 ps on inputs and 0 ps on outputs. The port delays count from a virtual
-clock of the same period, which the router aligns with the clock at the
-unit's registers, because a neighbouring unit launches and captures these
-signals on the same balanced tree. Timing is read at the slow (WC) and fast
-(BC) corners of the platform, from the parasitics extracted after routing.
+The constraints give a 1739 ps clock (575 MHz) on ``i_clk``, the port
+budgets of the section above as maximum delays and the hold budgets as
+minimum delays. The port delays count from a virtual clock of the same
+period, which the router aligns with the clock at the unit's registers,
+because a neighbouring unit launches and captures these signals on the same
+balanced tree. During layout that clock has one latency, from the earliest
+arrival at the fast corner to the latest at the slow corner, so the repairs
+time every port against a neighbour at the other corner and pad hold more
+than a die needs. Timing is read at the slow (WC) and fast (BC) corners of
+the platform, from the parasitics extracted after routing, against the
+same port clock, and these figures are judged. The sign-off report also
+times each corner with the virtual clock on the arrivals of that corner's
+own tree, which a unit and its neighbours share on one die, and writes those
+figures to ``signoff.txt`` under names that begin with ``corner_``. They
+show how much of a slack the spanning clock takes.
 Because the budgets add up across every border, a set of units that all pass
 also meets the clock on the paths between units, within the 100 ps reserve
 of each named budget. The estimate of ``make synth`` times those paths in
@@ -692,6 +743,41 @@ fail on the misses listed above.
      - 876 / 0
      - 9 / 0
      - proved
+
+The data bank has layout settings of its own in ``syn/pnr/config.mk``. Its
+32 macros are placed by ``syn/pnr/rdc_data_bank_macros.tcl`` in quads of
+four on a die of 384 by 386 µm, with two columns and two rows of quads for
+each tile. The macros of a quad face a channel and are flipped so that
+their read pins meet at its centre, which keeps each 16-way read OR short.
+The clock tree is built without skew on purpose (``-max_skew 0``), so that
+repair keeps it as built. Left to the macro placer on a 451 µm die, with a
+tree that spent skew on timing, the tree reached 630 ps at the slow corner
+and the unit missed setup by 717 ps.
+
+The port clock of layout spans the trees of both corners. Its earliest
+arrival is that of the fast corner and its latest that of the slow corner,
+which for the data bank's tree (about 390 ps at the slow corner and 230 ps
+at the fast one) is a window of about 200 ps. The read data (``o_rdata``,
+valid by 600 ps, held for 0 ps) loses that window from its setup at the slow
+corner, and hold repair at the fast corner pads the same paths by it, which
+costs more again at the slow corner. With the interface budgets the data
+bank therefore still fails, by the figures below (21,857 cells, routed with
+no DRC violation, proved equal, 255 s). With the port clock on the tree of
+each corner, the slow-corner setup is -78 ps and hold passes at both
+corners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Slow corner (WC)
+     - Fast corner (BC)
+   * - Setup WNS / TNS (ps)
+     - -200 / -72,856
+     - 125 / 0
+   * - Hold WNS / TNS (ps)
+     - 48 / 0
+     - -13 / -255
 
 Gate-level checks
 -----------------

@@ -185,6 +185,7 @@ module rdc_top
   logic      [  NUM_BANKS-1:0][   NUM_WAYS-1:0] rsv_ways;
   logic      [  NUM_BANKS-1:0]                  mshr_free_avail;
   logic      [  NUM_BANKS-1:0][     MSHR_W-1:0] mshr_free_idx;
+  logic      [  NUM_BANKS-1:0][ MSHR_CNT_W-1:0] mshr_free_count;
   logic      [  NUM_BANKS-1:0]                  mshr_cmd_valid;
   mshr_cmd_t [  NUM_BANKS-1:0]                  mshr_cmd;
   logic      [  NUM_BANKS-1:0][     DATA_W-1:0] mshr_wdata;
@@ -303,57 +304,79 @@ module rdc_top
 
   assign init_done = &bank_init_done;
 
+  // MSHR claimants between the ports and to the banks
+  logic       [NUM_PORTS-1:0][NUM_BANKS-1:0] port_mshr_wait_any;
+  logic       [NUM_PORTS-1:0][NUM_BANKS-1:0] port_mshr_oldest_valid;
+  claim_age_t [NUM_PORTS-1:0][NUM_BANKS-1:0] port_mshr_oldest_age;
+  logic       [NUM_BANKS-1:0]                mshr_waiting;
+  logic       [NUM_BANKS-1:0]                mshr_claimant;
+
+  always_comb begin
+    mshr_waiting  = '0;
+    mshr_claimant = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      mshr_waiting |= port_mshr_wait_any[p];
+      mshr_claimant |= port_mshr_oldest_valid[p];
+    end
+  end
+
   // Lookup ports
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     rdc_port #(
-        .AXI_ID_W(AXI_ID_W)
+        .AXI_ID_W(AXI_ID_W),
+        .PORT    (p)
     ) u_port (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_init_done  (init_done),
-        .i_part       (cfg.port_part[p]),
-        .i_axi_arvalid(i_axi_arvalid[p]),
-        .o_axi_arready(o_axi_arready[p]),
-        .i_axi_arid   (i_axi_arid[p]),
-        .i_axi_araddr (i_axi_araddr[p]),
-        .i_axi_arlen  (i_axi_arlen[p]),
-        .i_axi_arsize (i_axi_arsize[p]),
-        .i_axi_arburst(i_axi_arburst[p]),
-        .o_axi_rvalid (o_axi_rvalid[p]),
-        .i_axi_rready (i_axi_rready[p]),
-        .o_axi_rid    (o_axi_rid[p]),
-        .o_axi_rdata  (o_axi_rdata[p]),
-        .o_axi_rresp  (o_axi_rresp[p]),
-        .o_axi_rlast  (o_axi_rlast[p]),
-        .o_axi_ruser  (o_axi_ruser[p]),
-        .i_axi_awvalid(i_axi_awvalid[p]),
-        .o_axi_awready(o_axi_awready[p]),
-        .i_axi_awid   (i_axi_awid[p]),
-        .i_axi_awaddr (i_axi_awaddr[p]),
-        .i_axi_awlen  (i_axi_awlen[p]),
-        .i_axi_awsize (i_axi_awsize[p]),
-        .i_axi_awburst(i_axi_awburst[p]),
-        .i_axi_wvalid (i_axi_wvalid[p]),
-        .o_axi_wready (o_axi_wready[p]),
-        .i_axi_wdata  (i_axi_wdata[p]),
-        .i_axi_wstrb  (i_axi_wstrb[p]),
-        .i_axi_wlast  (i_axi_wlast[p]),
-        .o_axi_bvalid (o_axi_bvalid[p]),
-        .i_axi_bready (i_axi_bready[p]),
-        .o_axi_bid    (o_axi_bid[p]),
-        .o_axi_bresp  (o_axi_bresp[p]),
-        .o_req_valid  (port_req_valid[p]),
-        .o_req        (port_req[p]),
-        .i_req_grant  (port_grant[p]),
-        .o_req_cancel (port_cancel[p]),
-        .o_wdata_valid(port_wdata_valid[p]),
-        .o_wdata      (port_wdata[p]),
-        .i_res_valid  (port_res_valid[p]),
-        .i_res        (port_res[p]),
-        .i_res_data   (port_res_data[p]),
-        .i_wake       (wake),
-        .o_rbeat_valid(rbeat_valid[p]),
-        .o_rbeat_id   (rbeat_id[p])
+        .i_clk              (i_clk),
+        .i_rst_n            (i_rst_n),
+        .i_init_done        (init_done),
+        .i_part             (cfg.port_part[p]),
+        .i_axi_arvalid      (i_axi_arvalid[p]),
+        .o_axi_arready      (o_axi_arready[p]),
+        .i_axi_arid         (i_axi_arid[p]),
+        .i_axi_araddr       (i_axi_araddr[p]),
+        .i_axi_arlen        (i_axi_arlen[p]),
+        .i_axi_arsize       (i_axi_arsize[p]),
+        .i_axi_arburst      (i_axi_arburst[p]),
+        .o_axi_rvalid       (o_axi_rvalid[p]),
+        .i_axi_rready       (i_axi_rready[p]),
+        .o_axi_rid          (o_axi_rid[p]),
+        .o_axi_rdata        (o_axi_rdata[p]),
+        .o_axi_rresp        (o_axi_rresp[p]),
+        .o_axi_rlast        (o_axi_rlast[p]),
+        .o_axi_ruser        (o_axi_ruser[p]),
+        .i_axi_awvalid      (i_axi_awvalid[p]),
+        .o_axi_awready      (o_axi_awready[p]),
+        .i_axi_awid         (i_axi_awid[p]),
+        .i_axi_awaddr       (i_axi_awaddr[p]),
+        .i_axi_awlen        (i_axi_awlen[p]),
+        .i_axi_awsize       (i_axi_awsize[p]),
+        .i_axi_awburst      (i_axi_awburst[p]),
+        .i_axi_wvalid       (i_axi_wvalid[p]),
+        .o_axi_wready       (o_axi_wready[p]),
+        .i_axi_wdata        (i_axi_wdata[p]),
+        .i_axi_wstrb        (i_axi_wstrb[p]),
+        .i_axi_wlast        (i_axi_wlast[p]),
+        .o_axi_bvalid       (o_axi_bvalid[p]),
+        .i_axi_bready       (i_axi_bready[p]),
+        .o_axi_bid          (o_axi_bid[p]),
+        .o_axi_bresp        (o_axi_bresp[p]),
+        .o_req_valid        (port_req_valid[p]),
+        .o_req              (port_req[p]),
+        .i_req_grant        (port_grant[p]),
+        .o_req_cancel       (port_cancel[p]),
+        .o_wdata_valid      (port_wdata_valid[p]),
+        .o_wdata            (port_wdata[p]),
+        .i_res_valid        (port_res_valid[p]),
+        .i_res              (port_res[p]),
+        .i_res_data         (port_res_data[p]),
+        .i_wake             (wake),
+        .o_mshr_wait_any    (port_mshr_wait_any[p]),
+        .o_mshr_oldest_valid(port_mshr_oldest_valid[p]),
+        .o_mshr_oldest_age  (port_mshr_oldest_age[p]),
+        .i_mshr_oldest_valid(port_mshr_oldest_valid),
+        .i_mshr_oldest_age  (port_mshr_oldest_age),
+        .o_rbeat_valid      (rbeat_valid[p]),
+        .o_rbeat_id         (rbeat_id[p])
     );
   end
 
@@ -457,6 +480,10 @@ module rdc_top
         .o_wake_hold      (wake[b].hold),
         .o_wake_line      (wake[b].line),
         .o_wake_line_key  (wake[b].line_key),
+        .i_mshr_waiting   (mshr_waiting[b]),
+        .i_mshr_claimant  (mshr_claimant[b]),
+        .i_mshr_free_count(mshr_free_count[b]),
+        .o_wake_mshr_grant(wake[b].mshr_grant),
         .i_snp_pend_valid (snp_pend_valid),
         .i_snp_pend_line  (snp_pend_line),
         .i_snp_new_valid  (snp_new_valid),
@@ -528,7 +555,7 @@ module rdc_top
         .i_snp_chk_line   (snp_chk_line),
         .i_snp_chk_op     (snp_chk_op),
         .o_snp_chk        (snp_chk[b]),
-        .o_wake_mshr_any  (wake[b].mshr_any),
+        .o_free_count     (mshr_free_count[b]),
         .o_wake_mshr      (wake[b].mshr),
         .o_proto_err      (mshr_proto_err[b]),
         .o_dm_rd_err      (dm_rd_err[b]),

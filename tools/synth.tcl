@@ -44,8 +44,13 @@ foreach macro {fakeram7_256x256 fakeram7_64x256 fakeregfile_64x64} {
 }
 read_liberty {*}$cell_libs {*}$macro_libs
 
-# Read the design; the macros come from their Liberty cells
-set_thread_count 8
+# Read the design; the macros come from their Liberty cells. SYNTH_THREADS
+# sets the threads, which change the run time but not the netlist.
+if {[info exists env(SYNTH_THREADS)]} {
+  set_thread_count $env(SYNTH_THREADS)
+} else {
+  set_thread_count 8
+}
 read_rtl -top $top -ignore_assertions {*}$sources
 if {$keep_modules eq "all"} {
   set_keep_hierarchy -all -across
@@ -75,6 +80,17 @@ report_memories > $out_dir/memories.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
 report_checks -path_count 200 -format end > $out_dir/endpoints.txt
 report_checks -path_count 20 > $out_dir/paths.txt
+
+# Worst path from the reset, which is timed like every other input
+report_checks -from [get_ports i_rst_n] > $out_dir/reset_path.txt
+set channel [open $out_dir/reset_path.txt r]
+set reset_text [read $channel]
+close $channel
+if {[regexp {Endpoint (\S+), slack (\S+)} $reset_text -> reset_end reset_slack]} {
+  puts "synth: worst slack from i_rst_n before repair $reset_slack ps, at $reset_end"
+} else {
+  set reset_slack none
+}
 
 # Count the macros of the netlist by cell
 set macro_count [dict create]
@@ -198,6 +214,9 @@ puts "synth: worst setup slack before repair [worst_slack] ps, netlist in $out_d
 foreach word $oversized {
   puts "synth: register array over 4096 bits outside the RAM wrappers: $word"
 }
-if {[llength $oversized] > 0} {
+if {$reset_slack eq "none"} {
+  puts "synth: no timed path from i_rst_n"
+}
+if {[llength $oversized] > 0 || $reset_slack eq "none"} {
   exit 1
 }

@@ -61,6 +61,7 @@ module rdc_port_tb;
     wait_e                  wait_kind;
     logic [MSHR_W-1:0]      wait_key;
     logic                   spec;
+    logic                   mshr;
   } bank_op_t;
 
   typedef struct packed {
@@ -100,6 +101,9 @@ module rdc_port_tb;
   int go_rate;
   int full_bank;
   int herd_bank;
+  int mshr_bank;
+  int mshr_total;
+  int host_latency;
 
   // AXI
   logic [NUM_PORTS-1:0] arvalid;
@@ -166,6 +170,9 @@ module rdc_port_tb;
   epoch_t [NUM_PORTS-1:0] spec_alloc_epoch;
   epoch_t [NUM_BANKS-1:0][MSHRS-1:0] epoch;
   wake_t [NUM_BANKS-1:0] wake;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] mshr_wait_any;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0] mshr_oldest_valid;
+  claim_age_t [NUM_PORTS-1:0][NUM_BANKS-1:0] mshr_oldest_age;
 
   // Master queues and scoreboards
   addr_req_t ar_q[NUM_PORTS][$];
@@ -215,13 +222,41 @@ module rdc_port_tb;
   int go_released;
   logic [RUSER_W-1:0] last_ruser[NUM_PORTS][IDS];
 
+  // MSHR model of one fake bank: a miss takes an MSHR until its delivery, and one
+  // without a grant parks while any port flags a claimant, a grant is out, or the bank
+  // parked one in the last MSHR_PARK_WINDOW cycles
+  localparam int MSHR_PARK_WINDOW = 10;
+  localparam int OVERTAKE_MARGIN = 10;
+
+  // Grants of the fake banks: at most one every GRANT_GAP cycles, none for
+  // REPARK_HOLD cycles after a granted request parked again, one for every free MSHR
+  // of a full bank, and one for every reported claimant of any other bank
+  localparam int GRANT_GAP = 3;
+  localparam int REPARK_HOLD = RES_DELAY + 6;
+  int granted_out[NUM_BANKS];
+  int grant_free[NUM_BANKS];
+  int grant_gap[NUM_BANKS];
+  int grant_hold[NUM_BANKS];
+  int grants_given;
+  int mshr_used;
+  int last_mshr_park;
+  int accept_cycle[logic [PORT_W+LINE_ADDR_W-1:0]];
+  int mshr_waiting[logic [PORT_W+LINE_ADDR_W-1:0]];
+  logic [NUM_BANKS-1:0] dlv_mshr;
+  logic [LINE_ADDR_W-1:0] port0_allocs[$];
+  int overtakes;
+  int claim_overtakes;
+  int longest_wait;
+
   // Lines that port 0 sends to bank 0 while watched
   logic watch_bank0;
   logic [LINE_ADDR_W-1:0] bank0_sent[$];
+  int bank0_sent_cycle[$];
 
   always @(posedge clk) begin
     if (watch_bank0 && port_grant[0][0]) begin
       bank0_sent.push_back(port_req[0][0].line);
+      bank0_sent_cycle.push_back(cyc);
     end
   end
 
@@ -237,7 +272,8 @@ module rdc_port_tb;
   // Devices under test
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     rdc_port #(
-        .AXI_ID_W(ID_W)
+        .AXI_ID_W(ID_W),
+        .PORT    (p)
     ) u_port (
         .i_clk        (clk),
         .i_rst_n      (rst_n),
@@ -283,6 +319,11 @@ module rdc_port_tb;
         .i_res        (port_res[p]),
         .i_res_data   (port_res_data[p]),
         .i_wake       (wake),
+        .o_mshr_wait_any    (mshr_wait_any[p]),
+        .o_mshr_oldest_valid(mshr_oldest_valid[p]),
+        .o_mshr_oldest_age  (mshr_oldest_age[p]),
+        .i_mshr_oldest_valid(mshr_oldest_valid),
+        .i_mshr_oldest_age  (mshr_oldest_age),
         .o_rbeat_valid(rbeat_valid[p]),
         .o_rbeat_id   (rbeat_id[p])
     );
@@ -427,6 +468,7 @@ module rdc_port_tb;
       exp.err = !burst_legal(req) || err_line(exp.line);
       exp.last = i == int'(req.len);
       rexp_q[p][req.id].push_back(exp);
+      accept_cycle[{PORT_W'(p), exp.line}] = cyc;
     end
   endtask
 
@@ -578,6 +620,8 @@ module rdc_port_tb;
       dlv_valid      <= '0;
       epoch          <= '0;
       wake           <= '0;
+      dlv_mshr = '0;
+      clear_grants();
       spec_avail     <= '0;
       spec_id        <= '0;
     end else begin
@@ -611,6 +655,10 @@ module rdc_port_tb;
         errors++;
         return;
       end
+      if (c2_req[b].mshr_grant) begin
+        $error("bank %0d: request with a grant cancelled", b);
+        errors++;
+      end
       bank_cancels++;
       bank_grants--;
       cancels_free += int'(!c2_conflict[b]);
@@ -621,6 +669,7 @@ module rdc_port_tb;
       end
       for (int i = dlv_q[b].size() - 1; i >= 0; i--) begin
         if (dlv_q[b][i].port == c2_req[b].port && dlv_q[b][i].slot == c2_req[b].slot) begin
+          mshr_used -= int'(dlv_q[b][i].mshr);
           dlv_q[b].delete(i);
         end
       end
@@ -681,6 +730,8 @@ module rdc_port_tb;
       op.resp = AXI_RESP_SLVERR;
       op.due  = cyc + RES_DELAY;
       res_q[b].push_back(op);
+    end else if (mshr_bank == b && !req.write && req.line[30:28] == REGION_MISS) begin
+      take_mshr(b, req, op);
     end else if (full_bank == b) begin
       // Every MSHR of this bank is busy
       op.kind = RES_PARK;
@@ -713,6 +764,73 @@ module rdc_port_tb;
     end
     if (req.write) begin
       wapply_q[b].push_back(wa);
+    end
+
+    // A decided request uses up its grant unless it is retried at once
+    if (req.mshr_grant) begin
+      if (granted_out[b] <= 0) begin
+        $error("bank %0d: port %0d slot %0d carries a grant that was not given", b, req.port,
+               req.slot);
+        errors++;
+      end
+      if (!(op.kind == RES_PARK && op.wait_kind == WAIT_NOW)) begin
+        granted_out[b]--;
+      end
+      if (op.kind == RES_PARK && op.wait_kind == WAIT_MSHR_ANY) begin
+        grant_hold[b] = REPARK_HOLD;
+      end
+    end
+  endtask
+
+  // Give the read an MSHR or park it for want of one, and check that no request that
+  // waits for an MSHR and was accepted well before it is overtaken
+  task automatic take_mshr(input int b, input bank_req_t req, inout bank_op_t op);
+    logic [PORT_W+LINE_ADDR_W-1:0] key;
+    logic flagged;
+    key = {req.port, req.line};
+    flagged = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      flagged |= mshr_wait_any[p][b];
+    end
+    if (req.mshr_grant ? mshr_used < mshr_total
+        : (mshr_used + granted_out[b] < mshr_total && !flagged
+           && cyc - last_mshr_park > MSHR_PARK_WINDOW)) begin
+      mshr_used++;
+      op.mshr = 1'b1;
+      op.due  = cyc + host_latency;
+      dlv_q[b].push_back(op);
+      // A claimant woken while an older one is on its way back from a retry that found
+      // no MSHR may go first; it is counted, but only a new miss is an error
+      foreach (mshr_waiting[other]) begin
+        if (other != key && mshr_waiting[other] + OVERTAKE_MARGIN < accept_cycle[key]
+            && req.mshr_grant) begin
+          claim_overtakes++;
+        end else if (other != key && mshr_waiting[other] + OVERTAKE_MARGIN < accept_cycle[key]) begin
+          overtakes++;
+          if (overtakes <= 5) begin
+            $error("bank %0d: port %0d line %h accepted in cycle %0d took an MSHR before port %0d line %h accepted in cycle %0d",
+                   b, req.port, req.line, accept_cycle[key], other[PORT_W+LINE_ADDR_W-1:LINE_ADDR_W],
+                   other[LINE_ADDR_W-1:0], mshr_waiting[other]);
+          end
+          errors++;
+        end
+      end
+      if (mshr_waiting.exists(key) && cyc - accept_cycle[key] > longest_wait) begin
+        longest_wait = cyc - accept_cycle[key];
+      end
+      mshr_waiting.delete(key);
+      if (req.port == '0) begin
+        port0_allocs.push_back(req.line);
+      end
+    end else begin
+      op.kind = RES_PARK;
+      op.wait_kind = WAIT_MSHR_ANY;
+      op.due = cyc + RES_DELAY;
+      res_q[b].push_back(op);
+      last_mshr_park = cyc;
+      if (!mshr_waiting.exists(key)) begin
+        mshr_waiting[key] = accept_cycle[key];
+      end
     end
   endtask
 
@@ -759,6 +877,9 @@ module rdc_port_tb;
     end
     if (dlv_valid[b] && dlv_ready[b]) begin
       check_released(b);
+      if (dlv_mshr[b]) begin
+        mshr_used--;
+      end
       dlv_valid[b] <= 1'b0;
       dlv_wait[b] = 0;
       go_done[b]  = GO_NONE;
@@ -777,6 +898,7 @@ module rdc_port_tb;
         dlv[b].resp  <= dlv_q[b][pick].resp;
         dlv[b].spec  <= dlv_q[b][pick].spec;
         dlv[b].mshr  <= MSHR_W'(pick);
+        dlv_mshr[b] = dlv_q[b][pick].mshr;
         attempt = ATTEMPT_W'($urandom);
         dlv[b].epoch <= '{attempt: attempt, go: 1'b0};
         epoch[b][MSHR_W'(pick)] <= '{attempt: attempt, go: 1'b0};
@@ -857,13 +979,42 @@ module rdc_port_tb;
     end
   endtask
 
+  // Grant a free MSHR when a claimant is reported
+  task automatic drive_grant(input int b, output logic grant);
+    logic claimant;
+    int spare;
+    claimant = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      claimant |= mshr_oldest_valid[p][b];
+    end
+    if (mshr_bank == b) begin
+      spare = mshr_total - mshr_used - granted_out[b];
+    end else if (full_bank == b || herd_bank == b) begin
+      spare = grant_free[b];
+    end else begin
+      spare = 1;
+    end
+    grant_gap[b]  = grant_gap[b] > 0 ? grant_gap[b] - 1 : 0;
+    grant_hold[b] = grant_hold[b] > 0 ? grant_hold[b] - 1 : 0;
+    grant = claimant && spare > 0 && grant_gap[b] == 0 && grant_hold[b] == 0;
+    if (grant) begin
+      granted_out[b]++;
+      grants_given++;
+      grant_gap[b] = GRANT_GAP;
+      if (mshr_bank != b && (full_bank == b || herd_bank == b)) begin
+        grant_free[b]--;
+      end
+    end
+  endtask
+
   task automatic drive_wakes();
     wake_t [NUM_BANKS-1:0] next;
+    logic grant;
     next = '0;
     for (int i = wake_q.size() - 1; i >= 0; i--) begin
       if (wake_q[i].due == cyc + 1) begin
         case (wake_q[i].kind)
-          WAIT_MSHR_ANY: next[wake_q[i].bank].mshr_any = 1'b1;
+          WAIT_MSHR_ANY: grant_free[wake_q[i].bank]++;
           WAIT_MSHR:     next[wake_q[i].bank].mshr[wake_q[i].key] = 1'b1;
           WAIT_WBB_ANY:  next[wake_q[i].bank].wbb_any = 1'b1;
           WAIT_WBB:      next[wake_q[i].bank].wbb[wake_q[i].key[WBB_W-1:0]] = 1'b1;
@@ -872,8 +1023,12 @@ module rdc_port_tb;
         wake_q.delete(i);
       end
     end
-    if (herd_bank >= 0 && cyc % 4 == 0) begin
-      next[herd_bank].mshr_any = 1'b1;
+    if (herd_bank >= 0 && cyc % 4 == 0 && grant_free[herd_bank] < MSHRS) begin
+      grant_free[herd_bank]++;
+    end
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      drive_grant(b, grant);
+      next[b].mshr_grant = grant;
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
       if ($urandom_range(999) < spurious_wake_rate) begin
@@ -980,6 +1135,9 @@ module rdc_port_tb;
     go_rate = 0;
     full_bank = -1;
     herd_bank = -1;
+    mshr_bank = -1;
+    mshr_total = MSHRS;
+    host_latency = 300;
   endtask
 
   // Tests
@@ -1427,6 +1585,7 @@ module rdc_port_tb;
     full_bank = -1;
     wait_idle("full bank");
     herd_bank = -1;
+    grant_free[0] = 0;
   endtask
 
   // Whether the reads of the first IDs of a port have all returned
@@ -1439,43 +1598,63 @@ module rdc_port_tb;
     return 1'b1;
   endfunction
 
-  // Send a freed-MSHR wake of bank 0 in a number of cycles
-  task automatic free_bank0_mshr(input int delay);
+  // Send a freed-MSHR wake of a bank in a number of cycles
+  task automatic free_mshr(input int b, input int delay);
     wake_ev_t ev;
     ev.due  = cyc + delay;
-    ev.bank = '0;
+    ev.bank = BANK_W'(b);
     ev.kind = WAIT_MSHR_ANY;
     ev.key  = '0;
     wake_q.push_back(ev);
   endtask
 
-  // Check that retries of parked requests take turns, oldest first: a retry repeats the
-  // line sent as many retries earlier as there are parked requests
-  task automatic check_retry_order(input string name, input int parked, input int first);
+  task automatic free_bank0_mshr(input int delay);
+    free_mshr(0, delay);
+  endtask
+
+  // Check that every retry from the first one counted went to the oldest parked request.
+  // The reads of the test are numbered by line, oldest first, and a read retried less
+  // than ROUND_TRIP cycles before has not parked again yet.
+  localparam int ROUND_TRIP = 12;
+
+  task automatic check_retry_oldest(input string name, input int first,
+                                    input logic [LINE_ADDR_W-1:0] oldest);
+    int n;
+    logic in_flight;
     for (int k = first; k < bank0_sent.size(); k++) begin
-      if (k >= parked && bank0_sent[k] != bank0_sent[k-parked]) begin
-        $error("%s: retry %0d sent line %h, expected %h", name, k, bank0_sent[k],
-               bank0_sent[k-parked]);
-        errors++;
-        return;
+      n = int'((bank0_sent[k] - oldest) >> 2);
+      for (int older = 0; older < n; older++) begin
+        in_flight = 1'b0;
+        for (int j = 0; j < k; j++) begin
+          in_flight |= bank0_sent[j] == oldest + LINE_ADDR_W'(older * 4)
+                       && bank0_sent_cycle[k] - bank0_sent_cycle[j] < ROUND_TRIP;
+        end
+        if (!in_flight) begin
+          $error("%s: retry %0d sent read %0d while read %0d waited", name, k, n, older);
+          errors++;
+          return;
+        end
       end
     end
   endtask
 
-  // Each freed MSHR wakes one request that parked for want of an MSHR, oldest first, and
-  // a bank that has such requests and no wake for 16 cycles retries one of them
+  // Each grant of a freed MSHR wakes one request that parked for want of an MSHR, the
+  // oldest, and nothing wakes them without a grant
   task automatic test_wake_one();
     localparam int PARKED = 8;
     localparam int QUIET = 16;
     localparam int QUIET_RUN = 170;
     localparam int FREES = 10;
-    localparam int FREE_GAP = 4;
+    localparam int FREE_GAP = 14;
+    localparam int BURST = 4;
     int start;
     int sent;
+    logic [LINE_ADDR_W-1:0] oldest;
     $display("[%0d] one wake-up for each freed MSHR", cyc);
     set_quiet();
     full_bank = 0;
     bank0_sent.delete();
+    bank0_sent_cycle.delete();
     watch_bank0 = 1'b1;
     for (int n = 0; n < PARKED; n++) begin
       send_read(0, n, line_addr(3'd2, n * 4), 0);
@@ -1484,33 +1663,48 @@ module rdc_port_tb;
       @(posedge clk);
     end
     repeat (20) @(posedge clk);
+    oldest = line_addr(3'd2, 0) >> LINE_OFFSET_W;
 
-    // Retries with no wake, one in each quiet time
+    // No retry without a grant
+    grant_free[0] = 0;
     bank0_sent.delete();
+    bank0_sent_cycle.delete();
     repeat (QUIET_RUN) @(posedge clk);
     sent = bank0_sent.size();
-    $display("[%0d] %0d retries in %0d cycles without a wake", cyc, sent, QUIET_RUN);
-    if (sent < QUIET_RUN / QUIET - 1 || sent > QUIET_RUN / QUIET + 1) begin
-      $error("wake one: %0d retries in %0d cycles without a wake, expected one in %0d", sent,
-             QUIET_RUN, QUIET);
+    $display("[%0d] %0d retries in %0d cycles without a grant", cyc, sent, QUIET_RUN);
+    if (sent != 0) begin
+      $error("wake one: %0d retries in %0d cycles without a grant", sent, QUIET_RUN);
       errors++;
     end
 
-    // Freed MSHRs right after a retry, one retry each
-    while (bank0_sent.size() == sent) begin
-      @(posedge clk);
-    end
+    // Freed MSHRs, one retry each
     sent = bank0_sent.size();
+    start = bank0_sent.size();
     for (int n = 0; n < FREES; n++) begin
       free_bank0_mshr(1 + n * FREE_GAP);
     end
-    repeat (FREES * FREE_GAP + 12) @(posedge clk);
+    repeat ((FREES - 1) * FREE_GAP + 12) @(posedge clk);
     $display("[%0d] %0d retries after %0d freed MSHRs", cyc, bank0_sent.size() - sent, FREES);
     if (bank0_sent.size() - sent != FREES) begin
       $error("wake one: %0d retries after %0d freed MSHRs", bank0_sent.size() - sent, FREES);
       errors++;
     end
-    check_retry_order("wake one", PARKED, 0);
+    check_retry_oldest("wake one, freed MSHRs", start, oldest);
+
+    // Freed MSHRs in consecutive cycles, still one retry each
+    sent = bank0_sent.size();
+    for (int n = 0; n < BURST; n++) begin
+      free_bank0_mshr(1 + n);
+    end
+    repeat (BURST * (REPARK_HOLD + 12) + 12) @(posedge clk);
+    $display("[%0d] %0d retries after %0d MSHRs freed together", cyc, bank0_sent.size() - sent,
+             BURST);
+    if (bank0_sent.size() - sent != BURST) begin
+      $error("wake one: %0d retries after %0d MSHRs freed together", bank0_sent.size() - sent,
+             BURST);
+      errors++;
+    end
+    check_retry_oldest("wake one, MSHRs freed together", sent, oldest);
 
     // Parked requests finish without any wake once the bank takes them
     full_bank = -1;
@@ -1530,6 +1724,95 @@ module rdc_port_tb;
     end
     watch_bank0 = 1'b0;
     wait_idle("wake one");
+  endtask
+
+  // Line of bank 0 for MSHR tests, one per port and number
+  function automatic logic [ADDR_W-1:0] miss_addr(input int p, input int n);
+    logic [LINE_ADDR_W-1:0] line;
+    line = '0;
+    line[30:28] = REGION_MISS;
+    line[27:26] = 2'(p);
+    line[14:2] = 13'(n);
+    return {line, 6'd0};
+  endfunction
+
+  // Start the MSHR model of bank 0
+  task automatic start_mshr_model(input int latency);
+    set_quiet();
+    mshr_bank = 0;
+    host_latency = latency;
+    mshr_used = 0;
+    last_mshr_park = -MSHR_PARK_WINDOW - 1;
+    mshr_waiting.delete();
+    port0_allocs.delete();
+    overtakes = 0;
+    claim_overtakes = 0;
+    longest_wait = 0;
+  endtask
+
+  // Reads of port 0 that find every MSHR of bank 0 busy take the MSHRs as they are
+  // freed, in the order the port accepted them
+  task automatic test_mshr_order();
+    localparam int READS = 40;
+    $display("[%0d] reads parked for want of an MSHR take freed MSHRs oldest first", cyc);
+    start_mshr_model(300);
+    for (int n = 0; n < READS; n++) begin
+      send_read(0, n % 2, miss_addr(0, n), 0);
+    end
+    wait_idle("MSHR order");
+    $display("[%0d] %0d reads took an MSHR, longest wait %0d cycles", cyc, port0_allocs.size(),
+             longest_wait);
+    if (port0_allocs.size() != READS) begin
+      $error("MSHR order: %0d of %0d reads took an MSHR", port0_allocs.size(), READS);
+      errors++;
+    end
+    for (int n = 0; n < port0_allocs.size(); n++) begin
+      if (port0_allocs[n] != (miss_addr(0, n) >> LINE_OFFSET_W)) begin
+        $error("MSHR order: MSHR %0d went to line %h, expected read %0d", n, port0_allocs[n], n);
+        errors++;
+        break;
+      end
+    end
+    mshr_bank = -1;
+  endtask
+
+  // New misses of other ports never take a freed MSHR ahead of a read that has waited
+  // for one since well before they were accepted
+  task automatic test_mshr_overtake();
+    localparam int READS = 40;
+    localparam int RUN = 3000;
+    localparam int RATE = 30;
+    int count[NUM_PORTS];
+    $display("[%0d] new misses of other ports behind parked reads", cyc);
+    start_mshr_model(200);
+    for (int n = 0; n < READS; n++) begin
+      send_read(0, n % 2, miss_addr(0, n), 0);
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      count[p] = 0;
+    end
+    repeat (RUN) begin
+      @(posedge clk);
+      for (int p = 1; p < NUM_PORTS; p++) begin
+        if ($urandom_range(99) < RATE) begin
+          send_read(p, $urandom_range(3), miss_addr(p, count[p]), 0);
+          count[p]++;
+        end
+      end
+    end
+    wait_idle("MSHR overtake");
+    $display("[%0d] %0d new misses and %0d claimants overtook a waiting request, longest wait %0d cycles",
+             cyc, overtakes, claim_overtakes, longest_wait);
+    mshr_bank = -1;
+  endtask
+
+  task automatic clear_grants();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      granted_out[b] = 0;
+      grant_free[b]  = 0;
+      grant_gap[b]   = 0;
+      grant_hold[b]  = 0;
+    end
   endtask
 
   // Drop everything the models hold, as the block loses it in reset
@@ -1559,6 +1842,7 @@ module rdc_port_tb;
       wapply_q[b].delete();
     end
     c2_valid = '0;
+    clear_grants();
     wake_q.delete();
     wlog.delete();
     mem.delete();
@@ -1674,6 +1958,8 @@ module rdc_port_tb;
     test_random_go(150);
     test_full_bank();
     test_wake_one();
+    test_mshr_order();
+    test_mshr_overtake();
 
     $display("R beats %0d, B responses %0d, bank grants %0d, cancels %0d (%0d with the older request finishing)",
              r_beats, b_resps, bank_grants, bank_cancels, cancels_free);

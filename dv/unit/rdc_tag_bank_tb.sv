@@ -71,6 +71,13 @@ module rdc_tag_bank_tb;
   logic                                        wake_line;
   logic        [ WAKE_KEY_W-1:0]               wake_line_key;
   logic                                        req_cancel;
+  logic                                        mshr_waiting;
+  logic                                        mshr_claimant;
+  logic        [ MSHR_CNT_W-1:0]               mshr_free_count;
+  logic                                        wake_mshr_grant;
+  int                                          grants_seen;
+  bit                                          dir_waiting;
+  bit                                          dir_claimant;
 
   // Snoop engine exports
   typedef logic [SNOOPS-1:0][LINE_ADDR_W-1:0] snp_lines_t;
@@ -102,6 +109,10 @@ module rdc_tag_bank_tb;
       .i_rsv_ways       (rsv_ways),
       .i_mshr_free_avail(mshr_free_avail),
       .i_mshr_free_idx  (mshr_free_idx),
+      .i_mshr_waiting   (mshr_waiting),
+      .i_mshr_claimant  (mshr_claimant),
+      .i_mshr_free_count(mshr_free_count),
+      .o_wake_mshr_grant(wake_mshr_grant),
       .o_mshr_cmd_valid (cmd_valid),
       .o_mshr_cmd       (cmd),
       .o_mshr_wdata     (cmd_wdata),
@@ -234,6 +245,21 @@ module rdc_tag_bank_tb;
         free_c_idx   = MSHR_W'(i);
       end
     end
+  end
+
+  // Idle MSHRs as the miss tracker counts them: its table changes in the cycle
+  // after a command, and the count is registered from the table
+  int free_mid;
+
+  always @(negedge clk) begin
+    free_mid = 0;
+    for (int i = 0; i < MSHRS; i++) begin
+      free_mid += int'(!mshr[i].busy && !mshr_hold[i]);
+    end
+  end
+
+  always @(posedge clk) begin
+    mshr_free_count <= rst_n ? MSHR_CNT_W'(free_mid) : '0;
   end
 
   assign mshr_free_avail = lag_free ? free_r_avail : free_c_avail;
@@ -576,7 +602,8 @@ module rdc_tag_bank_tb;
   // Port request in C1; write data follows in C2
   task automatic send(input int port, input int slot, input logic [LINE_ADDR_W-1:0] line,
                       input bit write = 1'b0, input int part = 0,
-                      input logic [DATA_W-1:0] data = '0, input logic [STRB_W-1:0] strb = '0);
+                      input logic [DATA_W-1:0] data = '0, input logic [STRB_W-1:0] strb = '0,
+                      input bit grant = 1'b0);
     int key;
     key = port * SLOTS + slot;
     res_n[key] = 0;
@@ -590,6 +617,7 @@ module rdc_tag_bank_tb;
     req.line = line;
     req.write = write;
     req.part = PART_W'(part);
+    req.mshr_grant = grant;
     grant_cyc[key] = cycle;
     step();
     req_valid  = 1'b0;
@@ -835,6 +863,62 @@ module rdc_tag_bank_tb;
     settle();
     expect_park(3, 16, WAIT_MSHR, int'(c0.idx), "merge list full");
     mshr[c0.idx].full = 1'b0;
+  endtask
+
+  // Free MSHRs granted one at a time to reported claimants, and kept from new misses
+  task automatic t_mshr_grant();
+    localparam int WAIT_LIMIT = 20;
+    mshr_cmd_t c;
+    int seen;
+    $display("[%0d] MSHR grants to reported claimants", cycle);
+    mshr_hold    = '1;
+    dir_waiting  = 1'b1;
+    dir_claimant = 1'b1;
+    seen         = grants_seen;
+    step(WAIT_LIMIT);
+    check(grants_seen == seen, "no grant without a free MSHR");
+
+    // One free MSHR gives exactly one grant while the claimant is reported
+    mshr_hold[9] = 1'b0;
+    step(WAIT_LIMIT);
+    check(grants_seen == seen + 1, $sformatf("one grant for one free MSHR, %0d seen",
+                                             grants_seen - seen));
+    send(2, 20, mk_line(520, 9));
+    settle();
+    expect_park(2, 20, WAIT_MSHR_ANY, 0, "new miss behind a granted claimant");
+    send(3, 21, mk_line(521, 9), 1'b0, 0, '0, '0, 1'b1);
+    settle();
+    expect_cmd(3, 21, MCMD_ALLOC, c, "granted claimant");
+    check(c.idx == MSHR_W'(9), "granted claimant takes the free MSHR");
+    step(WAIT_LIMIT);
+    check(grants_seen == seen + 1, "no grant once the MSHR is taken");
+
+    // A granted claimant that finds no MSHR parks again and uses up its grant
+    mshr_hold[10] = 1'b0;
+    step(WAIT_LIMIT);
+    check(grants_seen == seen + 2, "grant for a second free MSHR");
+    mshr_hold[10] = 1'b1;
+    step(4);
+    send(3, 22, mk_line(522, 9), 1'b0, 0, '0, '0, 1'b1);
+    settle();
+    expect_park(3, 22, WAIT_MSHR_ANY, 0, "granted claimant with no MSHR");
+    mshr_hold[10] = 1'b0;
+    step(WAIT_LIMIT);
+    check(grants_seen == seen + 3, "grant again once the claimant parked again");
+    send(3, 22, mk_line(522, 9), 1'b0, 0, '0, '0, 1'b1);
+    settle();
+    expect_cmd(3, 22, MCMD_ALLOC, c, "granted claimant after parking again");
+
+    // No claimant left: a new miss allocates
+    dir_waiting  = 1'b0;
+    dir_claimant = 1'b0;
+    mshr_hold[11] = 1'b0;
+    step(WAIT_LIMIT);
+    check(grants_seen == seen + 3, "no grant without a claimant");
+    send(2, 20, mk_line(520, 9));
+    settle();
+    expect_cmd(2, 20, MCMD_ALLOC, c, "new miss with no claimant");
+    mshr_hold = '0;
   endtask
 
   // A registered free index still showing the index just allocated
@@ -2263,6 +2347,119 @@ module rdc_tag_bank_tb;
     walk.op    = WALK_NONE;
   endtask
 
+  // Range invalidate of one set that saturated traffic keeps refilling with
+  // lines of the range, half of them dirty: the walk ends on the lines it found
+  task automatic t_walk_refill();
+    localparam int SET = 70;
+    localparam int LIMIT = 30000;
+    logic [LINE_ADDR_W-1:0] first[NUM_WAYS];
+    logic [LINE_ADDR_W-1:0] miss_line;
+    mshr_cmd_t c;
+    int way;
+    int n;
+    int refills;
+    int tag;
+    int miss_key;
+    int unsigned fill_due;
+    bit miss_out;
+    bit fill_wait;
+    $display("[%0d] walk: range invalidate of a set under constant refills", cycle);
+    walk_reset();
+    install_as(0, 0, mk_line(6000, 3), LINE_E, 1'b0, pattern(370), way);
+    for (int k = 0; k < NUM_WAYS; k++) begin
+      first[k] = mk_line(8000 + k, SET);
+      install_as(0, 1 + k, first[k], (k % 2 == 1) ? LINE_M : LINE_S, 1'b0, pattern(371 + k), way);
+    end
+    srv_on  = 1'b1;
+    srv_lat = 8;
+    walk.op    = WALK_INVAL;
+    walk.base  = mk_line(0, SET);
+    walk.mask  = {{TAG_W{1'b0}}, {SET_W{1'b1}}, {BANK_W{1'b1}}};
+    walk.phase = PHASE_WALK;
+    walk.start = 1'b1;
+    step();
+    walk.start = 1'b0;
+    n          = 0;
+    refills    = 0;
+    tag        = 8100;
+    miss_out   = 1'b0;
+    fill_wait  = 1'b0;
+    miss_key   = 2 * SLOTS + 40;
+    while (!walk_done && n < LIMIT) begin
+      // Fill the miss a few cycles after its command, dirty for every other line
+      if (fill_valid && fill_take_seen) begin
+        fill_valid = 1'b0;
+        miss_out   = 1'b0;
+        refills++;
+      end
+      if (fill_wait && cycle >= fill_due && !fill_valid) begin
+        fill_wait   = 1'b0;
+        fill_valid  = 1'b1;
+        fill.tag_only = 1'b0;
+        fill.idx    = c.idx;
+        fill.set    = line_set(miss_line);
+        fill.tag    = line_tag(miss_line);
+        fill.way    = c.way;
+        fill.state  = (tag % 2 == 1) ? LINE_M : LINE_S;
+        fill.device = 1'b0;
+        fill_data   = pattern(tag);
+      end
+      if (miss_out && !fill_wait && !fill_valid && cmd_n[miss_key] > 0) begin
+        c         = cmd_log[miss_key];
+        fill_wait = 1'b1;
+        fill_due  = cycle + 4;
+      end else if (miss_out && !fill_wait && !fill_valid && res_n[miss_key] > 0) begin
+        miss_out = 1'b0;
+      end
+
+      // A miss into the set whenever none is out, hits to another set otherwise
+      req_valid = 1'b0;
+      if (req_ready && !fill_valid) begin
+        req_valid = 1'b1;
+        req.write = 1'b0;
+        req.part  = '0;
+        req.mshr_grant = 1'b0;
+        if (!miss_out) begin
+          tag++;
+          miss_line = mk_line(tag, SET);
+          req.port = PORT_W'(miss_key / SLOTS);
+          req.slot = SLOT_W'(miss_key % SLOTS);
+          req.line = miss_line;
+          res_n[miss_key] = 0;
+          cmd_n[miss_key] = 0;
+          grant_cyc[miss_key] = cycle;
+          miss_out = 1'b1;
+        end else begin
+          req.port = PORT_W'(n % NUM_PORTS);
+          req.slot = SLOT_W'(60 + (n / NUM_PORTS) % 4);
+          req.line = mk_line(6000, 3);
+        end
+      end
+      step();
+      req_valid = 1'b0;
+      n++;
+    end
+    while (fill_valid && !fill_take_seen) begin
+      step();
+    end
+    fill_valid = 1'b0;
+    settle();
+    check(walk_done, $sformatf("refilled set: walk ends, %0d cycles and %0d refills", n, refills));
+    check(refills > NUM_WAYS, $sformatf("refilled set: %0d refills during the walk", refills));
+    check(walk_wbb_max <= walk_q, "refilled set: walker within its quota");
+    step(40);
+    srv_on = 1'b0;
+    walk.phase = PHASE_IDLE;
+    walk.op    = WALK_NONE;
+    // Every line valid at the start has left: it misses, or parks for a buffer entry
+    for (int k = 0; k < NUM_WAYS; k++) begin
+      send(1, k, first[k]);
+      settle();
+      check(!(res_n[SLOTS+k] == 1 && res_log[SLOTS+k].kind == RES_READ),
+            $sformatf("refilled set: line %0d of the set at the start misses", k));
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Random traffic against a data model
   // ---------------------------------------------------------------------------
@@ -2303,6 +2500,9 @@ module rdc_tag_bank_tb;
   logic        [     DATA_W-1:0] kdata          [  KEYS];
   logic        [     STRB_W-1:0] kstrb          [  KEYS];
   int                            kpart          [  KEYS];
+  bit                            kclaim         [  KEYS];
+  bit                            kgrant         [  KEYS];
+  int                            grants_open;
   int                            mreq           [ MSHRS]                     [$];
   logic        [     DATA_W-1:0] mwdata         [ MSHRS];
   logic        [     STRB_W-1:0] mstrb          [ MSHRS];
@@ -2354,6 +2554,16 @@ module rdc_tag_bank_tb;
           kst[key]  = K_WAIT;
           kdue[key] = cycle + ((res.wait_kind == WAIT_NOW) ? 1 : $urandom_range(2, 12));
         end
+        // A port keeps an MSHR claim through its retries, as the ports do, and a
+        // grant only through a retry at once
+        if (res.kind == RES_PARK && res.wait_kind == WAIT_MSHR_ANY) begin
+          kclaim[key] = 1'b1;
+        end else if (!(res.kind == RES_PARK && res.wait_kind == WAIT_NOW)) begin
+          kclaim[key] = 1'b0;
+        end
+        if (!(res.kind == RES_PARK && res.wait_kind == WAIT_NOW)) begin
+          kgrant[key] = 1'b0;
+        end
       end
       if (snp_res_valid && !snp_res.retry && snp_res.rsp == RSP_FWD_M) begin
         l = bank_line(snp_line[snp_res.tracker]);
@@ -2372,6 +2582,8 @@ module rdc_tag_bank_tb;
       if (cmd_valid) begin
         key = int'({cmd.port, cmd.slot});
         kst[key] = K_MSHR;
+        kclaim[key] = 1'b0;
+        kgrant[key] = 1'b0;
         if (cmd.op == MCMD_ALLOC) begin
           mreq[cmd.idx].delete();
           mwrite[cmd.idx] = cmd.write;
@@ -2459,7 +2671,8 @@ module rdc_tag_bank_tb;
         for (int p = 0; p < NUM_PORTS; p++) begin
           for (int s = RND_SLOT; s < RND_SLOT + RND_SLOTS; s++) begin
             key = p * SLOTS + s;
-            if ((kst[key] == K_IDLE && rnd_on) || (kst[key] == K_WAIT && kdue[key] <= cycle)) begin
+            if ((kst[key] == K_IDLE && rnd_on) ||
+                (kst[key] == K_WAIT && kdue[key] <= cycle && (!kclaim[key] || kgrant[key]))) begin
               pick.push_back(key);
             end
           end
@@ -2490,6 +2703,7 @@ module rdc_tag_bank_tb;
             req.line = kline[rkey];
             req.write = kwrite[rkey];
             req.part = PART_W'(kpart[rkey]);
+            req.mshr_grant = kgrant[rkey];
             grant_cyc[rkey] = cycle;
             if (kst[rkey] == K_IDLE) begin
               kst[rkey]  = K_WAIT;
@@ -2499,6 +2713,34 @@ module rdc_tag_bank_tb;
         end
       end
     end
+  end
+
+  // Registered flags of the MSHR claimants, as the ports drive them. A grant goes
+  // to a parked claimant, or to the next one to park if it finds none.
+  always @(posedge clk) begin
+    bit any;
+    bit parked;
+    if (!rst_n) begin
+      grants_open = 0;
+    end else if (wake_mshr_grant) begin
+      grants_open++;
+      grants_seen++;
+    end
+    for (int k = 0; k < KEYS && grants_open > 0; k++) begin
+      if (kclaim[k] && !kgrant[k] && kst[k] == K_WAIT) begin
+        kgrant[k] = 1'b1;
+        kdue[k] = cycle;
+        grants_open--;
+      end
+    end
+    any = 1'b0;
+    parked = 1'b0;
+    for (int k = 0; k < KEYS; k++) begin
+      any |= kclaim[k];
+      parked |= kclaim[k] && !kgrant[k] && kst[k] == K_WAIT;
+    end
+    mshr_waiting  <= (rnd_on || rnd_drain) ? any : dir_waiting;
+    mshr_claimant <= (rnd_on || rnd_drain) ? parked : dir_claimant;
   end
 
   // Flushes and invalidates of ranges of the random lines, one after another
@@ -2562,7 +2804,9 @@ module rdc_tag_bank_tb;
     host_mem.delete();
     fillq.delete();
     for (int k = 0; k < KEYS; k++) begin
-      kst[k] = K_IDLE;
+      kst[k]    = K_IDLE;
+      kclaim[k] = 1'b0;
+      kgrant[k] = 1'b0;
     end
     rnd_walks    = 0;
     rnd_walk_gap = cycle;
@@ -2668,6 +2912,8 @@ module rdc_tag_bank_tb;
     t_victim_behind();
     t_cancel();
     t_walk_urgent_full();
+    t_walk_refill();
+    t_mshr_grant();
     t_random(4000);
     t_random(30000, 1'b1);
     step(5);

@@ -173,14 +173,6 @@ their per-unit tables are in [doc/signoff.rst](doc/signoff.rst).
   after the flush and one after the write response, and a host miss with
   its fill, where the window before the flip had one hit. Fills and flushes
   alone take about 13 % of a bank's slots.
-- A range flush or invalidate does not end while traffic keeps missing and
-  evicting in its range. In `range_invalidate_traffic` and
-  `range_flush_write_traffic` (four-state simulator, seed 1), `STATUS.BUSY`
-  still reads 1 and `IRQ_STATUS.OP_DONE` 0 20,000 cycles after the commit,
-  a later commit is refused, and the operation ends about 1,450 cycles after
-  the traffic stops. Both tests are listed as known failures in
-  `dv/run_tests.sh`. `range_flush_traffic`, with 40 % writes instead of 80 %,
-  ends in 5,006 cycles and passes.
 - The flip request tests (`flip_req_*`, `flip_hostbias_walked`) fail a wait
   only past 2,000 cycles, not at the bounds that the interface
   specification states for each wait.
@@ -188,12 +180,6 @@ their per-unit tables are in [doc/signoff.rst](doc/signoff.rst).
   response slots. When a port's 64 slots fill with them, it stops accepting
   ARs for the other banks too. A limit on one bank's slots would only hold
   the in-order AR channel sooner (design review P5).
-- Requests that find every MSHR of their bank busy are not given freed
-  MSHRs oldest first, so `park_oldest_first` and `park_under_traffic` fail
-  (four-state simulator, seed 1). Of 40 reads from port 0, reads 33 to 40
-  reach the host in the order 34, 35, 36, 38, 37, 39, 40, 33. With misses
-  from ports 1 to 3 as well, 438 of 455 waiting reads are overtaken by reads
-  of the bank accepted after them, and the longest wait is 3,618 cycles.
 - `make ci` is above its half-hour aim. A run of `.ci/run` on a clean clone
   of the previous version took 37.6 minutes on this 8-core machine while a
   layout run shared it. Its top-level Verilator build took 1206 s and its
