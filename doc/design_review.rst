@@ -1315,7 +1315,7 @@ is not built on this branch.
        ``a_cancel_nothing``. Not driven at the top level yet (tied to 0).
 
 Review of the walk slot change
------------------------------
+------------------------------
 
 The bank walker and the requests into a device-to-host flip were changed
 to take fewer tag-pipeline slots while the flip runs (see Bank walker,
@@ -1342,7 +1342,7 @@ below were worked through for these changes.
        applied, and does nothing when the op in C3 wrote a tag or allocated
        in the set. No device-bias line of the region is filled after the
        snapshot, so no such line can enter. Only ``WALK_TO_HOST`` ends a set
-       this way, and range operations still look at the set once more.
+       this way. Every set walk now ends on its snapshot (T2).
      - Assertion ``a_walk_done_empty`` (no way in range left besides the
        one taken). Top-level tests ``flip_to_host``,
        ``flip_region_traffic``, ``measure_flip_impact_to_host`` and
@@ -1384,6 +1384,108 @@ below were worked through for these changes.
        assertions ``a_own_flush``, ``a_alloc_rsv`` and ``a_one_way``. Top-level tests ``flip_to_host``,
        ``flip_region_traffic`` and ``reconf_random``.
 
+Review of the range walk and MSHR grant changes
+-----------------------------------------------
+
+Two faults found by the tests (T2 and T3 below) changed the bank walker and
+the retry of requests parked for want of an MSHR (see Set walk and Parking
+and wake-up in the microarchitecture). A reviewer who had no part in the
+changes worked cases through the first version of both. The findings and
+the fixes now in the design are listed here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - Q1
+     - In the first version every freed MSHR sent one wake pulse to the
+       ports. Four MSHRs of a bank free on consecutive cycles while the only
+       parked claimant is already woken and on its way, so three pulses
+       wake nobody. New misses park behind the claimant although MSHRs are
+       free, and each lost pulse keeps an MSHR idle for as long as
+       claimants queue. Eight lost pulses put miss bandwidth under 18 GB/s.
+     - high
+     - The tag bank grants MSHRs from an exact count: the slice's idle
+       count, plus fills done in C4 and C5, minus its own allocations in
+       C4 and C5 and the grants not yet used. A grant is given only while a
+       port reports a claimant and is counted until the request that
+       carries it is decided, so none is lost and no fallback timer is
+       needed.
+     - Assertions ``a_grant_bound``, ``a_grant_count``. Unit test
+       ``rdc_tag_bank_tb`` (``t_mshr_grant``). Top-level tests
+       ``measure_miss_bw_clean``, ``measure_miss_bw_dirty``,
+       ``park_under_traffic``.
+   * - Q2
+     - Two pulses in one cycle, while port 0 holds claimants A and B and
+       port 1 holds a younger C. Each port reports only its own oldest, so
+       the second pulse goes to C ahead of B, or to nobody.
+     - medium
+     - One grant at a time per bank, at most one every three cycles, the
+       time a port's report takes to become current after a wake, and only
+       once the previous granted claimant has reached C2.
+     - Top-level tests ``park_oldest_first`` and ``park_under_traffic``.
+       Unit test ``rdc_port_tb`` (MSHR order and overtaking).
+   * - Q3
+     - A write accepted at stamp 0x0100 waits 32,768 cycles for its W data
+       and parks beside a read stamped 0x8100. Taken modulo 2\ :sup:`16`,
+       neither stamp is older, so either no port or two ports take the
+       grant, and the bank can hang.
+     - high
+     - A slot is marked old before its stamp falls half the range behind
+       the counter, and an old claimant ranks above the others. Every port
+       plays the same fixed tournament of the four reports, so exactly one
+       port wins whatever the compare returns.
+     - Assertions ``a_grant_claimant`` and ``a_winner_reported``. Formal
+       proof of the port (ordering and wake-up).
+   * - Q4
+     - A phase change wakes a young claimant of a flipping region while an
+       older claimant of the bank is woken by the grant. The young one
+       reaches C3 first and takes the MSHR.
+     - low
+     - Only a request sent from the queue of granted claimants carries the
+       grant. A claimant woken by anything else is decided like a new miss
+       and parks again with its stamp.
+     - Assertion ``a_grant_claimant``. Top-level tests ``flip_req_*``.
+   * - Q5
+     - With ``WALK_QUOTA`` at 4, the walk of a range invalidate of dirty
+       lines holds all four writeback entries of a bank, and an entry freed
+       while a walk op waits is kept for the walk, so dirty port victims and
+       device-to-host demand flushes wait for the whole walk.
+     - medium
+     - A demand flush takes a free entry ahead of the one kept for the walk.
+       The walk never holds more than ``WALK_QUOTA`` entries, as the
+       specification states, and keeps an entry only while it is below the
+       quota. Software that sets the quota to 4 gives the walk every entry
+       of a bank; the default is 2.
+     - Top-level tests ``range_invalidate_traffic``,
+       ``flip_region_traffic_dirty``.
+   * - Q6
+     - Traffic keeps evicting dirty device-bias lines of a range into one
+       set. If the set walk waited for every device-memory write of the
+       set's lines, the set would never end.
+     - medium
+     - None needed. A set ends when its snapshot is empty. Only the end of
+       the operation waits for the writes of the walk.
+     - Top-level test ``range_flush_write_traffic``.
+   * - Q7
+     - A flush op finds its dirty way but no free writeback entry. If its
+       snapshot bit were cleared anyway, a line dirty at the commit would
+       never reach its home.
+     - high
+     - A snapshot bit is cleared only when the op has acted on its way or
+       found no line of the range there. An op that found no entry keeps
+       the bit and is issued again when an entry is kept for it.
+     - Assertion ``a_snap_shrinks``. Unit test ``rdc_tag_bank_tb`` (set
+       refilled under traffic). Top-level tests
+       ``range_invalidate_traffic``, ``range_flush_traffic``,
+       ``range_flush_write_traffic`` (the reference model checks every
+       dirty line).
+
 Faults found by the tests
 -------------------------
 
@@ -1413,6 +1515,48 @@ design, are listed here in the same form.
        bank's own allocations in C4 and C5.
      - Top-level test ``snpinv_fill_upgrade`` (SnpInv 0 to 9 cycles after
        GO-S).
+   * - T2
+     - A range invalidate is committed while four ports keep missing and
+       evicting in 96 lines of four sets, with the evict lane ready in 30 %
+       of the cycles. A set was done only when a walk op found no line of
+       the range in it, and the traffic always brought one in, so the
+       operation did not end while the traffic ran and every later commit
+       was refused. Walk ops also lost freed writeback entries to port
+       victims.
+     - high
+     - The first op of a set takes a snapshot of the ways that hold a line
+       of the range, and each op finishes one of them. A set walk op that
+       found no entry within the quota keeps the next free one. A set needs
+       at most 32 walk ops, whatever the traffic (interface specification,
+       Range operations).
+     - Top-level tests ``range_invalidate_traffic``,
+       ``range_flush_write_traffic`` and ``range_flush_traffic``. Unit test
+       ``rdc_tag_bank_tb`` (one set refilled with range lines under
+       saturated traffic).
+   * - T3
+     - Port 0 sends 40 reads to bank 0 while its 32 MSHRs are busy. The
+       port kept requests parked for an MSHR in a FIFO per bank in the
+       order in which they parked, a woken request that parked again went
+       to the tail, and a new miss of another port could take a freed MSHR
+       first. The oldest waiting read reached the host last, and waiting
+       reads were overtaken by hundreds of later misses.
+     - high
+     - Requests carry the stamp of their acceptance, the ports report their
+       oldest claimant of each bank, and the bank grants its free MSHRs to
+       the oldest claimant in the block, one at a time (Q1 to Q4). A new
+       miss does not allocate while a claimant waits.
+     - Top-level tests ``park_oldest_first`` and ``park_under_traffic``.
+       Unit tests ``rdc_port_tb`` and ``rdc_tag_bank_tb``.
+   * - T4
+     - A fill of a line is in C4 or C5 and a SnpInv of the line follows it,
+       while a read of the line is in C3. The read misses after the bypass,
+       finds the line's MSHR in its stale C2 lookup, merges into the MSHR
+       that the fill has just freed, and never finishes.
+     - high
+     - A port request whose line has a fill in C4 or C5 and that misses
+       after the bypass parks with ``WAIT_NOW`` and is looked up again once
+       the fill has left.
+     - Unit test ``rdc_tag_bank_tb`` (seeds 17, 24 and 38 failed before).
 
 Faults found by the protocol models
 -----------------------------------
