@@ -116,8 +116,6 @@ module rdc_port
     wait_e                 wait_kind;
     logic [MSHR_W-1:0]     wait_key;
     logic                  mshr_claim;
-    logic [AGE_W-1:0]      age;
-    logic                  age_old;
   } slot_t;
 
   slot_t     [      SLOTS-1:0]                 slot_r;
@@ -134,7 +132,7 @@ module rdc_port
   logic      [      SLOTS-1:0][LINE_KEY_W-1:0] slot_line_key;
   logic      [      SLOTS-1:0]                 id_tail;
   logic      [      SLOTS-1:0]                 slot_claim;
-  claim_age_t [     SLOTS-1:0]                 slot_age;
+  claim_age_t [     SLOTS-1:0]                 slot_age_r;
   logic      [  NUM_BANKS-1:0]                 wait_any;
   logic      [  NUM_BANKS-1:0]                 wait_any_r;
   logic      [      AGE_W-1:0]                 age_r;
@@ -258,7 +256,6 @@ module rdc_port
       slot_line_key[s] = slot_r[s].line_key;
       id_tail[s] = slot_r[s].id_tail;
       slot_claim[s] = slot_r[s].mshr_claim;
-      slot_age[s] = '{old: slot_r[s].age_old, stamp: slot_r[s].age};
       slot_id[s] = slot_r[s].id;
       slot_resp[s] = slot_r[s].resp;
       slot_err[s] = slot_r[s].err;
@@ -418,8 +415,6 @@ module rdc_port
     new_slot.id_pred = id_pred;
     new_slot.id_tail = 1'b1;
     new_slot.wait_kind = WAIT_NOW;
-    new_slot.age = beat_age;
-    new_slot.age_old = 1'b0;
     if (beat_err) begin
       new_slot.state = beat_write ? SLOT_WAIT : SLOT_DONE;
     end else if (bypass_grant && !line_found) begin
@@ -590,7 +585,7 @@ module rdc_port
       .i_wait_key     (slot_wait_key),
       .i_line_key     (slot_line_key),
       .i_claim        (slot_claim),
-      .i_age          (slot_age),
+      .i_age          (slot_age_r),
       .i_park_valid   (res_park),
       .i_park_bank    (res_bank),
       .i_park_kind    (res_r.wait_kind),
@@ -720,11 +715,6 @@ module rdc_port
       if (alloc_vec[s]) begin
         slot_nxt[s] = new_slot;
       end else begin
-        // Mark a stamp that nears half the stamp range behind the count
-        if (age_far(age_r, slot_r[s].age)) begin
-          slot_nxt[s].age_old = 1'b1;
-        end
-
         // Move through the dispatch states; a woken claimant is queued at once
         if (slot_wake[s]) begin
           slot_nxt[s].state = SLOT_WAIT;
@@ -798,6 +788,22 @@ module rdc_port
       slot_r <= '0;
     end else begin
       slot_r <= slot_nxt;
+    end
+  end
+
+  // Stamp each slot at allocation, and mark a stamp that nears half the stamp
+  // range behind the count
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_age_r <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (alloc_vec[s]) begin
+          slot_age_r[s] <= '{old: 1'b0, stamp: beat_age};
+        end else if (age_far(age_r, slot_age_r[s].stamp)) begin
+          slot_age_r[s].old <= 1'b1;
+        end
+      end
     end
   end
 
