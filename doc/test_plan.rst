@@ -422,6 +422,12 @@ Range operations
      - ``cp_range_flush``, ``cp_range_invalidate``,
        ``cp_range_dirty_evict``, ``cp_range_dm_write``
      - Safe reconfiguration (range flush and invalidate)
+   * - A range operation ends within its bound while traffic keeps missing
+       and evicting in its range, and a later commit is accepted
+     - ``range_invalidate_traffic``, ``range_flush_traffic``,
+       ``range_flush_write_traffic``
+     - ``cp_range_flush``, ``cp_range_invalidate``, ``cp_range_dirty_evict``
+     - Safe reconfiguration (range flush and invalidate)
    * - Range operation with misses to the range outstanding
      - ``range_flush``, ``range_invalidate``
      - ``cp_range_misses_outstanding``
