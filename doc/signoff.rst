@@ -80,105 +80,107 @@ worst slack before buffering at registers and at macro pins. It comes from
      - Slack at registers (ps)
      - Slack at macros (ps)
    * - top-level glue
-     - 38,937
+     - 36,967
      - 0
      - 0
-     - 2,666
+     - 2,438
      - none
      - none
    * - ``rdc_data_bank`` x4
      - 2,894
      - 288
      - 128
-     - 352,444
-     - -711
-     - -60
+     - 352,443
+     - -1740
+     - -85
    * - ``rdc_mshr_slice`` x4
-     - 222,488
-     - 51,545
+     - 222,389
+     - 51,615
      - 8
-     - 41,449
-     - -652
-     - 255
+     - 41,519
+     - -557
+     - 107
    * - ``rdc_tag_bank`` x4
-     - 187,317
-     - 40,027
+     - 187,651
+     - 40,399
      - 12
-     - 56,898
-     - -595
-     - -489
+     - 57,192
+     - -372
+     - -390
    * - ``rdc_wbb`` x4
-     - 21,307
+     - 21,439
      - 9,360
      - 0
-     - 3,796
-     - -382
+     - 3,801
+     - -164
      - none
    * - ``rdc_port`` x4
-     - 252,152
-     - 44,148
+     - 344,970
+     - 49,249
      - 88
-     - 50,104
-     - -670
-     - -446
+     - 59,201
+     - -773
+     - -646
    * - ``rdc_dispatch``
-     - 461
-     - 66
+     - 463
+     - 64
      - 0
-     - 53
-     - -7
+     - 52
+     - 70
      - none
    * - ``rdc_dmem_master``
-     - 9,155
-     - 1,686
+     - 9,152
+     - 1,687
      - 0
-     - 1,205
-     - 50
+     - 1,200
+     - 49
      - none
    * - ``rdc_host_req``
-     - 14,114
+     - 14,692
      - 1,706
      - 0
-     - 1,659
-     - -79
+     - 1,670
+     - -57
      - none
    * - ``rdc_own``
-     - 3,757
+     - 3,753
      - 1,225
      - 0
      - 570
-     - -18
+     - 131
      - none
    * - ``rdc_regs``
-     - 13,134
-     - 1,867
+     - 13,160
+     - 1,866
      - 0
-     - 1,452
-     - -498
+     - 1,454
+     - -383
      - none
    * - ``rdc_snoop``
-     - 18,730
-     - 4,841
+     - 17,781
+     - 4,839
      - 0
-     - 2,789
-     - -282
+     - 2,774
+     - -135
      - none
    * - ``rdc_spec``
-     - 37,950
-     - 4,980
+     - 38,811
+     - 4,976
      - 0
-     - 4,093
-     - -568
+     - 4,128
+     - -407
      - none
 
-The whole design has 822,396 cells, 161,739 of them registers, and an area
-of 519,177 µm² with its macros (140 ``fakeram7_256x256``, 8
+The whole design has 914,122 cells, 167,274 of them registers, and an area
+of 528,444 µm² with its macros (140 ``fakeram7_256x256``, 8
 ``fakeram7_64x256`` and 88 ``fakeregfile_64x64``). The synthesis estimate
-misses the clock by 330 ps, on a path inside a tag bank from the C3
-same-set flags (``c3_seq_a_r``) to the C4 tag write enables
-(``c4_array_tag_way_en_r``). The previous version missed by 270 ps, on the
-path from ``i_axi_arvalid`` into the burst split register of a port, which
-the port now registers at the handshake. The figures before buffering are dominated
+meets the clock by 1 ps, on a path inside a tag bank from its C2 op register
+(``c2_op_r``) to the data write enable of its array unit. The previous
+version missed by 330 ps, on a path inside a tag bank from the C3 same-set
+flags to the C4 tag write enables, and the estimate moves by about 100 ps
+between nearby versions. The worst path from the reset before buffering
+ends at a stamp register of a port, at -189 ps. The figures before
+buffering are dominated
 by single gates that drive large unbuffered nets. The worst of them, in
 ``rdc_data_bank``, is the inverter of the write enable, which drives the
 load enables of the 128 read-select registers.
@@ -539,6 +541,17 @@ other budgets, also by the synthesis estimate of the layout (2 ps, 10 ps and
 19 ps to spare). The layouts were not rerun with these constraints, so the
 layout results below still stand for the earlier constraints.
 
+The unit synthesis of the ``make pnr`` run of this version printed these
+misses. ``rdc_port`` misses on ``o_req_valid`` by 216 ps. ``rdc_dispatch``
+misses on the request valid and ready of the match by 331 ps, and, because
+synthesis relaxed the unit around that path, on its delivery ready,
+cancels, grants and results by 4 to 160 ps. ``rdc_tag_bank`` misses on its
+request ready, from the fill, snoop and writeback-free inputs, by 178 ps.
+``rdc_mshr_slice`` misses on the reserved ways by 505 ps, and around it on
+the CAM result (76 ps), the delivery ready (36 ps), the snoop check (27 ps)
+and the read error line (17 ps). The table above comes from the earlier
+version.
+
 Layout
 ------
 
@@ -589,13 +602,18 @@ corner, and the equivalence checker proves the routed netlist equal to the
 RTL. Cells and area count the placed cells with the buffers of layout and
 the macros, without fill and tap cells. Slacks are in ps, as WNS / TNS.
 
-The units below were laid out by the layout script on their RTL of this
-version, one unit at a time, several side by side on a shared machine,
-rather than in one run of ``make pnr``. They were laid out with the earlier
-constraints, which gave every port 520 ps on both sides, and were not rerun
-with the interface budgets. With the budgets, ``rdc_port``,
-``rdc_dispatch``, ``rdc_tag_bank`` and ``rdc_mshr_slice`` are expected to
-fail on the misses listed above.
+The table gives the layouts of this version, with the constraints above.
+``rdc_port``, ``rdc_dispatch``, ``rdc_tag_bank``, ``rdc_mshr_slice`` and
+``rdc_snoop`` were laid out by one run of ``make pnr`` with those units in
+``PNR_UNITS``, which also ran the gate-level checks below. The other seven,
+whose RTL that run did not change, were laid out by the layout script on the
+same RTL and constraints, several side by side, before it. Six units pass.
+``rdc_port``, ``rdc_dispatch``, ``rdc_tag_bank`` and ``rdc_mshr_slice`` fail
+setup on the border misses of "Interface budgets", and ``rdc_port`` and
+``rdc_tag_bank`` also fail hold at both corners. ``rdc_snoop`` misses setup
+at the slow corner by 72 ps and hold at the fast corner by 19 ps. It passed
+with the earlier constraints, which gave every port 520 ps on both sides and
+50 ps of minimum input delay. ``rdc_data_bank`` fails as described below.
 
 .. list-table::
    :header-rows: 1
@@ -612,136 +630,136 @@ fail on the misses listed above.
      - Hold BC
      - Equivalence
    * - ``rdc_port``
-     - 78,815
+     - 118,123
      - 22
-     - 14,973
+     - 19,105
      - yes
      - 0
-     - 178 / 0
-     - 42 / 0
-     - 383 / 0
-     - 10 / 0
+     - -139 / -11,193
+     - -19 / -57
+     - -15 / -125
+     - -88 / -1,089
      - proved
    * - ``rdc_dispatch``
-     - 29,531
+     - 40,122
      - 0
-     - 3,065
+     - 4,106
      - yes
      - 0
-     - 29 / 0
-     - 51 / 0
-     - 296 / 0
-     - 15 / 0
+     - -422 / -4,098
+     - 36 / 0
+     - -296 / -2,160
+     - 12 / 0
      - proved
    * - ``rdc_tag_bank``
-     - 64,984
+     - 69,127
      - 3
-     - 16,126
+     - 16,561
      - yes
      - 0
-     - 268 / 0
-     - 34 / 0
-     - 432 / 0
-     - 16 / 0
+     - -341 / -115,564
+     - -72 / -72
+     - -294 / -409
+     - -98 / -98
      - proved
    * - ``rdc_data_bank``
-     - 18,463
+     - 21,857
      - 32
-     - 91,165
+     - 91,656
      - yes
      - 0
-     - 104 / 0
-     - 26 / 0
-     - 453 / 0
-     - 46 / 0
+     - -200 / -72,856
+     - 48 / 0
+     - 125 / 0
+     - -13 / -255
      - proved
    * - ``rdc_mshr_slice``
-     - 90,407
+     - 97,354
      - 2
-     - 14,296
+     - 14,892
      - yes
      - 0
-     - 32 / 0
-     - 32 / 0
-     - 304 / 0
-     - 15 / 0
+     - -673 / -21,417
+     - 40 / 0
+     - -462 / -7,245
+     - 4 / 0
      - proved
    * - ``rdc_wbb``
-     - 15,077
+     - 16,657
      - 0
-     - 1,903
+     - 2,056
      - yes
      - 0
-     - 47 / 0
-     - 14 / 0
-     - 357 / 0
-     - 10 / 0
-     - proved
-   * - ``rdc_host_req``
-     - 21,031
-     - 0
-     - 2,273
-     - yes
-     - 0
-     - 504 / 0
-     - 22 / 0
-     - 819 / 0
+     - 34 / 0
+     - 27 / 0
+     - 251 / 0
      - 11 / 0
      - proved
-   * - ``rdc_dmem_master``
-     - 12,892
+   * - ``rdc_host_req``
+     - 22,167
      - 0
-     - 1,469
+     - 2,410
      - yes
      - 0
-     - 797 / 0
-     - 13 / 0
-     - 938 / 0
-     - 5 / 0
+     - 118 / 0
+     - 25 / 0
+     - 292 / 0
+     - 12 / 0
+     - proved
+   * - ``rdc_dmem_master``
+     - 13,740
+     - 0
+     - 1,599
+     - yes
+     - 0
+     - 120 / 0
+     - 36 / 0
+     - 293 / 0
+     - 10 / 0
      - proved
    * - ``rdc_spec``
-     - 41,351
+     - 42,671
      - 0
-     - 5,101
+     - 5,200
      - yes
      - 0
-     - 653 / 0
-     - 30 / 0
-     - 888 / 0
-     - 15 / 0
+     - 34 / 0
+     - 45 / 0
+     - 268 / 0
+     - 16 / 0
      - proved
    * - ``rdc_snoop``
-     - 31,548
+     - 37,208
      - 0
-     - 4,299
+     - 4,764
      - yes
      - 0
-     - 483 / 0
+     - -72 / -13,591
+     - 29 / 0
      - 19 / 0
-     - 563 / 0
-     - 7 / 0
+     - -19 / -726
      - proved
    * - ``rdc_own``
-     - 7,925
+     - 9,417
      - 0
-     - 1,074
+     - 1,189
      - yes
      - 0
-     - 107 / 0
-     - 22 / 0
-     - 376 / 0
-     - 9 / 0
+     - 24 / 0
+     - 23 / 0
+     - 240 / 0
+     - 10 / 0
      - proved
    * - ``rdc_regs``
-     - 12,166
+     - 12,892
      - 0
-     - 1,464
+     - 1,555
      - yes
      - 0
-     - 626 / 0
-     - 10 / 0
-     - 876 / 0
      - 9 / 0
+     - 24 / 0
+     - 142 / 0
+     - 1 / 0
      - proved
 
 The data bank has layout settings of its own in ``syn/pnr/config.mk``. Its
@@ -761,23 +779,9 @@ at the fast one) is a window of about 200 ps. The read data (``o_rdata``,
 valid by 600 ps, held for 0 ps) loses that window from its setup at the slow
 corner, and hold repair at the fast corner pads the same paths by it, which
 costs more again at the slow corner. With the interface budgets the data
-bank therefore still fails, by the figures below (21,857 cells, routed with
-no DRC violation, proved equal, 255 s). With the port clock on the tree of
-each corner, the slow-corner setup is -78 ps and hold passes at both
-corners.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Check
-     - Slow corner (WC)
-     - Fast corner (BC)
-   * - Setup WNS / TNS (ps)
-     - -200 / -72,856
-     - 125 / 0
-   * - Hold WNS / TNS (ps)
-     - 48 / 0
-     - -13 / -255
+bank therefore still fails, by the figures of the table above, after two
+attempts at its settings. With the port clock on the tree of each corner,
+the slow-corner setup is -78 ps and hold passes at both corners.
 
 Gate-level checks
 -----------------
@@ -793,9 +797,8 @@ channel valids and readies, ``o_apb_pready``, ``o_apb_pslverr`` and
 walk of the tag banks. The second check runs the top-level test
 ``read_hit_miss`` (seed 1) on the netlist in place of the RTL. The synthesis
 for these checks turns register bits that no reset sets and that never
-change into constants. The results below come from the version before the
-last round of timing work. The gate-level checks were not run on this
-version.
+change into constants. The results below come from the ``make pnr`` run
+of this version that laid out the units it changed.
 
 .. list-table::
    :header-rows: 1

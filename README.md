@@ -36,8 +36,10 @@ per-port sideband later commits or squashes each such delivery.
   response slots each, R and B in per-ID order, per-port partition IDs.
 - One tag lookup per bank per cycle, with a 4x4 port/bank matching.
 - 32 MSHRs per bank with same-line merging across ports. A request that
-  finds every MSHR of its bank busy waits in its port slot, and each freed
-  MSHR retries one such request, oldest first.
+  finds every MSHR of its bank busy waits in its port slot with the stamp of
+  its acceptance. The bank grants each free MSHR to the oldest such request
+  across the four ports, and a new miss takes a free MSHR only while no
+  request waits for one.
 - Speculative delivery before GO, 64 speculation IDs per port, commit and
   squash on a sideband, epoch check for late-recorded deliveries.
 - Host coherence port with RdShared, RdOwn, RdOwnNoData, posted DirtyEvict
@@ -111,60 +113,71 @@ at 8, and figures at a width of 1 were not measured here.
 | Hit latency, AR handshake to RVALID | at most 6 cycles | 6 cycles | `make test` (`measure_hit_latency`) |
 | Miss first beat, host data handshake to RVALID | at most 4 cycles | 4 cycles | `make test` (`measure_miss_first_beat`) |
 | First beat of the n-th merged read | at most 7 + n cycles | 7 + n cycles | `make test` (`measure_merged_first_beat`) |
-| Hit throughput, uniform random hits, 4 ports | at least 2.6 lines/cycle | 3.77 lines/cycle | `make test` (`measure_hit_throughput`) |
-| Miss bandwidth, 400 ns request-to-GO, clean victims | at least 18 GB/s | 19.11 GB/s | `make test` (`measure_miss_bw_clean`) |
-| Miss bandwidth, 400 ns request-to-GO, dirty victims | at least 18 GB/s | 19.11 GB/s | `make test` (`measure_miss_bw_dirty`) |
+| Hit throughput, uniform random hits, 4 ports | at least 2.6 lines/cycle | 3.80 lines/cycle | `make test` (`measure_hit_throughput`) |
+| Miss bandwidth, 400 ns request-to-GO, clean victims | at least 18 GB/s | 18.82 GB/s | `make test` (`measure_miss_bw_clean`) |
+| Miss bandwidth, 400 ns request-to-GO, dirty victims | at least 18 GB/s | 18.84 GB/s | `make test` (`measure_miss_bw_dirty`) |
 | Squash to replayed AR, ordinary line | under 10 cycles | 7 cycles | `make test` (`hit_pending_go`) |
 | Squash to replayed AR, hot line, 4 ports merged | under 10 cycles | 7 cycles | `make test` (`measure_squash_replay_hot`) |
-| Hit throughput to other regions, drop during a host-to-device flip | at most 10 % | 0.1 % | `make test` (`measure_flip_impact_to_device`) |
-| Hit throughput to other regions, drop during a device-to-host flip | at most 10 % | 6.7 % | `make test` (`measure_flip_impact_to_host`) |
-| The same during a host-to-device flip, one request in eight to the flipping region | at most 10 % | no drop (4.5 % rise) | `make test` (`flip_region_traffic`) |
-| The same during a device-to-host flip, one request in eight to the flipping region | at most 10 % | 20.6 % (missed) | `make test` (`flip_region_traffic`) |
-| The same with dirty lines in the region and 50-cycle device-memory writes, device-to-host flip | at most 10 % | 24.3 % (missed) | `make test` (`flip_region_traffic_dirty`) |
-| Line and branch coverage of `rtl/` in the Verilator runs | at least 90 % each | 99.6 % of lines, 99.0 % of branches (previous version) | `make coverage` |
-| Worst setup slack at 575 MHz, synthesis estimate after layout | at least 0 ps | -330 ps (missed) | `make synth` |
-| Unit borders within their interface budgets, unit synthesis | every border | 3 borders miss | `make pnr-synth` |
-| Units laid out with no negative setup or hold slack at both corners, routed netlist proved equal | 12 of 12 | not rerun on this version | `make pnr` |
+| Hit throughput to other regions, drop during a host-to-device flip | at most 10 % | 0.7 % | `make test` (`measure_flip_impact_to_device`) |
+| Hit throughput to other regions, drop during a device-to-host flip | at most 10 % | 7.4 % | `make test` (`measure_flip_impact_to_host`) |
+| The same during a host-to-device flip, one request in eight to the flipping region | at most 10 % | no drop (5.3 % rise) | `make test` (`flip_region_traffic`) |
+| The same during a device-to-host flip, one request in eight to the flipping region | at most 10 % | 20.8 % (missed) | `make test` (`flip_region_traffic`) |
+| The same with dirty lines in the region and 50-cycle device-memory writes, host-to-device flip | at most 10 % | no drop (5.3 % rise) | `make test` (`flip_region_traffic_dirty`) |
+| The same with dirty lines in the region and 50-cycle device-memory writes, device-to-host flip | at most 10 % | 24.0 % (missed) | `make test` (`flip_region_traffic_dirty`) |
+| Line and branch coverage of `rtl/` in the Verilator runs | at least 90 % each | 99.7 % of lines, 99.1 % of branches | `make coverage` |
+| Worst setup slack at 575 MHz, synthesis estimate after layout | at least 0 ps | 1 ps | `make synth` |
+| Unit borders within their interface budgets, unit synthesis | every border | 4 units miss (missed) | `make pnr-synth` |
+| Units laid out with no negative setup or hold slack at both corners, routed netlist proved equal | 12 of 12 | 6 of 12 (missed) | `make pnr` |
+| Gate-level checks: reset from X with every control output known, `read_hit_miss` on the netlist | pass | pass | `make pnr` |
 
 The miss bandwidth is the rate between the 10th and the 90th percentile
-completion of 10,000 misses, as `interface.rst` describes. The five
+completion of 10,000 misses, as `interface.rst` describes. The six
 flip-impact rows give the drop over a window at the start of the flip, by
-the method of `interface.rst`, "Flip impact". The coverage figures were
-measured by `make coverage` in a run of `.ci/run` on a clean
-clone of the previous version, and count 3,370 lines and 1,185 branches,
-after one exclusion. The synthesis, interface budget and layout methods and
+the method of `interface.rst`, "Flip impact". Every target that the table
+gives as met is a required check of its test, so a regression fails
+`make test`. The two missed figures are reported by their tests and do not
+fail them. The coverage figures were
+measured by `make coverage` on the Verilator runs of `.ci/run` in a clean
+clone of this version's RTL, and count 3,702 lines and 1,280 branches, after
+one exclusion, with every one of the 173 cover points hit. The synthesis, interface budget and layout methods and
 their per-unit tables are in [doc/signoff.rst](doc/signoff.rst).
 
 ## Known issues
 
-- Timing is not met at 575 MHz. `make synth` reports a worst setup slack of
-  -330 ps on the synthesis estimate, on a path inside the tag bank from its
-  C3 decision registers to the C4 tag write enables (-270 ps on the previous
-  version, on the AR handshake path, which is now registered). The estimate
-  moves by about 100 ps between nearby versions, because synthesis relaxes
-  every path around a clock it cannot reach: a version that differed only
-  in one C3 condition of the tag bank gave -437 ps.
+- Timing closure at 575 MHz is not shown. `make synth` meets the clock by
+  1 ps on the synthesis estimate, on a path inside the tag bank from its C2
+  op register to the data write enable, but the estimate moves by about
+  100 ps between nearby versions (-330 ps on the previous version), and
+  the units that hold the border misses below fail layout.
 - Three unit borders miss their interface budgets in unit synthesis
-  (`make pnr-synth`, [doc/signoff.rst](doc/signoff.rst), "Interface
-  budgets"): the reserved ways that the miss tracker returns to the tag
-  bank's C2, the request valid of the 4x4 match (the port's offer
-  `o_req_valid` misses its budget by 233 ps), and the tag bank's request
-  ready, which comes from its fill and snoop valids. Registered bank
+  ([doc/signoff.rst](doc/signoff.rst), "Interface budgets"): the reserved
+  ways that the miss tracker returns to the tag bank's C2 (505 ps), the
+  request valid of the 4x4 match (the port's offer `o_req_valid` misses by
+  216 ps and the match by 331 ps), and the tag bank's request ready, which
+  comes from its fill, snoop and writeback-free inputs (178 ps). Synthesis
+  relaxes the miss tracker slice and `rdc_dispatch` around these paths, so
+  some of their other borders miss by 4 to 160 ps as well. Registered bank
   readiness, registered lookups in the miss tracker, writeback buffer and
   ownership unit, and reserved ways kept in the bank are not built. The
-  microarchitecture describes how the readiness would be registered. The
-  budget table was measured before the port's registered address handshake
-  and the device-to-host request rule were merged; `rdc_port` was measured
-  again after them.
-- `make pnr` was not run on this version. The last layouts of the units
-  were made on the previous version with 520 ps port delays on every port,
-  and only `BANK` = 0 of the banked units was laid out. With the interface
-  budgets, `rdc_port`, `rdc_dispatch`, `rdc_tag_bank` and `rdc_mshr_slice`
-  will fail layout until the borders above are registered. The gate-level
-  checks of the whole netlist were not rerun.
+  microarchitecture describes how the readiness would be registered.
+- Six of the twelve units fail layout with the interface budgets (`make
+  pnr`, [doc/signoff.rst](doc/signoff.rst), "Layout"; only `BANK` = 0 of
+  the banked units is laid out). `rdc_port`, `rdc_dispatch`, `rdc_tag_bank`
+  and `rdc_mshr_slice` fail setup on the borders above, by up to 673 ps at
+  the slow corner, and `rdc_port` and `rdc_tag_bank` also fail hold by up to
+  98 ps at the fast corner. `rdc_snoop` misses setup by 72 ps at the slow
+  corner and hold by 19 ps at the fast corner. `rdc_data_bank` misses setup
+  by 200 ps at the slow corner and hold by 13 ps at the fast corner after two
+  attempts at its layout settings: layout times its ports against a clock
+  that spans the trees of both corners, a window of about 200 ps for a tree
+  that reaches macros spread over 380 µm, which its read data loses. The
+  other six pass at both corners, and every routed netlist is proved equal
+  to its RTL. The top-level reset tree is given a budget of 300 ps in the
+  unit constraints, which no layout checks, because the top level is not
+  laid out.
 - With one request in eight to a region in a device-to-host flip, hit
-  throughput to other regions drops by 20.6 % (`make test`,
-  `flip_region_traffic`, four-state simulator, seed 1), and by 24.3 % with
+  throughput to other regions drops by 20.8 % (`make test`,
+  `flip_region_traffic`, four-state simulator, seed 1), and by 24.0 % with
   dirty lines in the region and 50-cycle device-memory writes
   (`flip_region_traffic_dirty`), so the 10 % target is missed for that mix
   (68.5 % before requests waited only for their own line). In these tests
@@ -173,6 +186,14 @@ their per-unit tables are in [doc/signoff.rst](doc/signoff.rst).
   after the flush and one after the write response, and a host miss with
   its fill, where the window before the flip had one hit. Fills and flushes
   alone take about 13 % of a bank's slots.
+- Requests that wait for an MSHR get free MSHRs oldest first, but a
+  younger one can still go first in two cases, found by reasoning and
+  stated in the microarchitecture (Parking and wake-up): a grant played
+  while an older granted request was between C2 and C4 of its bank and then
+  found no MSHR, and a grant played while an older request's first park was
+  on its way to the ports' reports. Requests whose stamps lie half the
+  stamp range behind the counter (an AW that waits 32,768 cycles for its W
+  data) rank equal among themselves.
 - The flip request tests (`flip_req_*`, `flip_hostbias_walked`) fail a wait
   only past 2,000 cycles, not at the bounds that the interface
   specification states for each wait.
@@ -181,9 +202,9 @@ their per-unit tables are in [doc/signoff.rst](doc/signoff.rst).
   ARs for the other banks too. A limit on one bank's slots would only hold
   the in-order AR channel sooner (design review P5).
 - `make ci` is above its half-hour aim. A run of `.ci/run` on a clean clone
-  of the previous version took 37.6 minutes on this 8-core machine while a
-  layout run shared it. Its top-level Verilator build took 1206 s and its
-  Verilator tests 1038 s. The Verilator model is built without Verilator's
+  of this version took 43 minutes on this 8-core machine while a layout run
+  shared it. Its top-level Verilator build took 1052 s and its Verilator
+  tests 1140 s. The Verilator model is built without Verilator's
   own optimisations, because its dataflow and gate passes took tens of CPU
   minutes on this design, and the flip and reconfiguration tests take
   minutes each in it.
