@@ -1090,6 +1090,14 @@ Range operation and outstanding misses         The operation waits for them befo
 Range operation and later fills                Order is free: the line may or may not be
                                                written back or invalidated.
 Device-memory read error on a merged miss      SLVERR to every merged requester.
+Misses of one bank while its 32 MSHRs are      Freed MSHRs go to the waiting misses in the
+busy                                           order of their AR or AW acceptance, across
+                                               ports, the lower port first within a cycle.
+                                               A later miss takes none while one waits. A
+                                               younger miss can go first when an older one,
+                                               sent for a freed MSHR, finds it taken by a
+                                               walk, or starts to wait in the few cycles in
+                                               which an MSHR is handed on.
 Host data for many misses of one bank on       All accepted, one per cycle, no back-pressure.
 consecutive cycles
 Speculation IDs of a port used up              The delivery waits for a free ID or for GO.
