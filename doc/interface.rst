@@ -1096,8 +1096,8 @@ busy                                           order of their AR or AW acceptanc
                                                A later miss takes none while one waits. A
                                                younger miss can go first when an older one,
                                                sent for a freed MSHR, finds it taken by a
-                                               walk, or starts to wait in the few cycles in
-                                               which an MSHR is handed on.
+                                               walk or not yet free, or starts to wait in the
+                                               few cycles in which an MSHR is handed on.
 Host data for many misses of one bank on       All accepted, one per cycle, no back-pressure.
 consecutive cycles
 Speculation IDs of a port used up              The delivery waits for a free ID or for GO.
