@@ -137,8 +137,8 @@ the method of `interface.rst`, "Flip impact". Every target that the table
 gives as met is a required check of its test, so a regression fails
 `make test`. The two missed figures are reported by their tests and do not
 fail them. The coverage figures were
-measured by `make coverage` on the Verilator runs of `.ci/run` in a clean
-clone of this version's RTL, and count 3,702 lines and 1,280 branches, after
+measured by `make coverage` in a run of `.ci/run` on a clean clone of this
+version, and count 3,702 lines and 1,280 branches, after
 one exclusion, with every one of the 173 cover points hit. The synthesis, interface budget and layout methods and
 their per-unit tables are in [doc/signoff.rst](doc/signoff.rst).
 
@@ -201,10 +201,10 @@ their per-unit tables are in [doc/signoff.rst](doc/signoff.rst).
   response slots. When a port's 64 slots fill with them, it stops accepting
   ARs for the other banks too. A limit on one bank's slots would only hold
   the in-order AR channel sooner (design review P5).
-- `make ci` is above its half-hour aim. A run of `.ci/run` on a clean clone
-  of this version took 43 minutes on this 8-core machine while a layout run
-  shared it. Its top-level Verilator build took 1052 s and its Verilator
-  tests 1140 s. The Verilator model is built without Verilator's
+- `make ci` is just above its half-hour aim. A run of `.ci/run` on a clean
+  clone of this version, with an empty HOME, took 31 minutes on this 8-core
+  machine. Its top-level Verilator build took 643 s and its Verilator tests
+  856 s. The Verilator model is built without Verilator's
   own optimisations, because its dataflow and gate passes took tens of CPU
   minutes on this design, and the flip and reconfiguration tests take
   minutes each in it.
