@@ -212,6 +212,13 @@ package rdc_pkg;
     return (age.old && !other.old) || (!age.old && !other.old && (ahead != '0) && !ahead[AGE_W-1]);
   endfunction
 
+  // Of two claimant candidates, keep the first unless the second is valid and strictly older
+  function automatic logic claim_second_wins(input logic first_valid, input claim_age_t first_age,
+                                             input logic second_valid,
+                                             input claim_age_t second_age);
+    return second_valid && (!first_valid || age_older(second_age, first_age));
+  endfunction
+
   // Result kinds returned to a port slot
   typedef enum logic [1:0] {
     RES_READ  = 2'd0,

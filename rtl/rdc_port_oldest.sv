@@ -38,12 +38,6 @@ module rdc_port_oldest
   claim_age_t                               age_r;
   logic       [    SLOT_W-1:0]              slot_r;
 
-  // Keep the first candidate unless the second is valid and strictly older
-  function automatic logic second_wins(input logic first_valid, input claim_age_t first_age,
-                                       input logic second_valid, input claim_age_t second_age);
-    return second_valid && (!first_valid || age_older(second_age, first_age));
-  endfunction
-
   // Find the oldest of each group of eight slots
   always_comb begin
     member_level = '0;
@@ -55,7 +49,7 @@ module rdc_port_oldest
       end
       for (int width = GROUP_SIZE / 2; width >= 1; width = width / 2) begin
         for (int m = 0; m < width; m++) begin
-          member_level[m] = second_wins(
+          member_level[m] = claim_second_wins(
             member_level[2*m].valid,
             member_level[2*m].age,
             member_level[2*m+1].valid,
@@ -84,7 +78,7 @@ module rdc_port_oldest
     end
     for (int width = GROUPS / 2; width >= 1; width = width / 2) begin
       for (int g = 0; g < width; g++) begin
-        if (second_wins(
+        if (claim_second_wins(
                 group_level[2*g].valid,
                 group_level[2*g].age,
                 group_level[2*g+1].valid,

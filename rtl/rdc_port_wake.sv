@@ -158,9 +158,9 @@ module rdc_port_wake
       end
       for (int width = NUM_PORTS / 2; width >= 1; width = width / 2) begin
         for (int p = 0; p < width; p++) begin
-          if (match_valid[2*p+1] && (!match_valid[2*p] || age_older(
-                  match_age[2*p+1], match_age[2*p]
-              ))) begin
+          if (claim_second_wins(
+                  match_valid[2*p], match_age[2*p], match_valid[2*p+1], match_age[2*p+1]
+              )) begin
             match_valid[p] = match_valid[2*p+1];
             match_age[p]   = match_age[2*p+1];
             match_port[p]  = match_port[2*p+1];
