@@ -87,10 +87,10 @@ set_input_delay -max $reset_arrival -clock core_clk_ports [get_ports i_rst_n]
 # cannot keep the default. Every budget leaves at least 100 ps of the period
 # unused between its sender and its receiver.
 #
-# The request valid and ready of the 4x4 match and the reserved ways keep the
-# default budgets, which they miss. No split of the period fits these paths
-# until the RTL registers them, and a looser budget would let each unit pass
-# while the block misses its clock.
+# The 4x4 match takes registered offers and registered bank readiness, so its
+# valid passes through rdc_dispatch without a register: the port's 400 ps and
+# 120 ps of wire, the match, 120 ps of wire and the bank's input choice to the
+# tag SRAM address, with 100 ps of the period unused.
 proc arrival_at {ports arrival} {
   set_input_delay -max $arrival -clock core_clk_ports [get_ports $ports]
 }
@@ -112,6 +112,10 @@ if {$unit eq "rdc_tag_bank"} {
   valid_by o_vict_valid 250 $clock_period
   # bank_request: request fields from the 4x4 match
   arrival_at i_req 1300
+  # request_valid: valid of the 4x4 match
+  arrival_at i_req_valid 1000
+  # read_cancel: cancel of an offered read, through the dispatch grants
+  arrival_at i_req_cancel 590
   # bank_write_data: write data through the dispatch crossbar
   arrival_at i_wdata 1080
   # snoop_ready: tag slot free for a snoop, from the fill valid
@@ -190,6 +194,11 @@ if {$unit eq "rdc_dispatch"} {
   arrival_at i_port_req 820
   # bank_request: request fields from the 4x4 match
   valid_by o_bank_req 1080 $clock_period
+  # request_valid: valid of the 4x4 match
+  valid_by o_bank_req_valid 880 $clock_period
+  # read_cancel: cancel of an offered read, through the dispatch grants
+  arrival_at i_port_cancel 320
+  valid_by o_bank_cancel 470 $clock_period
   # bank_write_data: write data through the dispatch crossbar
   valid_by o_bank_wdata 860 $clock_period
 }
@@ -201,6 +210,8 @@ if {$unit eq "rdc_port"} {
   arrival_at i_req_grant 1100
   # port_request: request fields offered by the ports
   valid_by o_req 600 $clock_period
+  # read_cancel: cancel of an offered read, from the cancel register
+  valid_by o_req_cancel 200 $clock_period
   # read_beat: R beat transfer, to the speculation tracker
   valid_by o_rbeat_valid 1000 $clock_period
   # partition_id: the port's partition register into the request fields
