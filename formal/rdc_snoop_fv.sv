@@ -51,8 +51,6 @@ module rdc_snoop_fv
   snp_op_t  [  NUM_BANKS-1:0]                  op;
   logic     [     SNOOPS-1:0]                  pend_valid;
   logic     [     SNOOPS-1:0][LINE_ADDR_W-1:0] pend_line;
-  logic                                        new_valid;
-  logic     [LINE_ADDR_W-1:0]                  new_line;
   logic                                        proto_err;
 
   logic                                        started_r = 1'b0;
@@ -129,8 +127,6 @@ module rdc_snoop_fv
       .i_wake           (i_wake),
       .o_pend_valid     (pend_valid),
       .o_pend_line      (pend_line),
-      .o_new_valid      (new_valid),
-      .o_new_line       (new_line),
       .o_proto_err      (proto_err)
   );
 
@@ -375,9 +371,6 @@ module rdc_snoop_fv
     a_pend_line :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !live_r[i] || (pend_line[i] == line_r[i]));
   end
-  a_new :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (new_valid == accept) && (new_line == i_snp_addr));
 
   // Tie the reference queue to the unit's trackers, so that the checks
   // above hold in every state that satisfies these, not only within a depth

@@ -45,10 +45,8 @@ module rdc_snoop
     input wake_t [NUM_BANKS-1:0]             i_wake,
 
     // Lines of accepted snoops whose responses are not yet accepted
-    output logic [     SNOOPS-1:0]                  o_pend_valid,
-    output logic [     SNOOPS-1:0][LINE_ADDR_W-1:0] o_pend_line,
-    output logic                                    o_new_valid,
-    output logic [LINE_ADDR_W-1:0]                  o_new_line,
+    output logic [SNOOPS-1:0]                  o_pend_valid,
+    output logic [SNOOPS-1:0][LINE_ADDR_W-1:0] o_pend_line,
 
     output logic o_proto_err
 );
@@ -415,8 +413,6 @@ module rdc_snoop
 
   assign o_pend_valid = pend_valid_r;
   assign o_pend_line  = line_r;
-  assign o_new_valid  = accept;
-  assign o_new_line   = i_snp_addr;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -762,10 +762,15 @@ module rdc_top
       .i_wake           (wake),
       .o_pend_valid     (snp_pend_valid),
       .o_pend_line      (snp_pend_line),
-      .o_new_valid      (snp_new_valid),
-      .o_new_line       (snp_new_line),
       .o_proto_err      (snoop_proto_err)
   );
+
+  // Take the line of a snoop being accepted straight from the block inputs.
+  // It is compared by the banks and the host request unit in the same cycle,
+  // and passing it through the snoop engine's layout would cost that path
+  // the engine's port delays on both sides.
+  assign snp_new_valid = i_snp_valid && o_snp_ready;
+  assign snp_new_line  = i_snp_addr;
 
   // Ownership unit
   rdc_own u_own (

@@ -105,10 +105,12 @@ module rdc_snoop_tb;
       .i_wake           (wake),
       .o_pend_valid     (pend_valid),
       .o_pend_line      (pend_line),
-      .o_new_valid      (new_valid),
-      .o_new_line       (new_line),
       .o_proto_err      (proto_err)
   );
+
+  // The line being accepted, as the top level passes it to the request lanes
+  assign new_valid = snp_valid && snp_ready;
+  assign new_line  = snp_addr;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
