@@ -120,7 +120,7 @@ if {$unit eq "rdc_tag_bank"} {
   arrival_at i_wdata 1080
   # snoop_ready: tag slot free for a snoop, from the fill valid
   valid_by o_snp_ready 700 $clock_period
-  # snoop_new_line: host snoop address passed through the snoop engine
+  # snoop_new_line: line of the snoop being accepted, from the block inputs
   arrival_at {i_snp_new_valid i_snp_new_line} 920
   # data_read: way read from the data bank macros
   arrival_at i_data_rdata 820
@@ -143,8 +143,6 @@ if {$unit eq "rdc_snoop"} {
   arrival_at i_chk 1180
   # snoop_ready: tag slot free for a snoop, from the fill valid
   arrival_at i_op_ready 920
-  # snoop_new_line: host snoop address passed through the snoop engine
-  valid_by {o_new_valid o_new_line} 700 $clock_period
 }
 
 if {$unit eq "rdc_mshr_slice"} {
@@ -177,7 +175,7 @@ if {$unit eq "rdc_dmem_master"} {
 if {$unit eq "rdc_host_req"} {
   # wbb_data: entry data and fields chosen from the four entries
   arrival_at {i_wbb_ev i_wbb_ev_data} 740
-  # snoop_new_line: host snoop address passed through the snoop engine
+  # snoop_new_line: line of the snoop being accepted, from the block inputs
   arrival_at {i_snp_new_valid i_snp_new_line} 920
 }
 
