@@ -83,9 +83,23 @@ die_for_pins() {
     }' "$dir/synth_stat.txt"
 }
 
+# Every stage of the flow that loads a design, by the hook that it sources
+# right after loading
+stage_hooks() {
+  local stage
+  for stage in $(grep -ho 'source_step_tcl PRE [A-Z_]*' "$FLOW_HOME"/scripts/*.tcl | awk '{print $3}' | sort -u); do
+    printf 'PRE_%s_TCL=%s\n' "$stage" "$root/tools/pnr_port_clock.tcl"
+  done
+}
+
 # Place and route through the stock flow
 layout_unit() {
-  local unit=$1 dir=$2 side die_area="" core_area=""
+  local unit=$1 dir=$2 side die_area="" core_area="" hooks
+  mapfile -t hooks < <(stage_hooks)
+  if [ "${#hooks[@]}" -lt 10 ]; then
+    echo "pnr: $unit: found ${#hooks[@]} stage hooks in the flow's scripts, too few to time each corner on its own"
+    return 1
+  fi
   side=$(die_for_pins "$dir")
   if [ -n "$side" ]; then
     die_area="0 0 $side $side"
@@ -99,9 +113,16 @@ layout_unit() {
     DESIGN_CONFIG="$root/syn/pnr/config.mk" \
     UNIT="$unit" UNIT_NETLIST="$dir/$unit.v" UNIT_MACROS="$(macros_of "$unit")" \
     UNIT_DIE_AREA="$die_area" UNIT_CORE_AREA="$core_area" \
-    POST_FLOORPLAN_TCL="$root/tools/pnr_port_clock.tcl" \
+    "${hooks[@]}" \
     OPENROAD_EXE="$pnr_exe" NUM_CORES="$cores" \
-    WORK_HOME="$dir/flow" FLOW_VARIANT=base finish) >"$dir/flow.log" 2>&1
+    WORK_HOME="$dir/flow" FLOW_VARIANT=base finish) >"$dir/flow.log" 2>&1 || return 1
+  # A stage that timed both corners in one mode has ports against the wrong tree
+  local spans
+  spans=$(grep -l 'LPN-0102' "$dir"/flow/logs/asap7/"$unit"/base/*.log 2>/dev/null)
+  if [ -n "$spans" ]; then
+    echo "pnr: $unit: a port clock spans both corners (LPN-0102) in" $(basename -a $spans)
+    return 1
+  fi
 }
 
 # Timing at both corners, routing and DRC figures of the routed unit
@@ -110,13 +131,14 @@ report_unit() {
   echo "pnr: $unit: sign-off reports"
   local drc_file=$dir/flow/reports/asap7/$unit/base/5_route_drc.rpt
   (cd "$dir/flow" && REPORT_FILE="$dir/signoff.txt" PORT_CLOCK_TCL="$root/tools/pnr_port_clock.tcl" \
-    PORT_CLOCK_CORNER_TCL="$root/tools/pnr_port_clock_corner.tcl" nice -n 10 make -f "$FLOW_HOME/Makefile" \
+    nice -n 10 make -f "$FLOW_HOME/Makefile" \
     DESIGN_CONFIG="$root/syn/pnr/config.mk" \
     UNIT="$unit" UNIT_NETLIST="$dir/$unit.v" UNIT_MACROS="$(macros_of "$unit")" \
     OPENROAD_EXE="$pnr_exe" NUM_CORES="$cores" \
     WORK_HOME="$dir/flow" FLOW_VARIANT=base \
     RUN_SCRIPT="$root/syn/pnr/report_unit.tcl" run) >"$dir/report.log" 2>&1 || return 1
   [ -f "$dir/signoff.txt" ] || return 1
+  ! grep -q 'LPN-0102' "$dir/report.log" || return 1
   # A missing router report counts as a failure, an empty one as no violation
   [ -f "$drc_file" ] || return 1
   echo "drc_violations $(grep -c 'violation type' "$drc_file")" >>"$dir/signoff.txt"
