@@ -10,8 +10,14 @@ export DESIGN_NICKNAME = $(UNIT)
 export SYNTH_NETLIST_FILES = $(UNIT_NETLIST)
 export SDC_FILE := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))rdc_unit.sdc)
 
-# Slow and fast corners
-export CORNERS = WC BC
+# Slow and fast corners, each timed in a mode of its own by the hook that
+# every stage runs once it has loaded the design. CORNERS stays empty while
+# the design loads, since the flow would put all the corners that it names in
+# one mode. The flow reads the slow libraries of CORNER first, and the hook
+# reads the rest.
+export TIMING_CORNERS = WC BC
+export CORNERS =
+export CORNER = WC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
@@ -24,8 +30,8 @@ export MACRO_PLACE_HALO = 4 4
 export GDS_ALLOW_EMPTY = fakeram.*|fakeregfile.*
 
 # Data bank: its 32 macros in quads whose read pins meet in the channels, and
-# a balanced clock tree that repair keeps. The port clock spans the tree of
-# both corners, so every picosecond of tree latency or skew at the slow corner
+# a balanced clock tree that repair keeps. The port clock spans the earliest
+# to the last arrival of the tree at each corner, so every picosecond of skew
 # widens the window that the read ports and the write data must fit.
 ifeq ($(UNIT),rdc_data_bank)
 export MACRO_PLACEMENT_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))rdc_data_bank_macros.tcl)

@@ -2,11 +2,17 @@
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
-set_propagated_clock [all_clocks]
 
-# Apply the port clock setting of the flow, where one is given
-if {[info exists ::env(PORT_CLOCK_TCL)]} {
-  source $::env(PORT_CLOCK_TCL)
+# Time each corner in a mode of its own, as every stage of the flow did, with
+# the port clock on that corner's tree
+if {![info exists ::env(PORT_CLOCK_TCL)]} {
+  error "report_unit.tcl: PORT_CLOCK_TCL must name the port clock setting of the flow"
+}
+source $::env(PORT_CLOCK_TCL)
+set corners $::env(TIMING_CORNERS)
+foreach corner $corners {
+  set_mode $corner
+  set_propagated_clock [all_clocks]
 }
 
 # Take the wire loads from the extraction of the finish step
@@ -50,39 +56,52 @@ foreach net [$block getNets] {
 }
 puts $report [format "open_nets %d" $open_nets]
 
-# Worst and total negative slack, setup and hold, at both corners, against
-# the port clock as the flow aligned it. These figures are judged.
-foreach corner $::env(CORNERS) {
+# Worst and total negative slack, setup and hold, of each corner in its own
+# mode. These figures are judged, so a corner without a timed path stops the
+# report.
+foreach corner $corners {
   foreach {check kind} {setup max hold min} {
-    set wns [worst_slack -corner $corner -$kind]
-    set tns [total_negative_slack -corner $corner -$kind]
+    set wns [worst_slack -scene $corner -$kind]
+    set tns [total_negative_slack -scene $corner -$kind]
+    if {![string is double -strict $wns] || abs($wns) >= 1e20} {
+      error "report_unit.tcl: no $check slack at corner $corner"
+    }
     puts $report [format "%s_%s_wns_ps %.1f" $check $corner $wns]
     puts $report [format "%s_%s_tns_ps %.1f" $check $corner $tns]
   }
 }
 
-# Paths behind the worst figures
-foreach corner $::env(CORNERS) {
-  report_checks -corner $corner -path_delay max -format full_clock_expanded \
-    > $::env(REPORTS_DIR)/signoff_setup_$corner.rpt
-  report_checks -corner $corner -path_delay min -format full_clock_expanded \
-    > $::env(REPORTS_DIR)/signoff_hold_$corner.rpt
+# Latency of the port clock in each mode, as its written constraints give it
+set pattern {set_clock_latency -source (-early |-late )?(\S+) \[get_clocks \{core_clk_ports\}\]}
+foreach corner $corners {
+  set channel [file tempfile sdc_file report_unit.sdc]
+  close $channel
+  write_sdc -mode $corner $sdc_file
+  set channel [open $sdc_file r]
+  set text [read $channel]
+  close $channel
+  file delete $sdc_file
+  set latency [dict create]
+  foreach {match edge value} [regexp -all -inline -- $pattern $text] {
+    foreach side {early late} {
+      if {$edge eq "" || [string trim $edge] eq "-$side"} {
+        dict set latency $side $value
+      }
+    }
+  }
+  if {[dict size $latency] != 2} {
+    error "report_unit.tcl: no latency of the port clock in mode $corner"
+  }
+  puts $report [format "port_clock_%s_ps %.1f-%.1f" $corner \
+    [dict get $latency early] [dict get $latency late]]
 }
 
-# The aligned port clock spans the trees of both corners. Time each corner
-# again with the port clock on that corner's own tree, which a unit and its
-# neighbours share on one die, to show how much slack the span takes.
-if {![info exists ::env(PORT_CLOCK_CORNER_TCL)]} {
-  error "report_unit.tcl: PORT_CLOCK_CORNER_TCL must name the port clock setting of one corner"
-}
-source $::env(PORT_CLOCK_CORNER_TCL)
-foreach corner $::env(CORNERS) {
-  lassign [align_port_clock_to_corner core_clk_ports core_clk $corner \
-    $::env(REPORTS_DIR)/port_clock_$corner.tmp] early late
-  puts $report [format "corner_port_clock_%s_ps %.1f-%.1f" $corner $early $late]
-  foreach {check kind} {setup max hold min} {
-    puts $report [format "corner_%s_%s_wns_ps %.1f" $check $corner \
-      [worst_slack -corner $corner -$kind]]
-  }
+# Paths behind the worst figures
+foreach corner $corners {
+  set_mode $corner
+  report_checks -scenes $corner -path_delay max -format full_clock_expanded \
+    > $::env(REPORTS_DIR)/signoff_setup_$corner.rpt
+  report_checks -scenes $corner -path_delay min -format full_clock_expanded \
+    > $::env(REPORTS_DIR)/signoff_hold_$corner.rpt
 }
 close $report
