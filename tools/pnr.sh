@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
 # Layout, routed equivalence and timing of each unit
 #
-# tools/pnr.sh [--synth] [unit ..]   with no unit, all units in turn;
-# --synth stops after synthesis and the timing of the unit's ports, and there
-# UNIT_UNTIMED_PORTS may name port signals to leave untimed
+# tools/pnr.sh [--synth] [unit ..]   with no unit, all units; PNR_JOBS units
+# are laid out side by side. --synth stops after synthesis and the timing of
+# the unit's ports, and there UNIT_UNTIMED_PORTS may name port signals to
+# leave untimed
 set -uo pipefail
 cd "$(dirname "$0")/.."
 root=$PWD
@@ -20,7 +21,7 @@ fi
 
 units_all="rdc_regs rdc_own rdc_dispatch rdc_spec rdc_dmem_master rdc_host_req rdc_wbb rdc_snoop
   rdc_data_bank rdc_tag_bank rdc_port rdc_mshr_slice"
-units=${*:-$units_all}
+units=${*:-}
 cores=${NUM_CORES:-2}
 pnr_exe=${PNR_EXE:-/usr/local/bin/laypnr}
 out_root=$root/build/pnr
@@ -116,11 +117,13 @@ layout_unit() {
     "${hooks[@]}" \
     OPENROAD_EXE="$pnr_exe" NUM_CORES="$cores" \
     WORK_HOME="$dir/flow" FLOW_VARIANT=base finish) >"$dir/flow.log" 2>&1 || return 1
-  # A stage that timed both corners in one mode has ports against the wrong tree
-  local spans
-  spans=$(grep -l 'LPN-0102' "$dir"/flow/logs/asap7/"$unit"/base/*.log 2>/dev/null)
-  if [ -n "$spans" ]; then
-    echo "pnr: $unit: a port clock spans both corners (LPN-0102) in" $(basename -a $spans)
+  # A stage that timed both corners in one mode, or whose port clock follows
+  # no tree, has ports timed against the wrong neighbours
+  local logs
+  logs=$(grep -l 'LPN-010[12]' "$dir"/flow/logs/asap7/"$unit"/base/*.log 2>/dev/null)
+  if [ -n "$logs" ]; then
+    echo "pnr: $unit: a port clock spans both corners (LPN-0102) or follows no tree (LPN-0101) in" \
+      $(basename -a $logs)
     return 1
   fi
 }
@@ -138,7 +141,8 @@ report_unit() {
     WORK_HOME="$dir/flow" FLOW_VARIANT=base \
     RUN_SCRIPT="$root/syn/pnr/report_unit.tcl" run) >"$dir/report.log" 2>&1 || return 1
   [ -f "$dir/signoff.txt" ] || return 1
-  ! grep -q 'LPN-0102' "$dir/report.log" || return 1
+  # The port clock must follow the tree of each corner on its own
+  ! grep -q 'LPN-010[12]' "$dir/report.log" || return 1
   # A missing router report counts as a failure, an empty one as no violation
   [ -f "$drc_file" ] || return 1
   echo "drc_violations $(grep -c 'violation type' "$drc_file")" >>"$dir/signoff.txt"
@@ -189,10 +193,12 @@ figure() {
   echo "${value:--}"
 }
 
-# Judge a unit: routed, no DRC violation, no negative slack, proved equal
+# Judge a unit: routed, reported, no DRC violation, no negative slack, proved
+# equal
 judge_unit() {
   local dir=$1 key value
   [ "$(cat "$dir/layout.txt" 2>/dev/null)" = ok ] || return 1
+  [ "$(cat "$dir/report.txt" 2>/dev/null)" = ok ] || return 1
   [ "$(figure "$dir" open_nets)" = 0 ] || return 1
   [ "$(figure "$dir" drc_violations)" = 0 ] || return 1
   [ "$(figure "$dir" router_violations)" = 0 ] || return 1
@@ -210,6 +216,17 @@ port_misses() {
   awk 'NR > 1 && $7 != "none" && $7 < 0 {printf "pnr:   %s %s, %d bits, slack %s ps, %s %s %s\n", $1, $2, $3, $7, $8, $9, $10}' \
     "$dir/ports.txt"
 }
+
+# All units by default, those with macros first: they take longest, and side
+# by side the run then ends sooner
+if [ -z "$units" ]; then
+  for unit in $units_all; do
+    [ -n "$(macros_of "$unit")" ] && units+=" $unit"
+  done
+  for unit in $units_all; do
+    [ -z "$(macros_of "$unit")" ] && units+=" $unit"
+  done
+fi
 
 # Synthesis and port timing alone, for the interface budgets
 if [ "$synth_only" = 1 ]; then
@@ -233,13 +250,10 @@ if [ "$synth_only" = 1 ]; then
   exit $status
 fi
 
-status=0
-for unit in $units; do
-  dir=$out_root/$unit
-  rm -rf "$dir"
-  mkdir -p "$dir"
+# Lay out, report and prove one unit, and judge it in verdict.txt
+run_unit() {
+  local unit=$1 dir=$out_root/$1 start synth=fail layout=fail report=fail equiv=fail
   start=$(date +%s)
-  synth=fail layout=fail report=fail equiv=fail
   if synth_unit "$unit" "$dir"; then
     synth=ok
     port_misses "$dir"
@@ -256,17 +270,85 @@ for unit in $units; do
     fi
   fi
   echo "$layout" >"$dir/layout.txt"
+  echo "$report" >"$dir/report.txt"
   echo "$equiv" >"$dir/equivalence.txt"
   echo "$(($(date +%s) - start))" >"$dir/seconds.txt"
   echo "pnr: $unit: synthesis $synth, layout $layout, reports $report, equivalence $equiv," \
     "$(cat "$dir/seconds.txt") s"
   [ -f "$dir/signoff.txt" ] && sed 's/^/pnr:   /' "$dir/signoff.txt"
   if judge_unit "$dir"; then
-    echo "pnr: $unit PASS"
+    echo PASS >"$dir/verdict.txt"
   else
-    echo "pnr: $unit FAIL"
-    status=1
+    echo FAIL >"$dir/verdict.txt"
   fi
+  echo "pnr: $unit $(cat "$dir/verdict.txt")"
+}
+
+# Units side by side: PNR_JOBS, or as many as the cores allow at NUM_CORES
+# each and the available memory at PNR_JOB_MEMORY_MB each
+unit_count=$(echo $units | wc -w)
+job_memory_mb=${PNR_JOB_MEMORY_MB:-4096}
+if [ -n "${PNR_JOBS:-}" ]; then
+  parallel=$PNR_JOBS
+else
+  by_cores=$(($(nproc) / cores))
+  by_memory=$(($(awk '/^MemAvailable:/ {print $2}' /proc/meminfo) / 1024 / job_memory_mb))
+  parallel=$((by_cores < by_memory ? by_cores : by_memory))
+fi
+[ "$parallel" -gt "$unit_count" ] && parallel=$unit_count
+[ "$parallel" -ge 1 ] || parallel=1
+
+# Print a finished unit's progress in one piece
+declare -A unit_of_job=()
+show_finished() {
+  local pid
+  wait -n -p pid
+  cat "$out_root/${unit_of_job[$pid]}/console.txt"
+  unset "unit_of_job[$pid]"
+}
+
+# Stop every unit still running, with all that it started, when the run is stopped
+stop_jobs() {
+  local pid
+  for pid in "${!unit_of_job[@]}"; do
+    kill -TERM -- "-$pid" 2>/dev/null
+  done
+  exit 130
+}
+
+if [ "$parallel" = 1 ]; then
+  for unit in $units; do
+    rm -rf "${out_root:?}/$unit"
+    mkdir -p "$out_root/$unit"
+    run_unit "$unit"
+  done
+else
+  echo "pnr: $unit_count units, $parallel at a time with NUM_CORES=$cores each;" \
+    "each unit's progress follows when it is done"
+  trap stop_jobs INT TERM
+  # A unit runs in a process group of its own, so that stop_jobs reaches its tools
+  set -m
+  for unit in $units; do
+    while [ "${#unit_of_job[@]}" -ge "$parallel" ]; do
+      show_finished
+    done
+    rm -rf "${out_root:?}/$unit"
+    mkdir -p "$out_root/$unit"
+    run_unit "$unit" >"$out_root/$unit/console.txt" 2>&1 &
+    unit_of_job[$!]=$unit
+    echo "pnr: $unit: started"
+  done
+  while [ "${#unit_of_job[@]}" -gt 0 ]; do
+    show_finished
+  done
+  set +m
+  trap - INT TERM
+fi
+
+# A unit without a verdict failed too
+status=0
+for unit in $units; do
+  [ "$(cat "$out_root/$unit/verdict.txt" 2>/dev/null)" = PASS ] || status=1
 done
 
 # Table of every unit that has results, WNS/TNS in ps
