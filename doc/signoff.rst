@@ -559,10 +559,15 @@ Layout
 proves each routed netlist equal to its RTL, and then runs the gate-level
 checks of the whole netlist, in one run that goes on past a unit that
 fails. It runs outside CI. ``PNR_UNITS="rdc_regs rdc_own"`` limits it to
-some units, and ``NUM_CORES`` sets the cores of the layout flow (2 by
-default). The script prints the port signals of each unit that miss their
-budgets in synthesis before it starts the layout, and ``tools/pnr.sh
---synth`` stops every unit there.
+some units, and ``NUM_CORES`` sets the cores of the layout flow for each
+unit (2 by default). Several units are laid out side by side, the units
+with macros first. Their number is ``PNR_JOBS`` where it is given, and
+otherwise as many as the machine's cores allow at ``NUM_CORES`` each and its
+available memory allows at ``PNR_JOB_MEMORY_MB`` each. The progress and
+verdict of each unit are printed in one piece when it is done, and the table
+of all units follows at the end. The script prints the port signals of each
+unit that miss their budgets in synthesis before it starts the layout, and
+``tools/pnr.sh --synth`` stops every unit there.
 
 The whole design is about 770,000 cells, far past the 40,000 cells up to
 which a block is laid out whole, so every leaf unit that ``rdc_top``
@@ -581,23 +586,30 @@ budgets of the section above as maximum delays and the hold budgets as
 minimum delays. The port delays count from a virtual clock of the same
 period, which the router aligns with the clock at the unit's registers,
 because a neighbouring unit launches and captures these signals on the same
-balanced tree. During layout that clock has one latency, from the earliest
-arrival at the fast corner to the latest at the slow corner, so the repairs
-time every port against a neighbour at the other corner and pad hold more
-than a die needs. Timing is read at the slow (WC) and fast (BC) corners of
-the platform, from the parasitics extracted after routing, against the
-same port clock, and these figures are judged. The sign-off report also
-times each corner with the virtual clock on the arrivals of that corner's
-own tree, which a unit and its neighbours share on one die, and writes those
-figures to ``signoff.txt`` under names that begin with ``corner_``. They
-show how much of a slack the spanning clock takes.
+balanced tree.
+
+Each corner of the platform is timed in a mode of its own, in every step of
+layout and in the sign-off report. The slow corner (WC) and the fast corner
+(BC) each have their own libraries, and both have the same constraints. In
+each mode the virtual clock follows that corner's tree, from the earliest
+arrival at the unit's registers to the last late one. A unit and its
+neighbours share the corner on one die, so every port is timed and repaired
+against a neighbour at its own corner. The design database keeps no modes,
+so each step sets them up again once it has loaded the design, and a unit
+fails when the log of a step or of the report shows a virtual clock that
+spans both corners or follows no tree. Timing is read at both corners from
+the parasitics extracted after routing, and these figures are judged.
+``signoff.txt`` also gives the latency of the virtual clock in each mode
+(``port_clock_WC_ps`` and ``port_clock_BC_ps``), early and late.
+
 Because the budgets add up across every border, a set of units that all pass
 also meets the clock on the paths between units, within the 100 ps reserve
 of each named budget. The estimate of ``make synth`` times those paths in
 one netlist and remains the figure for the whole design.
 
 A unit passes when its flow finishes, every net is routed, the router
-reports no DRC violation, no setup or hold slack is negative at either
+reports no DRC violation, the sign-off report finishes with the setup and
+hold figures of both corners, no setup or hold slack is negative at either
 corner, and the equivalence checker proves the routed netlist equal to the
 RTL. Cells and area count the placed cells with the buffers of layout and
 the macros, without fill and tap cells. Slacks are in ps, as WNS / TNS.
@@ -772,16 +784,10 @@ repair keeps it as built. Left to the macro placer on a 451 µm die, with a
 tree that spent skew on timing, the tree reached 630 ps at the slow corner
 and the unit missed setup by 717 ps.
 
-The port clock of layout spans the trees of both corners. Its earliest
-arrival is that of the fast corner and its latest that of the slow corner,
-which for the data bank's tree (about 390 ps at the slow corner and 230 ps
-at the fast one) is a window of about 200 ps. The read data (``o_rdata``,
-valid by 600 ps, held for 0 ps) loses that window from its setup at the slow
-corner, and hold repair at the fast corner pads the same paths by it, which
-costs more again at the slow corner. With the interface budgets the data
-bank therefore still fails, by the figures of the table above, after two
-attempts at its settings. With the port clock on the tree of each corner,
-the slow-corner setup is -78 ps and hold passes at both corners.
+The port clock of each corner runs from the earliest to the last arrival
+of that corner's tree, so the skew of the data bank's tree narrows the time
+in which the read data (``o_rdata``, valid by 600 ps, held for 0 ps) must
+settle at the slow corner and widens the hold padding at the fast corner.
 
 Gate-level checks
 -----------------
