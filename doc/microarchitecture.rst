@@ -972,7 +972,7 @@ cycle in which its response is accepted. Its response can carry the line's
 only current data (RspFwdM), so the walk must not make the line device-bias
 under it. The walker compares its line with the busy trackers' lines
 (``o_pend_line``) and with the line of the snoop being accepted
-(``o_new_line``) in every cycle and registers the result. The line holds
+(``i_snp_new_line``) in every cycle and registers the result. The line holds
 still from the outcome of one op to the outcome of the next, so the flag seen
 by an op in C3 covers every snoop accepted up to the op's C2. The flag
 registered in C3 is also taken with the outcome in C4, and the walker does not
@@ -1149,7 +1149,11 @@ held, and a later snoop before its GO is answered RspI.
 
 While a snoop is pending, ``rdc_host_req`` takes no read-type request and no
 evict of the same line into its output registers. ``rdc_snoop`` exports the
-lines of its busy trackers and of the snoop being accepted for this compare.
+lines of its busy trackers for this compare. The line of the snoop being
+accepted comes from the block inputs (``i_snp_addr``, valid while
+``i_snp_valid`` and ``o_snp_ready`` are both 1) and does not pass through
+``rdc_snoop``, because a path into and out of a unit in one cycle would pay
+the unit's port budgets on both sides.
 Every offer is compared in the cycle it is loaded, not only the picked one,
 so that the pick's multiplexer stays off the compare. This costs nine line
 compares for each of the twelve offers. Each bank walker compares the same
