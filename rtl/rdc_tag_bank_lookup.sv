@@ -71,13 +71,19 @@ module rdc_tag_bank_lookup
   logic     [   SET_W-1:0] init_set_r;
 
   // Issue (C1)
-  logic                    slot_busy;
+  logic                    slot_free;
+  logic                    claim_fill_r;
+  logic                    claim_snp_r;
+  logic                    claimed;
   logic                    take_fill;
   logic                    take_snp;
-  logic                    take_req;
+  logic                    walk_go;
   logic                    take_walk;
   logic                    issue;
+  op_t                     claim_op;
+  op_t                     port_op;
   op_t                     c1_op;
+  logic [BANK_LINE_W-1:0]  port_line;
 
   // Tag SRAM
   logic                    tag_ce;
@@ -127,50 +133,73 @@ module rdc_tag_bank_lookup
 
   // An op in C4 that writes its tag row, or whose RMW writes the data array in
   // C6, takes this cycle's issue slot. Both flags are registered.
-  assign slot_busy = i_c4_slot;
+  assign slot_free = !init_r && !i_c4_slot;
 
-  // A walk op takes an idle slot, or goes ahead of port requests once forced
-  assign o_fill_ready = !init_r && !slot_busy;
-  assign o_snp_ready = !init_r && !slot_busy && !i_fill_valid;
-  assign o_req_ready = !init_r && !slot_busy && !i_fill_valid && !i_snp_valid && !i_walk_force;
+  // Fills and snoops claim the slot of the next cycle, so that every ready
+  // leaves registers. A valid holds until it is taken, so a claimer is still
+  // there when its slot comes. A forced walk op or demand flush drops
+  // o_req_ready through the walker's registers.
+  assign claimed      = claim_fill_r || claim_snp_r;
+  assign o_fill_ready = slot_free && claim_fill_r;
+  assign o_snp_ready  = slot_free && claim_snp_r;
+  assign o_req_ready  = slot_free && !claimed && !i_walk_force;
 
-  assign take_fill = i_fill_valid && o_fill_ready;
-  assign take_snp = i_snp_valid && o_snp_ready;
-  assign take_req = i_req_valid && o_req_ready;
-  assign take_walk    = i_walk_want && !init_r && !slot_busy && !i_fill_valid && !i_snp_valid &&
-                        !i_req_valid;
-  assign issue = take_fill || take_snp || take_req || take_walk;
-  assign o_take_walk = take_walk;
-
-  // Select fill, snoop, walk or port request
-  always_comb begin
-    c1_op = '0;
-    if (i_fill_valid) begin
-      c1_op.kind     = OP_FILL;
-      c1_op.line     = {i_fill.tag, i_fill.set};
-      c1_op.mshr     = i_fill.idx;
-      c1_op.way      = i_fill.way;
-      c1_op.state    = i_fill.state;
-      c1_op.device   = i_fill.device;
-      c1_op.tag_only = i_fill.tag_only;
-    end else if (i_snp_valid) begin
-      c1_op.kind    = OP_SNOOP;
-      c1_op.line    = i_snp.line[LINE_ADDR_W-1:BANK_W];
-      c1_op.tracker = i_snp.tracker;
-      c1_op.snp     = i_snp.op;
-    end else if (take_walk) begin
-      c1_op.kind  = OP_WALK;
-      c1_op.line  = i_walk_line;
-      c1_op.flush = i_walk_flush;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      claim_fill_r <= 1'b0;
+      claim_snp_r  <= 1'b0;
     end else begin
-      c1_op.kind    = OP_PORT;
-      c1_op.line    = i_req.line[LINE_ADDR_W-1:BANK_W];
-      c1_op.port    = i_req.port;
-      c1_op.slot    = i_req.slot;
-      c1_op.write   = i_req.write;
-      c1_op.granted = i_req.mshr_grant;
+      claim_fill_r <= i_fill_valid && !take_fill;
+      claim_snp_r  <= i_snp_valid && !take_snp && !(i_fill_valid && !take_fill);
     end
   end
+
+  // A walk op that is not forced takes a slot that no port request wants. The
+  // request valid only chooses between the port request and the op picked
+  // from registers, and loads the C2 valid.
+  assign take_fill = o_fill_ready;
+  assign take_snp  = o_snp_ready;
+  assign walk_go   = slot_free && !claimed && i_walk_want;
+  assign take_walk = walk_go && !i_req_valid;
+  assign issue     = take_fill || take_snp || walk_go || i_req_valid;
+  assign o_take_walk = take_walk;
+
+  // Select the claimer: fill, snoop, else the walk op
+  always_comb begin
+    claim_op = '0;
+    if (claim_fill_r) begin
+      claim_op.kind     = OP_FILL;
+      claim_op.line     = {i_fill.tag, i_fill.set};
+      claim_op.mshr     = i_fill.idx;
+      claim_op.way      = i_fill.way;
+      claim_op.state    = i_fill.state;
+      claim_op.device   = i_fill.device;
+      claim_op.tag_only = i_fill.tag_only;
+    end else if (claim_snp_r) begin
+      claim_op.kind    = OP_SNOOP;
+      claim_op.line    = i_snp.line[LINE_ADDR_W-1:BANK_W];
+      claim_op.tracker = i_snp.tracker;
+      claim_op.snp     = i_snp.op;
+    end else begin
+      claim_op.kind  = OP_WALK;
+      claim_op.line  = i_walk_line;
+      claim_op.flush = i_walk_flush;
+    end
+  end
+
+  assign port_line = i_req.line[LINE_ADDR_W-1:BANK_W];
+
+  always_comb begin
+    port_op         = '0;
+    port_op.kind    = OP_PORT;
+    port_op.line    = port_line;
+    port_op.port    = i_req.port;
+    port_op.slot    = i_req.slot;
+    port_op.write   = i_req.write;
+    port_op.granted = i_req.mshr_grant;
+  end
+
+  assign c1_op = i_req_valid ? port_op : claim_op;
 
   // Tag SRAM port: walk, C4 row write, or C1 read
   always_comb begin
@@ -210,34 +239,29 @@ module rdc_tag_bank_lookup
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       c2_valid_r <= 1'b0;
+      c2_port_r  <= 1'b0;
+      c2_fill_r  <= 1'b0;
+      c2_walk_r  <= 1'b0;
     end else begin
       c2_valid_r <= issue;
+      c2_port_r  <= i_req_valid;
+      c2_fill_r  <= take_fill;
+      c2_walk_r  <= take_walk;
     end
   end
 
-  // Decode the kind at issue, to spare the kind field its loads in C2
+  // Load the op whether or not it issues, so that the late request valid
+  // reaches no enable. Compare both choices with the ops that will be in C3
+  // and C4 when this one is in C2, and let the valid pick the result.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      c2_port_r <= 1'b0;
-      c2_fill_r <= 1'b0;
-      c2_walk_r <= 1'b0;
-    end else if (issue) begin
-      c2_port_r <= c1_op.kind == OP_PORT;
-      c2_fill_r <= c1_op.kind == OP_FILL;
-      c2_walk_r <= c1_op.kind == OP_WALK;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (issue) begin
-      c2_op_r <= c1_op;
-      c2_mask_r <= i_way_mask[i_req.part];
-      // Compare with the ops that will be in C3 and C4 when this one is in C2
-      c2_seq_a_r <= c1_op.line[SET_W-1:0] == c2_op_r.line[SET_W-1:0];
-      c2_leq_a_r <= c1_op.line == c2_op_r.line;
-      c2_seq_b_r <= c1_op.line[SET_W-1:0] == i_c3_line[SET_W-1:0];
-      c2_leq_b_r <= c1_op.line == i_c3_line;
-    end
+    c2_op_r    <= c1_op;
+    c2_mask_r  <= i_way_mask[i_req.part];
+    c2_seq_a_r <= i_req_valid ? (port_line[SET_W-1:0] == c2_op_r.line[SET_W-1:0]) :
+                                (claim_op.line[SET_W-1:0] == c2_op_r.line[SET_W-1:0]);
+    c2_leq_a_r <= i_req_valid ? (port_line == c2_op_r.line) : (claim_op.line == c2_op_r.line);
+    c2_seq_b_r <= i_req_valid ? (port_line[SET_W-1:0] == i_c3_line[SET_W-1:0]) :
+                                (claim_op.line[SET_W-1:0] == i_c3_line[SET_W-1:0]);
+    c2_leq_b_r <= i_req_valid ? (port_line == i_c3_line) : (claim_op.line == i_c3_line);
     if (take_fill) begin
       c2_fill_data_r <= i_fill_data;
     end
@@ -330,6 +354,11 @@ module rdc_tag_bank_lookup
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_valid |-> line_bank(
       i_snp.line
   ) == BANK);
+  // A claimed slot finds its claimer still valid
+  a_fill_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) claim_fill_r |-> i_fill_valid);
+  a_snp_claim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) claim_snp_r |-> i_snp_valid);
   a_no_issue_in_walk :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) init_r |-> !issue);
 

@@ -125,6 +125,7 @@ module rdc_tag_bank_walk
   logic                                            flush_pop;
   logic                                            flush_sel;
   logic                                            busy_flush_r;
+  logic                                            wbb_free_r;
   logic                                            set_want;
   logic                                            wake_line_r;
   logic        [  WAKE_KEY_W-1:0]                  wake_line_key_r;
@@ -239,8 +240,19 @@ module rdc_tag_bank_walk
     end
   end
 
-  // A flush goes ahead of port requests and of the walk's own ops
-  assign flush_sel = flush_valid_r[0] && !busy_r && i_wbb_free_avail;
+  // A flush goes ahead of port requests and of the walk's own ops. The free
+  // flag of the writeback buffer is taken a cycle late, so that the flush
+  // choice leaves registers. C3 finds an entry gone since then and flushes
+  // the line again.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wbb_free_r <= 1'b0;
+    end else begin
+      wbb_free_r <= i_wbb_free_avail;
+    end
+  end
+
+  assign flush_sel = flush_valid_r[0] && !busy_r && wbb_free_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -474,7 +486,9 @@ module rdc_tag_bank_walk
   a_one_in_flight :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue |-> o_want && !busy_r);
   a_flush_when_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue && o_flush |-> i_wbb_free_avail);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_issue && o_flush |-> $past(
+      i_wbb_free_avail
+  ));
   a_flush_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       flush_valid_r

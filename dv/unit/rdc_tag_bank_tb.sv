@@ -871,6 +871,9 @@ module rdc_tag_bank_tb;
     mshr_cmd_t c;
     int seen;
     $display("[%0d] MSHR grants to reported claimants", cycle);
+    // Start from idle MSHRs, whatever misses the tests before left open
+    mshr_release = '1;
+    step();
     mshr_hold    = '1;
     dir_waiting  = 1'b1;
     dir_claimant = 1'b1;
@@ -1139,9 +1142,19 @@ module rdc_tag_bank_tb;
     install(0, 56, l, 0, LINE_S, pattern(86), way);
     unupgrade_cmds.delete();
     unupgrade_cyc.delete();
+    // The snoop appears with the write and takes the slot right behind it
+    snp_n[6]    = 0;
+    snp_valid   = 1'b1;
+    snp.tracker = SNOOP_W'(6);
+    snp.line    = l;
+    snp.op      = SNP_INV;
     send(1, 57, l, 1'b1, 0, pattern(87), 64'h3c);
     write_cyc = grant_cyc[1*SLOTS+57];
-    send_snp(6, l, SNP_INV);
+    while (!snp_ready) begin
+      step();
+    end
+    step();
+    snp_valid = 1'b0;
     settle();
     expect_cmd(1, 57, MCMD_ALLOC, c, "partial write on S ahead of SnpInv");
     check(c.upgrade, "write ahead of SnpInv upgrades");
@@ -2007,6 +2020,17 @@ module rdc_tag_bank_tb;
     check(n < 5000, $sformatf("walker reaches set %0d", set));
   endtask
 
+  // The cycle before the walker wants the set
+  task automatic wait_walker_pick(input int set);
+    int n;
+    n = 0;
+    while (!(u_dut.u_walk.pick_seq && int'(u_dut.u_walk.seq_r[SET_W-1:0]) == set) && n < 5000) begin
+      step();
+      n++;
+    end
+    check(n < 5000, $sformatf("walker picks set %0d", set));
+  endtask
+
   // Walk ops right behind tag writes of the same set see them through the bypass
   task automatic t_walk_bypass();
     int way;
@@ -2062,12 +2086,14 @@ module rdc_tag_bank_tb;
       walk.start = 1'b1;
       step();
       walk.start = 1'b0;
-      wait_walker_at(31);
       if (gap == 2) begin
+        // The snoop claims the slot in which the walker first wants set 31
+        wait_walker_pick(31);
         send_snp(7, lz, SNP_INV);
         // Let the port ready see the snoop gone before the next request
         #1;
       end else begin
+        wait_walker_at(31);
         send(1, 2, mk_line(7000, 31), 1'b0, 5);
       end
       if (gap >= 1) begin
