@@ -12,7 +12,6 @@ module rdc_mshr_slice_fv
     input logic i_rst_n,
 
     input logic      [BANK_LINE_W-1:0] i_cam_line,
-    input logic      [      SET_W-1:0] i_rsv_set,
     input logic                        i_cmd_valid,
     input mshr_cmd_t                   i_cmd,
 
@@ -50,7 +49,7 @@ module rdc_mshr_slice_fv
   localparam int RETRY_BOUND = BOUND + RETRY_BACKOFF;
 
   mshr_cam_t                                        cam;
-  logic      [       NUM_WAYS-1:0]                  rsv_ways;
+  logic      [          MSHRS-1:0]                  way_held;
   logic                                             free_avail;
   logic      [         MSHR_W-1:0]                  free_idx;
   logic                                             fill_valid;
@@ -188,8 +187,7 @@ module rdc_mshr_slice_fv
       .i_rst_n          (i_rst_n),
       .i_cam_line       (i_cam_line),
       .o_cam            (cam),
-      .i_rsv_set        (i_rsv_set),
-      .o_rsv_ways       (rsv_ways),
+      .o_way_held       (way_held),
       .o_free_avail     (free_avail),
       .o_free_idx       (free_idx),
       .i_cmd_valid      (i_cmd_valid),

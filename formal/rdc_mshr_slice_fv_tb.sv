@@ -11,7 +11,6 @@ module rdc_mshr_slice_fv_tb;
   logic                        clk;
   logic                        rst_n;
   logic      [BANK_LINE_W-1:0] cam_line;
-  logic      [      SET_W-1:0] rsv_set;
   logic                        cmd_valid;
   mshr_cmd_t                   cmd;
   logic                        fill_ready;
@@ -50,7 +49,6 @@ module rdc_mshr_slice_fv_tb;
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_cam_line     (cam_line),
-      .i_rsv_set      (rsv_set),
       .i_cmd_valid    (cmd_valid),
       .i_cmd          (cmd),
       .i_fill_ready   (fill_ready),
@@ -149,7 +147,6 @@ module rdc_mshr_slice_fv_tb;
   initial begin
     rst_n         = 1'b0;
     cam_line      = LINE_A;
-    rsv_set       = '0;
     cmd_valid     = 1'b0;
     cmd           = '0;
     fill_ready    = 1'b0;
@@ -191,7 +188,6 @@ module rdc_mshr_slice_fv_tb;
       fill_ready    = eager || ($urandom_range(3) != 0);
       dlv_ready     = eager || ($urandom_range(3) != 0);
       dm_rd_ready   = eager || ($urandom_range(1) == 0);
-      rsv_set       = SET_W'($urandom_range(7));
       cam_line      = any_line();
 
       // Snoop check of the line shown in the cycle before

@@ -21,8 +21,7 @@ module rdc_mshr_lookup
     // Tag pipeline lookup
     input  logic      [BANK_LINE_W-1:0] i_cam_line,
     output mshr_cam_t                   o_cam,
-    input  logic      [      SET_W-1:0] i_rsv_set,
-    output logic      [   NUM_WAYS-1:0] o_rsv_ways,
+    output logic      [      MSHRS-1:0] o_way_held,
 
     // Allocation and frees of this cycle
     input logic                   i_alloc_valid,
@@ -114,7 +113,6 @@ module rdc_mshr_lookup
   // Tag pipeline lookup
   always_comb begin
     o_cam = '0;
-    o_rsv_ways = '0;
     for (int i = 0; i < MSHRS; i++) begin
       cam_match[i] = i_active[i] && i_info[i].line == i_cam_line;
       if (cam_match[i]) begin
@@ -132,11 +130,13 @@ module rdc_mshr_lookup
       if (cam_match[i]) begin
         o_cam.walk = o_cam.walk | i_info[i].walk;
       end
-      // A walker miss that is not an upgrade installs nothing, so it holds no way
-      if (i_active[i] && i_info[i].line[SET_W-1:0] == i_rsv_set
-          && !(i_info[i].walk && !i_ctl[i].upgrade)) begin
-        o_rsv_ways[i_info[i].way] = 1'b1;
-      end
+    end
+  end
+
+  // A walker miss that is not an upgrade installs nothing, so it holds no way
+  always_comb begin
+    for (int i = 0; i < MSHRS; i++) begin
+      o_way_held[i] = i_active[i] && !(i_info[i].walk && !i_ctl[i].upgrade);
     end
   end
 

@@ -12,8 +12,7 @@ module rdc_mshr_slice
     // Tag pipeline lookup
     input  logic      [BANK_LINE_W-1:0] i_cam_line,
     output mshr_cam_t                   o_cam,
-    input  logic      [      SET_W-1:0] i_rsv_set,
-    output logic      [   NUM_WAYS-1:0] o_rsv_ways,
+    output logic      [      MSHRS-1:0] o_way_held,
     output logic                        o_free_avail,
     output logic      [     MSHR_W-1:0] o_free_idx,
 
@@ -315,8 +314,7 @@ module rdc_mshr_slice
       .i_spec_full      (spec_full),
       .i_cam_line       (i_cam_line),
       .o_cam            (o_cam),
-      .i_rsv_set        (i_rsv_set),
-      .o_rsv_ways       (o_rsv_ways),
+      .o_way_held       (o_way_held),
       .i_alloc_valid    (cmd_alloc),
       .i_alloc_idx      (i_cmd.idx),
       .i_alloc_line     (i_cmd.line),
@@ -627,6 +625,16 @@ module rdc_mshr_slice
   a_offered_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     free_avail_r |-> ctl[free_idx_r].phase == PH_IDLE);
+
+  // The tag pipeline counts on the held way from the cycle after the allocation
+  a_offered_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    free_avail_r |-> !o_way_held[free_idx_r]);
+  a_held_after_alloc :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    cmd_alloc && !(i_cmd.walk && !i_cmd.upgrade) |=> o_way_held[$past(
+      i_cmd.idx
+  )]);
   a_no_em_when_poisoned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_fill_valid |-> !ctl[o_fill.idx].poisoned);

@@ -31,8 +31,7 @@ module rdc_tag_bank
     // Miss tracker lookup and commands
     output logic      [BANK_LINE_W-1:0] o_cam_line,
     input  mshr_cam_t                   i_cam,
-    output logic      [      SET_W-1:0] o_rsv_set,
-    input  logic      [   NUM_WAYS-1:0] i_rsv_ways,
+    input  logic      [      MSHRS-1:0] i_way_held,
     input  logic                        i_mshr_free_avail,
     input  logic      [     MSHR_W-1:0] i_mshr_free_idx,
     input  logic                        i_mshr_waiting,
@@ -142,6 +141,7 @@ module rdc_tag_bank
   logic       [   NUM_WAYS-1:0] c2_row_valid;
   logic       [      WAY_W-1:0] c2_vic_way;
   logic       [   NUM_WAYS-1:0] c2_vic_way_en;
+  logic       [   NUM_WAYS-1:0] c2_rsv_ways;
   logic       [   NUM_WAYS-1:0] c3_read_way_en_r;
   logic                         c3_direct_write_r;
   logic       [      WAY_W-1:0] c3_walk_way_r;
@@ -228,7 +228,6 @@ module rdc_tag_bank
       .o_bias_line     (o_bias_line),
       .i_bias          (i_bias),
       .o_cam_line      (o_cam_line),
-      .o_rsv_set       (o_rsv_set),
       .o_wbb_cam_line  (o_wbb_cam_line),
       .o_c2_valid      (c2_valid_r),
       .o_c2_op         (c2_op_r),
@@ -295,6 +294,25 @@ module rdc_tag_bank
   );
 
   // ---------------------------------------------------------------------------
+  // C2: ways reserved by pending fills, kept from the bank's own allocations
+  // ---------------------------------------------------------------------------
+
+  rdc_tag_bank_rsv u_rsv (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_alloc        (c4_cmd_valid_r && (c4_cmd_r.op == MCMD_ALLOC)),
+      .i_alloc_rsv    (c4_rsv_alloc_r),
+      .i_alloc_idx    (c4_cmd_r.idx),
+      .i_alloc_set    (c4_set_r),
+      .i_alloc_way_en (c4_rsv_way_en_r),
+      .i_fill_done    (o_fill_done_valid),
+      .i_fill_done_idx(o_fill_done_idx),
+      .i_way_held     (i_way_held),
+      .i_set          (c2_op_r.line[SET_W-1:0]),
+      .o_ways         (c2_rsv_ways)
+  );
+
+  // ---------------------------------------------------------------------------
   // C2: data-array access of the op, registered at the macros
   // ---------------------------------------------------------------------------
 
@@ -320,7 +338,7 @@ module rdc_tag_bank
       .i_mask(c2_mask_r),
       .i_row(tag_rrow),
       .i_hit(c2_hit),
-      .i_rsv_ways(i_rsv_ways),
+      .i_rsv_ways(c2_rsv_ways),
       .i_walk_cand(c2_walk_next),
       .i_walk_snap(walk_snap),
       .i_seq_a(c2_seq_a),
@@ -387,7 +405,7 @@ module rdc_tag_bank
       .o_c2_vic_way     (c2_vic_way),
       .o_c2_vic_way_en  (c2_vic_way_en),
       .i_cam            (i_cam),
-      .i_rsv_ways       (i_rsv_ways),
+      .i_rsv_ways       (c2_rsv_ways),
       .i_wbb_cam        (i_wbb_cam),
       .i_bias           (i_bias),
       .i_read_way_en    (c3_read_way_en_r),

@@ -36,7 +36,6 @@ module rdc_tag_bank_lookup
     output logic  [LINE_ADDR_W-1:0] o_bias_line,
     input  bias_e                   i_bias,
     output logic  [BANK_LINE_W-1:0] o_cam_line,
-    output logic  [      SET_W-1:0] o_rsv_set,
     output logic  [BANK_LINE_W-1:0] o_wbb_cam_line,
 
     // Op in C2
@@ -288,7 +287,6 @@ module rdc_tag_bank_lookup
   end
 
   assign o_cam_line = c2_op_r.line;
-  assign o_rsv_set = c2_op_r.line[SET_W-1:0];
   assign o_wbb_cam_line = c2_op_r.line;
   assign o_bias_line = {c2_op_r.line, BANK};
 

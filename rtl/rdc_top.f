@@ -14,6 +14,7 @@ rtl/rdc_dispatch.sv
 rtl/rdc_tag_bank_pkg.sv
 rtl/rdc_tag_bank_decide.sv
 rtl/rdc_tag_bank_victim.sv
+rtl/rdc_tag_bank_rsv.sv
 rtl/rdc_tag_bank_array.sv
 rtl/rdc_tag_bank_walk.sv
 rtl/rdc_tag_bank_lookup.sv

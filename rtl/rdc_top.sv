@@ -181,8 +181,7 @@ module rdc_top
   // Tag pipeline and miss tracker
   logic      [  NUM_BANKS-1:0][BANK_LINE_W-1:0] cam_line;
   mshr_cam_t [  NUM_BANKS-1:0]                  cam;
-  logic      [  NUM_BANKS-1:0][      SET_W-1:0] rsv_set;
-  logic      [  NUM_BANKS-1:0][   NUM_WAYS-1:0] rsv_ways;
+  logic      [  NUM_BANKS-1:0][      MSHRS-1:0] way_held;
   logic      [  NUM_BANKS-1:0]                  mshr_free_avail;
   logic      [  NUM_BANKS-1:0][     MSHR_W-1:0] mshr_free_idx;
   logic      [  NUM_BANKS-1:0][ MSHR_CNT_W-1:0] mshr_free_count;
@@ -434,8 +433,7 @@ module rdc_top
         .i_bias           (bias[b]),
         .o_cam_line       (cam_line[b]),
         .i_cam            (cam[b]),
-        .o_rsv_set        (rsv_set[b]),
-        .i_rsv_ways       (rsv_ways[b]),
+        .i_way_held       (way_held[b]),
         .i_mshr_free_avail(mshr_free_avail[b]),
         .i_mshr_free_idx  (mshr_free_idx[b]),
         .o_mshr_cmd_valid (mshr_cmd_valid[b]),
@@ -508,8 +506,7 @@ module rdc_top
         .i_rst_n          (i_rst_n),
         .i_cam_line       (cam_line[b]),
         .o_cam            (cam[b]),
-        .i_rsv_set        (rsv_set[b]),
-        .o_rsv_ways       (rsv_ways[b]),
+        .o_way_held       (way_held[b]),
         .o_free_avail     (mshr_free_avail[b]),
         .o_free_idx       (mshr_free_idx[b]),
         .i_cmd_valid      (mshr_cmd_valid[b]),

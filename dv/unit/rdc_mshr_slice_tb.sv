@@ -41,8 +41,7 @@ module rdc_mshr_slice_tb;
   // DUT connections
   logic      [BANK_LINE_W-1:0] cam_line;
   mshr_cam_t                   cam;
-  logic      [      SET_W-1:0] rsv_set;
-  logic      [   NUM_WAYS-1:0] rsv_ways;
+  logic      [      MSHRS-1:0] way_held;
   logic                        free_avail;
   logic      [     MSHR_W-1:0] free_idx;
   logic                        cmd_valid;
@@ -133,8 +132,7 @@ module rdc_mshr_slice_tb;
       .i_rst_n          (i_rst_n),
       .i_cam_line       (cam_line),
       .o_cam            (cam),
-      .i_rsv_set        (rsv_set),
-      .o_rsv_ways       (rsv_ways),
+      .o_way_held       (way_held),
       .o_free_avail     (free_avail),
       .o_free_idx       (free_idx),
       .i_cmd_valid      (cmd_valid),
@@ -1207,9 +1205,7 @@ module rdc_mshr_slice_tb;
     line = mkline(20);
     alloc_walk(idx, line);
     expect_cam(line, idx, 1, "lookup sees the walker miss");
-    rsv_set = line[SET_W-1:0];
-    #1;
-    check(rsv_ways == '0, "a walker miss that is not an upgrade holds no way");
+    check(!way_held[idx], "a walker miss that is not an upgrade holds no way");
     wait_rd(idx, REQ_RD_OWN_NODATA, line, at);
     host_go(idx, GO_E);
     wait_idle(idx);
@@ -1236,9 +1232,7 @@ module rdc_mshr_slice_tb;
     line = mkline(22);
     alloc_walk(idx, line, 1, 6);
     expect_cam(line, idx, 1, "lookup sees the upgrade walker miss");
-    rsv_set = line[SET_W-1:0];
-    #1;
-    check(rsv_ways == 16'h0040, "an upgrade walker miss holds the way of its S line");
+    check(way_held[idx], "an upgrade walker miss holds the way of its S line");
     wait_rd(idx, REQ_RD_OWN_NODATA, line, at);
     host_go(idx, GO_M);
     expect_tag_fill(idx, line, 6);
@@ -1713,7 +1707,6 @@ module rdc_mshr_slice_tb;
     ev_done_due           = -1;
     ev_done_delay         = 2;
     cam_line              = '0;
-    rsv_set               = '0;
     cmd_valid             = 1'b0;
     cmd                   = '0;
     cmd_wdata             = '0;

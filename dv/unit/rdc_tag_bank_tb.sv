@@ -24,8 +24,7 @@ module rdc_tag_bank_tb;
   bias_e                                       bias;
   logic        [BANK_LINE_W-1:0]               cam_line;
   mshr_cam_t                                   cam;
-  logic        [      SET_W-1:0]               rsv_set;
-  logic        [   NUM_WAYS-1:0]               rsv_ways;
+  logic        [      MSHRS-1:0]               way_held;
   logic                                        mshr_free_avail;
   logic        [     MSHR_W-1:0]               mshr_free_idx;
   logic                                        cmd_valid;
@@ -105,8 +104,7 @@ module rdc_tag_bank_tb;
       .i_bias           (bias),
       .o_cam_line       (cam_line),
       .i_cam            (cam),
-      .o_rsv_set        (rsv_set),
-      .i_rsv_ways       (rsv_ways),
+      .i_way_held       (way_held),
       .i_mshr_free_avail(mshr_free_avail),
       .i_mshr_free_idx  (mshr_free_idx),
       .i_mshr_waiting   (mshr_waiting),
@@ -214,7 +212,6 @@ module rdc_tag_bank_tb;
 
   always_comb begin
     cam = '0;
-    rsv_ways = '0;
     for (int i = 0; i < MSHRS; i++) begin
       if (mshr[i].busy && mshr[i].line == cam_line) begin
         cam.hit       = 1'b1;
@@ -227,10 +224,7 @@ module rdc_tag_bank_tb;
         cam.walk      = mshr[i].walk;
       end
       // A walker miss that is not an upgrade reserves no way
-      if (mshr[i].busy && mshr[i].line[SET_W-1:0] == rsv_set &&
-          (!mshr[i].walk || mshr[i].upgrade)) begin
-        rsv_ways[mshr[i].way] = 1'b1;
-      end
+      way_held[i] = mshr[i].busy && (!mshr[i].walk || mshr[i].upgrade);
     end
   end
 
@@ -277,6 +271,14 @@ module rdc_tag_bank_tb;
         if (mshr[cmd.idx].busy) begin
           $error("ALLOC of busy MSHR %0d", cmd.idx);
           errors++;
+        end
+        // A pending fill keeps its way from every other miss
+        for (int i = 0; i < MSHRS; i++) begin
+          if (way_held[i] && (!cmd.walk || cmd.upgrade) &&
+              mshr[i].line[SET_W-1:0] == cmd.line[SET_W-1:0] && mshr[i].way == cmd.way) begin
+            $error("ALLOC of MSHR %0d into way %0d, which MSHR %0d holds", cmd.idx, cmd.way, i);
+            errors++;
+          end
         end
         mshr[cmd.idx]         = '0;
         mshr[cmd.idx].busy    = 1'b1;
@@ -863,6 +865,69 @@ module rdc_tag_bank_tb;
     settle();
     expect_park(3, 16, WAIT_MSHR, int'(c0.idx), "merge list full");
     mshr[c0.idx].full = 1'b0;
+  endtask
+
+  // A miss into a set whose invalid ways wait for their fills and whose other
+  // ways are dirty evicts a dirty way at once. It must not replay until the
+  // fills end, whether the reservation is in flight or in the table.
+  task automatic t_reserved_dirty();
+    mshr_cmd_t c;
+    mshr_cmd_t ca;
+    mshr_cmd_t cb;
+    int way;
+    int key;
+    int replays;
+    int unsigned c1;
+    logic [LINE_ADDR_W-1:0] la;
+    logic [LINE_ADDR_W-1:0] lb;
+    logic [LINE_ADDR_W-1:0] lm;
+    $display("[%0d] miss into dirty ways beside ways reserved by pending fills", cycle);
+    way_mask[6] = 16'h000f;
+    srv_on      = 1'b1;
+    srv_lat     = 4;
+    for (int gap = 1; gap <= 6; gap++) begin
+      install(0, 20, mk_line(9000 + 10 * gap, 80 + gap), 6, LINE_M, pattern(400 + gap), way);
+      check(way == 0, $sformatf("gap %0d: first dirty line in way 0", gap));
+      install(0, 21, mk_line(9001 + 10 * gap, 80 + gap), 6, LINE_M, pattern(410 + gap), way);
+      check(way == 1, $sformatf("gap %0d: second dirty line in way 1", gap));
+      la = mk_line(9002 + 10 * gap, 80 + gap);
+      lb = mk_line(9003 + 10 * gap, 80 + gap);
+      lm = mk_line(9004 + 10 * gap, 80 + gap);
+      send(1, 22, la, 1'b0, 6);
+      settle();
+      expect_cmd(1, 22, MCMD_ALLOC, ca, "first miss takes an invalid way");
+      send(1, 23, lb, 1'b0, 6);
+      if (gap > 1) begin
+        step(gap - 1);
+      end
+      // Send the miss again while it is retried at once, and count the retries
+      key = 2 * SLOTS + 24;
+      replays = 0;
+      send(2, 24, lm, 1'b0, 6);
+      settle();
+      while (res_n[key] == 1 && res_log[key].kind == RES_PARK && res_log[key].wait_kind == WAIT_NOW &&
+             replays < 20) begin
+        replays++;
+        send(2, 24, lm, 1'b0, 6);
+        settle();
+      end
+      expect_cmd(1, 23, MCMD_ALLOC, cb, "second miss takes the other invalid way");
+      check(ca.way == 2 && cb.way == 3, $sformatf("gap %0d: invalid ways 2 and 3 reserved", gap));
+      // Right behind the second miss the early choice cannot see it, and one retry is expected
+      check(replays == ((gap == 1) ? 1 : 0), $sformatf("gap %0d: %0d replays", gap, replays));
+      expect_cmd(2, 24, MCMD_ALLOC, c, "miss into the dirty ways");
+      check(c.way < 2 && vict_last.kind == VICT_DIRTY_EVICT && vict_data_last == pattern(
+            (c.way == 0) ? 400 + gap : 410 + gap), $sformatf("gap %0d: dirty victim with its data",
+                                                             gap));
+      check(mshr[ca.idx].busy && mshr[cb.idx].busy, $sformatf("gap %0d: the fills are still pending",
+                                                             gap));
+      send_fill(int'(ca.idx), la, int'(ca.way), LINE_S, 1'b0, pattern(420), c1);
+      send_fill(int'(cb.idx), lb, int'(cb.way), LINE_S, 1'b0, pattern(421), c1);
+      send_fill(int'(c.idx), lm, int'(c.way), LINE_S, 1'b0, pattern(422), c1);
+      settle();
+    end
+    step(10);
+    srv_on = 1'b0;
   endtask
 
   // Free MSHRs granted one at a time to reported claimants, and kept from new misses
@@ -2939,6 +3004,7 @@ module rdc_tag_bank_tb;
     t_cancel();
     t_walk_urgent_full();
     t_walk_refill();
+    t_reserved_dirty();
     t_mshr_grant();
     t_random(4000);
     t_random(30000, 1'b1);
