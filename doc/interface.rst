@@ -733,7 +733,8 @@ per set:
   operation that takes the bank's next slot ahead of port requests (fills
   and snoops still go first). A demand flush uses any
   free writeback entry of the bank, outside ``WALK_QUOTA``, and is issued
-  only while one is free. Once it has acted, whatever it found, the
+  only after one was free in the cycle before. A flush that finds the entry
+  taken is issued again. Once it has acted, whatever it found, the
   request is looked up again: it waits for the writeback entry if the line
   was dirty, and otherwise runs as a host-bias miss.
 * A request whose line has an outstanding miss merges into it or waits for

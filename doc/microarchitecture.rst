@@ -29,7 +29,7 @@ Units
      - ``rdc_tag_bank`` x4 (``rdc_tag_bank_lookup``,
        ``rdc_tag_bank_resolve``, ``rdc_tag_bank_decide``,
        ``rdc_tag_bank_victim``, ``rdc_tag_bank_result``,
-       ``rdc_tag_bank_array``, ``rdc_tag_bank_walk``)
+       ``rdc_tag_bank_array``, ``rdc_tag_bank_rsv``, ``rdc_tag_bank_walk``)
      - One operation per cycle: port requests, fills, snoops, walk ops. Hit,
        miss, merge, hold and park decisions, victim choice under the way
        mask, the bank walker of flips and range operations
@@ -111,12 +111,13 @@ Cycle names follow a read hit. Every bank runs the same stages.
    * - C1
      - Slot allocation, same-line and ID search and slot linking at the
        port, which offers the new read to its bank at the same time. 4x4
-       match in ``rdc_dispatch``. The bank's input arbiter picks a fill, a
-       snoop, the matched port request or a walk op and drives the tag SRAM
-       address
+       match in ``rdc_dispatch``. The bank issues the fill, snoop or forced
+       walk op that claimed the slot in the cycle before, else the matched
+       port request or an idle walk op, and drives the tag SRAM address
    * - C2
      - Tag row out of the SRAM, 16-way compare, 16-way range compare of the
-       walk, MSHR CAM, writeback-buffer CAM, bias lookup, hold check, data
+       walk, reserved ways of the set, MSHR CAM, writeback-buffer CAM, bias
+       lookup, hold check, data
        SRAM way and write, registered at the data macros. The port's cancel
        of a read that its search found behind an older request of its line
        reaches the bank, which registers it
@@ -558,6 +559,20 @@ Dirty host-bias lines go to the writeback buffer for DirtyEvict, clean E
 host-bias lines for CleanEvict, dirty device-bias lines for a device-memory
 write, and clean S or clean device-bias lines are dropped.
 
+The tag bank keeps the reserved ways itself (``rdc_tag_bank_rsv``). For
+every MSHR it records the set and the one-hot way of its last allocation,
+written from the command in C4, and it clears the way at the tag write of
+the MSHR's fill. The slice drives ``o_way_held``, one bit per MSHR, from its
+registers through a few gates. A bit is 1 while the MSHR is active and is no
+walker miss that installs nothing, and it is 0 in every cycle in which the
+slice offers the MSHR as free. The bank registers these bits, and an entry
+counts as held in the two cycles after it is written whatever its bit says,
+because the slice shows an allocation only from the cycle after its
+command. C2 ORs the ways of the entries of its set that are held, and adds
+the allocation of the op in C4. A held bit left from an earlier allocation
+of an MSHR is 0 by the time the MSHR is offered again, so it can keep a way
+reserved too long but never end a new reservation early.
+
 In a region that is TO_DEVICE, a miss sends RdOwn (RdOwnNoData for a
 full-line write) with ``to_device`` set, so that the slice installs the line
 device-bias. A request whose line has a walker miss parks with ``WAIT_MSHR``
@@ -614,7 +629,7 @@ delivery in the credit check of a fill buffer read, whether or not it goes
 straight out.
 
 With these steps the MSHR of a read miss whose GO and data arrive together
-frees 6 cycles after the attempt ends, and its host tag can be on the read
+frees 7 cycles after the attempt ends, and its host tag can be on the read
 lane again 5 cycles later when a miss for the bank is waiting in C3. The
 cycles below count from the host's GO and data handshake.
 
@@ -633,19 +648,21 @@ cycles below count from the host's GO and data handshake.
        first requester's delivery is queued and the fill is loaded from the
        data
    * - 3
+     - The tag bank registers the fill's claim on the next slot
+   * - 4
      - Fill in C1
-   * - 6
-     - Fill done from C4, the MSHR frees
    * - 7
-     - MSHR offered; a miss in C3 allocates it
+     - Fill done from C4, the MSHR frees
    * - 8
+     - MSHR offered; a miss in C3 allocates it
+   * - 9
      - Allocation reaches the slice, which loads the request into its
        read-lane register
-   * - 9
-     - ``rdc_host_req`` registers the slice's offer
    * - 10
-     - ``rdc_host_req`` loads the request into its output register
+     - ``rdc_host_req`` registers the slice's offer
    * - 11
+     - ``rdc_host_req`` loads the request into its output register
+   * - 12
      - Request handshake on the host port, with the same host tag
 
 In the miss bandwidth runs (see Miss bandwidth in the interface
@@ -902,8 +919,10 @@ walk. The list is cleared at the start pulse and when the walk finishes,
 because no device-bias line of the region is left then.
 
 The head of the list is issued as a walk op with ``flush`` set whenever no
-walk op is in flight and ``i_wbb_free_avail`` is set. It drops
-``o_req_ready`` at once. The op looks up its line like a port read and reads
+walk op is in flight and ``i_wbb_free_avail`` was set in the cycle before.
+It drops ``o_req_ready`` at once. The flag is taken a cycle late so that the
+choice comes from registers, and a flush that finds the entry taken in C3
+is issued again. The op looks up its line like a port read and reads
 the hit way of the data array from C2. In C3:
 
 .. list-table::
@@ -1031,49 +1050,50 @@ bank is in C4 or C5, where the units have not yet counted it.
 Demand flushes are outside the quota: their writeback entries are not marked
 ``walk`` and need only a free entry of the bank.
 
-Registered bank readiness (plan, not built)
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Bank readiness
+~~~~~~~~~~~~~~
 
-Today ``o_req_ready`` is ``!init && !slot_busy && !i_fill_valid &&
-!i_snp_valid && !force``. The slot flag (C4 tag write or C6 merge write),
-the reset walk and the walker's force already come from registers, but the
-fill and snoop valids arrive from registers in the slice and the snoop
-engine and pass through the bank to ``rdc_dispatch`` in the same cycle, so
-the 4x4 match sees a readiness that has crossed two unit borders. The plan
-is for fills, snoops and walk ops to claim their slot one cycle ahead, so
-that ``o_req_ready`` is a register of the bank:
+The bank's ready outputs come from registers through a few gates, so the
+4x4 match in ``rdc_dispatch`` sees no valid of another unit. Fills and
+snoops claim their slot a cycle ahead. The bank sets ``claim_fill_r`` at the
+end of cycle *t* - 1 when a fill is valid and not taken in *t* - 1, and
+``claim_snp_r`` likewise for a snoop when no fill claims the slot. A valid
+holds until it is taken, so the claimer is still valid in *t*. The ready
+outputs in *t* are as follows, with ``free`` equal to ``!init_r &&
+!c4_slot_r``.
 
-* The bank keeps ``claim_r``, set at the end of cycle *t* - 1 when a fill
-  or a snoop is waiting and not taken in *t* - 1 (its valid holds until it
-  is taken), or when the walker will force a walk op or a demand flush in
-  *t*. ``o_req_ready`` in *t* is ``!init_r && !c4_slot_r && !claim_r``, all
-  registers. The C1 input choice keeps its order (fill, snoop, walk, port),
-  and a claimed slot is used by the claimer, which is still valid.
-* A fill or snoop that first appears in *t* is not seen by ``claim_r``
-  until *t* + 1, so without help it is issued a cycle later. To keep the
-  latencies, the slice and the snoop engine give a next-valid flag one
-  cycle ahead, from the decision that loads their fill register and
-  per-bank snoop register: the slice's ``o_fill_next`` (the fill register
-  is loaded this cycle, or holds a fill that the bank does not take this
-  cycle) and the snoop engine's ``o_op_next``. ``claim_r`` is then set from
-  these, and ``o_fill_ready`` and ``o_snp_ready`` become registered grants
-  equal to ``claim_r`` with the kind it was set for.
-* The walker computes its force and its demand-flush choice a cycle ahead
-  from registered inputs: ``wait_r`` reaching 30, ``busy_r`` with the
-  outcome registered in C4, and the writeback buffer's free flag of the
-  cycle before, which may be a cycle stale (C3 already checks a stale
-  entry and flushes again).
-* A claimed slot that its claimer does not use (the snoop engine withdraws
-  nothing today, so this only happens for a walk op whose outcome moved
-  the walker) stays empty; it costs one slot, never a wrong issue.
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
 
-Neighbour signals that change: ``rdc_mshr_slice`` adds ``o_fill_next``,
-``rdc_snoop`` adds ``o_op_next`` per bank, the bank's ``o_fill_ready`` and
-``o_snp_ready`` become registers, and ``rdc_dispatch`` receives only
-registered readiness and registered offers. The fill, snoop and demand-flush
-latencies stay as they are when the next-valid flags are given; without
-them each grows by one cycle, and the MSHR frees one cycle later after its
-fill (7 cycles after the attempt ends instead of 6).
+   * - Output
+     - Value in *t*
+   * - ``o_fill_ready``
+     - ``free && claim_fill_r``
+   * - ``o_snp_ready``
+     - ``free && claim_snp_r``
+   * - ``o_req_ready``
+     - ``free && !claim_fill_r && !claim_snp_r && !force``
+
+The walker's ``force`` comes from its own registers: a walk op that has
+waited 31 cycles, a set walk op that keeps a writeback entry, or a demand
+flush whose line heads the list while the writeback buffer's free flag of
+the cycle before was set. A claimed slot whose claimer cannot use it, because
+an op in C4 writes its tag row, is claimed again for the next cycle.
+
+In C1 the op is chosen from registers in the order fill, snoop, walk op,
+and ``i_req_valid`` only selects the port request over it and loads the C2
+valid, so the valid arrives late without reaching any other choice. The C2
+op register and its same-set and same-line flags load in every cycle, and
+the flags are compared for both choices before the valid picks one. A
+walk op that is not forced takes the slot when no port request comes.
+
+A fill or snoop that first appears in *t* is issued in *t* + 1 at the
+earliest, one cycle later than it would be if it were seen in its own cycle.
+The MSHR of a fill therefore frees 7 cycles after its attempt ends (see
+`Miss handling`_). A walk op that is not forced can take the slot in *t*
+ahead of a snoop that appears in *t*. The two are ordered by the pipeline
+like any other pair of ops.
 
 Holds
 ~~~~~
