@@ -2011,6 +2011,7 @@ endtask
 `include "rdc_tests_cover.svh"
 `include "rdc_tests_range.svh"
 `include "rdc_tests_park.svh"
+`include "rdc_tests_rsv.svh"
 
 // Select a test by name
 // Run each test in a fork of its own, so that Verilator compiles it into a separate C++
@@ -2344,6 +2345,10 @@ task automatic run_test(string name);
     "park_under_traffic":
     fork
       test_park_under_traffic();
+    join
+    "rsv_reuse_set":
+    fork
+      test_rsv_reuse_set();
     join
     default: tb_error($sformatf("no test named %s", name));
   endcase
