@@ -1227,8 +1227,10 @@ is not built on this branch.
        victim choice already skips reserved ways. The bank-local reserved
        way state of the interface timing plan is not built.
      - Unit test ``rdc_tag_bank_tb`` (reserved ways and own allocations,
-       victim choice behind a touch). The directed count of replays per
-       request is not built.
+       victim choice behind a touch). Top-level test ``rsv_dirty_wait``
+       measures the wait of each later miss in such a set, with the fills
+       held for 2,000 cycles, and fails a wait past 112 cycles. The count
+       of replays itself is not visible at the ports.
    * - DR-18
      - Demand flushes share the walk quota of two writeback entries, so
        with mostly dirty lines a bank flushes too slowly and the response

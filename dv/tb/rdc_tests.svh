@@ -2350,6 +2350,10 @@ task automatic run_test(string name);
     fork
       test_rsv_reuse_set();
     join
+    "rsv_dirty_wait":
+    fork
+      test_rsv_dirty_wait();
+    join
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask

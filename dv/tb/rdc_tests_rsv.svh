@@ -244,3 +244,185 @@ task automatic test_rsv_reuse_set();
   race_end_checks();
 endtask
 
+// Later misses in a set whose invalid ways are reserved by held fills and
+// whose other ways are dirty
+
+// The held fills get their GO this many cycles after their request
+localparam int RSV_HELD_LATENCY = 2000;
+
+// A later miss gets its GO 10 to RSV_LATER_LATENCY cycles after its request,
+// and its data at most RSV_LATER_GAP cycles before or after the GO
+localparam int RSV_LATER_LATENCY = 40;
+localparam int RSV_LATER_GAP = 8;
+
+// Bound on the wait of a later miss, from its AR or AW handshake to its last
+// final R beat or its B. The miss takes a dirty victim at once and needs only
+// its own attempt, which ends at most RSV_LATER_LATENCY + RSV_LATER_GAP cycles
+// after its request. 64 cycles more cover the lookup, the request, the fill
+// and the commit or B. A miss that replayed until a held fill installed would
+// wait about RSV_HELD_LATENCY cycles.
+localparam int RSV_LATER_BOUND = RSV_LATER_LATENCY + RSV_LATER_GAP + 64;
+
+// One set: dirty lines in every way of the mask but the held ones, held
+// misses into the rest, then later misses, which must each take a dirty way
+task automatic rsv_dirty_round(int round, int bank, int set, logic [15:0] mask, int held,
+                               bit data_early, bit held_writes, int later);
+  tb_addr_t dirty[$];
+  tb_addr_t held_lines[$];
+  tb_addr_t later_lines[$];
+  tb_addr_t moved[$];
+  int held_handles[$];
+  int held_ports[$];
+  int later_handles[$];
+  int later_ports[$];
+  string later_kinds[$];
+  int ways;
+  int evicts;
+  longint longest;
+  bit seen;
+  ways = $countones(mask);
+  $display("%0d: rsv_dirty_wait round %0d, bank %0d set %0d, mask %04h", cycle, round, bank, set,
+           mask);
+  $display("rsv_dirty_wait: %0d dirty ways, %0d held misses, %0d later misses", ways - held, held,
+           later);
+
+  // Put every port in partition 1 with the round's mask
+  reg_write(REG_WAY_MASK0 + 12'd4, {16'd0, mask});
+  reg_write(REG_PORT_PART, 32'h0000_1111);
+  commit();
+
+  // Write whole lines into all ways of the mask but the held ones
+  set_host_latency(2, 6, 2, 50);
+  for (int index = 0; index < ways - held; index++) begin
+    dirty.push_back(make_addr(300 + 40 * round + index, set, bank));
+    write_line(index % NUM_PORTS, dirty[index], value_pattern(1000 * round + index));
+  end
+  wait_quiet();
+
+  // Send the held misses and wait until the host has taken their requests
+  if (data_early) begin
+    set_host_latency(RSV_HELD_LATENCY, RSV_HELD_LATENCY, RSV_HELD_LATENCY - 10, 100,
+                     RSV_HELD_LATENCY - 10);
+  end else begin
+    set_host_latency(RSV_HELD_LATENCY, RSV_HELD_LATENCY, 4, 50);
+  end
+  for (int index = 0; index < held; index++) begin
+    int port;
+    port = index % NUM_PORTS;
+    held_lines.push_back(make_addr(500 + 40 * round + index, set, bank));
+    held_ports.push_back(port);
+    if (held_writes && index % 2 == 1) begin
+      held_handles.push_back(write_req(port, 8 + index, held_lines[index],
+                                       value_pattern(2000 * round + index), random_strobe()));
+    end else begin
+      held_handles.push_back(read_req(port, 8 + index, held_lines[index]));
+    end
+  end
+  foreach (held_lines[index]) begin
+    wait_requests(held_lines[index], 1, 500, seen);
+    if (!seen) tb_error($sformatf("held miss of line 0x%0h never reached the host",
+                                  line_of(held_lines[index])));
+  end
+
+  // Send the later misses in pairs, a few cycles apart
+  set_host_latency(10, RSV_LATER_LATENCY, RSV_LATER_GAP, 50);
+  for (int index = 0; index < later; index++) begin
+    int port;
+    int kind;
+    port = (index + 1) % NUM_PORTS;
+    kind = int'(trand(4));
+    later_lines.push_back(make_addr(700 + 40 * round + index, set, bank));
+    later_ports.push_back(port);
+    case (kind)
+      0: begin
+        later_kinds.push_back("partial write");
+        later_handles.push_back(write_req(port, 16 + index, later_lines[index],
+                                          value_pattern(3000 * round + index), random_strobe()));
+      end
+      1: begin
+        later_kinds.push_back("full write");
+        later_handles.push_back(write_req(port, 16 + index, later_lines[index],
+                                          value_pattern(3000 * round + index)));
+      end
+      default: begin
+        later_kinds.push_back("read");
+        later_handles.push_back(read_req(port, 16 + index, later_lines[index]));
+      end
+    endcase
+    if (index % 2 == 1) repeat (2 + int'(trand(6))) @(posedge clk);
+  end
+
+  // Measure the wait of each later miss
+  longest = 0;
+  foreach (later_handles[index]) begin
+    longint wait_cycles;
+    longint accepted;
+    longint requested;
+    longint ended;
+    wait_txn_bounded(later_ports[index], later_handles[index], RSV_HELD_LATENCY + 500,
+                     "later miss", seen);
+    if (!seen) continue;
+    accepted = txn_ar_cycle(later_ports[index], later_handles[index]);
+    wait_cycles = txn_done_cycle(later_ports[index], later_handles[index]) - accepted;
+    requested = request_cycle_from(line_of(later_lines[index]), accepted);
+    ended = host.go_cycle_of[line_of(later_lines[index])];
+    if (host.data_cycle_of.exists(line_of(later_lines[index])) &&
+        host.data_cycle_of[line_of(later_lines[index])] > ended) begin
+      ended = host.data_cycle_of[line_of(later_lines[index])];
+    end
+    $display(
+        "rsv_dirty_wait: round %0d %s of line 0x%0h on port %0d waited %0d cycles (bound %0d)",
+        round, later_kinds[index], line_of(later_lines[index]), later_ports[index], wait_cycles,
+        RSV_LATER_BOUND);
+    $display("rsv_dirty_wait:   request after %0d cycles, attempt end %0d later, done %0d later",
+             requested - accepted, ended - requested, accepted + wait_cycles - ended);
+    if (wait_cycles > longest) longest = wait_cycles;
+  end
+  measure($sformatf("dr17_later_miss_wait_round%0d", round), real'(longest), "cycles",
+          real'(RSV_LATER_BOUND), 1'b1, 1'b1);
+
+  // The held fills must still be pending, or the round proved nothing
+  foreach (held_handles[index]) begin
+    if (txn_done(held_ports[index], held_handles[index])) begin
+      tb_error($sformatf("held miss of line 0x%0h ended before the later misses",
+                         line_of(held_lines[index])));
+    end
+  end
+
+  // Each later miss moved out exactly one line, and no dirty line twice
+  wait_quiet(RSV_HELD_LATENCY + 2000);
+  foreach (dirty[index]) moved.push_back(dirty[index]);
+  foreach (later_lines[index]) moved.push_back(later_lines[index]);
+  evicts = 0;
+  foreach (moved[index]) begin
+    int count;
+    count = count_evicts(moved[index]);
+    if (count > 1) begin
+      tb_error($sformatf("line 0x%0h evicted %0d times", line_of(moved[index]), count));
+    end
+    evicts += count;
+  end
+  foreach (held_lines[index]) begin
+    expect_count($sformatf("evicts of held line 0x%0h", line_of(held_lines[index])),
+                 count_evicts(held_lines[index]), 0);
+  end
+  expect_count($sformatf("round %0d evicts for the later misses", round), evicts, later);
+
+  // Read every line of the round back
+  foreach (dirty[index]) void'(read_req(index % NUM_PORTS, 0, dirty[index]));
+  foreach (held_lines[index]) void'(read_req(index % NUM_PORTS, 1, held_lines[index]));
+  foreach (later_lines[index]) void'(read_req(index % NUM_PORTS, 2, later_lines[index]));
+  wait_quiet();
+endtask
+
+task automatic test_rsv_dirty_wait();
+  start(60000);
+  $display("rsv_dirty_wait: held fills after %0d cycles, later misses after 10 to %0d, bound %0d",
+           RSV_HELD_LATENCY, RSV_LATER_LATENCY + RSV_LATER_GAP, RSV_LATER_BOUND);
+  rsv_dirty_round(0, 1, 37, 16'hffff, 4, 1'b1, 1'b0, 8);
+  rsv_dirty_round(1, 2, 90, 16'h0fc0, 2, 1'b0, 1'b1, 4);
+  rsv_dirty_round(2, 3, 200, 16'hffff, 2, 1'b1, 1'b1, 8);
+  rsv_dirty_round(3, 0, 5, 16'h00f0, 3, 1'b0, 1'b0, 1);
+  race_end_checks();
+endtask
+
