@@ -27,7 +27,7 @@ tests=(
   flip_commit_after_traffic:1 flip_hostbias_walked:1 flip_req_phases:1 flip_req_dm_fill:1
   flip_req_dirty:1 flip_req_victim:1 flip_req_clean:1 flip_req_absent:1 flip_req_wbb:1
   reset_mid_traffic:1 reset_mid_traffic:2 race_random_long:1 random:4 snpinv_same_cycle_data:1
-  rsv_dirty_wait:1 rsv_reuse_set:1
+  bank_slot_race:1 rsv_dirty_wait:1 rsv_reuse_set:1
   range_invalidate:1 random:3 way_mask_change:1 race_random_long:2 range_flush:1 reset_operation:1
   race_random:8 race_random:4 park_under_traffic:1 evictions:1 race_random:6 reset_during_walk:1
   race_random:1 race_random:7 range_nothing:1 snoop_table:1 park_oldest_first:1 race_random:3

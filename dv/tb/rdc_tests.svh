@@ -2354,6 +2354,10 @@ task automatic run_test(string name);
     fork
       test_rsv_dirty_wait();
     join
+    "bank_slot_race":
+    fork
+      test_bank_slot_race();
+    join
     default: tb_error($sformatf("no test named %s", name));
   endcase
 endtask

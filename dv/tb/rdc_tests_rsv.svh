@@ -426,3 +426,261 @@ task automatic test_rsv_dirty_wait();
   race_end_checks();
 endtask
 
+// Fills, snoops, device-memory fills, walk ops and port requests meeting in one bank
+
+localparam int SLOT_REGION = 7;
+localparam int SLOT_ROUNDS = 16;
+localparam int SLOT_HOST_MISSES = 5;
+localparam int SLOT_DEVICE_MISSES = 4;
+
+// Lines of one round, all in one bank and two of its sets
+typedef struct {
+  tb_addr_t modified[3];
+  tb_addr_t exclusive[3];
+  tb_addr_t shared;
+  tb_addr_t device_hit[2];
+  tb_addr_t host_miss[SLOT_HOST_MISSES];
+  tb_addr_t device_miss[SLOT_DEVICE_MISSES];
+  tb_addr_t fresh[NUM_PORTS];
+} slot_lines_t;
+
+tb_addr_t slot_pool[$];
+
+// Events of the watched bank at the pins over the last three cycles: a GO or
+// host data, a snoop, a device-memory read beat and a port request
+bit slot_watch;
+int slot_bank;
+bit [3:0] slot_events[3];
+longint slot_meetings;
+int slot_rounds_met;
+
+always @(posedge clk) begin
+  if (rst_n && slot_watch) begin
+    bit [3:0] now;
+    now = '0;
+    if ((rsp_go_valid && int'(rsp_go_tag[6:5]) == slot_bank) ||
+        (rsp_data_valid && int'(rsp_data_tag[6:5]) == slot_bank)) begin
+      now[0] = 1'b1;
+    end
+    if (snp_valid && snp_ready && bank_of(snp_addr) == slot_bank) now[1] = 1'b1;
+    if (dm_rvalid && dm_rready && int'(dm_rid[6:5]) == slot_bank) now[2] = 1'b1;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (axi_arvalid[port] && axi_arready[port] &&
+          bank_of(line_of(axi_araddr[port])) == slot_bank) begin
+        now[3] = 1'b1;
+      end
+      if (axi_awvalid[port] && axi_awready[port] &&
+          bank_of(line_of(axi_awaddr[port])) == slot_bank) begin
+        now[3] = 1'b1;
+      end
+    end
+    slot_events[2] = slot_events[1];
+    slot_events[1] = slot_events[0];
+    slot_events[0] = now;
+    if ((slot_events[0] | slot_events[1] | slot_events[2]) == 4'hf) slot_meetings++;
+  end
+end
+
+function automatic tb_addr_t slot_device_addr(int tag, int set, int bank);
+  return region_addr(SLOT_REGION, ((tag % 32) << 10) | (set << 2) | bank);
+endfunction
+
+function automatic void slot_choose(int round, int bank, output slot_lines_t lines);
+  int sets[2];
+  int base;
+  base = 2000 + 40 * round;
+  sets[0] = int'(trand(RSV_SETS));
+  sets[1] = (sets[0] + 1 + int'(trand(RSV_SETS - 1))) % RSV_SETS;
+  for (int index = 0; index < 3; index++) begin
+    lines.modified[index] = make_addr(base + index, sets[index%2], bank);
+    lines.exclusive[index] = make_addr(base + 4 + index, sets[(index+1)%2], bank);
+  end
+  lines.shared = make_addr(base + 8, sets[0], bank);
+  for (int index = 0; index < 2; index++) begin
+    lines.device_hit[index] = slot_device_addr(6 * round + index, sets[index], bank);
+  end
+  for (int index = 0; index < SLOT_HOST_MISSES; index++) begin
+    lines.host_miss[index] = make_addr(base + 10 + index, sets[index%2], bank);
+  end
+  for (int index = 0; index < SLOT_DEVICE_MISSES; index++) begin
+    lines.device_miss[index] = slot_device_addr(6 * round + 2 + index, sets[index%2], bank);
+  end
+  for (int port = 0; port < NUM_PORTS; port++) begin
+    lines.fresh[port] = make_addr(base + 20 + port, sets[port%2], bank);
+  end
+endfunction
+
+// Port requests of the race: hits, reads of snooped and filling lines, a new
+// miss and a write to a line the port owns
+task automatic slot_port_burst(int port, slot_lines_t lines);
+  tb_addr_t reads[$];
+  reads.push_back(lines.exclusive[port%3]);
+  reads.push_back(lines.device_hit[port%2]);
+  reads.push_back(lines.modified[(port+1)%3]);
+  reads.push_back(lines.host_miss[port]);
+  reads.push_back(lines.device_miss[port]);
+  reads.push_back(lines.fresh[port]);
+  reads.push_back(lines.shared);
+  for (int index = reads.size() - 1; index > 0; index--) begin
+    int other;
+    tb_addr_t swap;
+    other = int'(trand(index + 1));
+    swap = reads[index];
+    reads[index] = reads[other];
+    reads[other] = swap;
+  end
+  foreach (reads[index]) begin
+    void'(read_req(port, int'(trand(4)), reads[index]));
+    if (index == 2) begin
+      if (port < 3) begin
+        void'(write_req(port, 4, lines.modified[port], value_pattern(trand(32'hffff_ffff)),
+                        random_strobe()));
+      end else begin
+        void'(write_req(port, 4, lines.device_hit[1], value_pattern(trand(32'hffff_ffff)),
+                        random_strobe()));
+      end
+    end
+    if (tchance(30)) @(posedge clk);
+  end
+endtask
+
+task automatic slot_round(int round);
+  slot_lines_t lines;
+  int bank;
+  int spacing;
+  int handle;
+  longint race;
+  longint op_cycles;
+  bit seen;
+  bit range_op;
+  bank = round % NUM_PORTS;
+  slot_choose(round, bank, lines);
+  range_op = round >= SLOT_ROUNDS - 4;
+
+  // Bring the lines to hit and snoop into the bank, without back-pressure
+  set_backpressure(100);
+  set_host_latency(2, 6, 2, 50);
+  u_dmem.min_latency = 2;
+  u_dmem.max_latency = 10;
+  for (int index = 0; index < 3; index++) begin
+    write_line(index, lines.modified[index], value_pattern(trand(32'hffff_ffff)));
+    expect_line(index, lines.exclusive[index], sb_value(line_of(lines.exclusive[index])),
+                "line read into E");
+  end
+  host.core_shared[line_of(lines.shared)] = 1'b1;
+  expect_line(3, lines.shared, sb_value(line_of(lines.shared)), "line read into S");
+  host.core_shared[line_of(lines.shared)] = 1'b0;
+  write_line(3, lines.device_hit[1], value_pattern(trand(32'hffff_ffff)), random_strobe());
+  expect_line(2, lines.device_hit[0], sb_value(line_of(lines.device_hit[0])),
+              "device-bias line read");
+  wait_quiet();
+  foreach (lines.modified[index]) slot_pool.push_back(lines.modified[index]);
+  foreach (lines.exclusive[index]) slot_pool.push_back(lines.exclusive[index]);
+  slot_pool.push_back(lines.shared);
+  foreach (lines.device_hit[index]) slot_pool.push_back(lines.device_hit[index]);
+  foreach (lines.host_miss[index]) slot_pool.push_back(lines.host_miss[index]);
+  foreach (lines.device_miss[index]) slot_pool.push_back(lines.device_miss[index]);
+  foreach (lines.fresh[index]) slot_pool.push_back(lines.fresh[index]);
+
+  // Misses whose fills wait: host data at once and GO held, device-memory data held
+  set_backpressure(50 + int'(trand(30)));
+  u_dmem.response_ready_percent = 0;
+  race_hold_go();
+  for (int index = 0; index < SLOT_HOST_MISSES; index++) begin
+    case (index)
+      3: void'(write_req(3, 5, lines.host_miss[index], value_pattern(trand(32'hffff_ffff)),
+                         random_strobe()));
+      4: void'(write_req(0, 5, lines.host_miss[index], value_pattern(trand(32'hffff_ffff))));
+      default: void'(read_req(index, 5, lines.host_miss[index]));
+    endcase
+  end
+  for (int index = 0; index < SLOT_DEVICE_MISSES; index++) begin
+    if (index == 3) begin
+      void'(write_req(1, 6, lines.device_miss[index], value_pattern(trand(32'hffff_ffff)),
+                      random_strobe()));
+    end else begin
+      void'(read_req(index + 1, 6, lines.device_miss[index]));
+    end
+  end
+  for (int index = 0; index < SLOT_HOST_MISSES; index++) begin
+    wait_requests(lines.host_miss[index], 1, 1000, seen);
+    if (!seen) tb_error("held host miss never reached the host");
+  end
+  for (int waited = 0; waited < 1000 && u_dmem.reads_q.size() < SLOT_DEVICE_MISSES; waited++) begin
+    @(posedge clk);
+  end
+  for (int waited = 0; waited < 100; waited++) begin
+    seen = 1'b1;
+    for (int index = 0; index < 4; index++) seen &= host.data_went(line_of(lines.host_miss[index]));
+    if (seen) break;
+    @(posedge clk);
+  end
+  set_host_latency(2, 8, 3, 50);
+
+  // Start a range flush for the walk ops of the last rounds
+  if (range_op) begin
+    if (round % 2 == 0) range_start(region_addr(SLOT_REGION, 0), 21, OP_FLUSH_CODE);
+    else range_start(52'h0, 28, OP_FLUSH_CODE);
+  end
+
+  // Release the fills on consecutive cycles, with snoops and port requests among them
+  slot_bank = bank;
+  slot_events = '{default: '0};
+  slot_meetings = 0;
+  slot_watch = 1'b1;
+  race = cycle + 4 + longint'(trand(4));
+  spacing = int'(trand(2));
+  $display("%0d: bank_slot_race round %0d in bank %0d, fills from cycle %0d%s", cycle, round, bank,
+           race, pick(range_op, " under a range flush", ""));
+  for (int index = 0; index < SLOT_HOST_MISSES; index++) begin
+    void'(host.release_go(line_of(lines.host_miss[index]), int'(race - cycle) + index * spacing));
+  end
+  for (int index = 0; index < 3; index++) begin
+    host.snoop_due(2'(trand(3)), line_of(lines.modified[index]), race + longint'(trand(6)), 1'b0);
+  end
+  host.snoop_due(2'(trand(3)), line_of(lines.exclusive[0]), race + longint'(trand(6)), 1'b0);
+  host.snoop_due(2'(trand(3)), line_of(lines.exclusive[1]), race + longint'(trand(6)), 1'b0);
+  host.snoop_due(2'(trand(3)), line_of(lines.shared), race + longint'(trand(6)), 1'b0);
+  host.snoop_due(2'(trand(3)), line_of(lines.host_miss[int'(trand(2))]), race + longint'(trand(3)),
+                 1'b1);
+  host.snoop_due(2'(trand(3)), line_of(lines.host_miss[3]), race + longint'(trand(3)), 1'b1);
+  fork
+    begin
+      while (cycle < race + longint'(trand(4))) @(posedge clk);
+      u_dmem.response_ready_percent = 60 + int'(trand(41));
+    end
+    begin
+      while (cycle < race - 3 + longint'(trand(4))) @(posedge clk);
+      fork
+        slot_port_burst(0, lines);
+        slot_port_burst(1, lines);
+        slot_port_burst(2, lines);
+        slot_port_burst(3, lines);
+      join
+    end
+    if (range_op) op_wait(op_cycles, 20000, 1'b1);
+  join
+  wait_quiet();
+  slot_watch = 1'b0;
+  $display("bank_slot_race: round %0d, %0d cycles ending three with a fill, a snoop, a %s",
+           round, slot_meetings, "device-memory beat and a port request in the bank");
+  slot_rounds_met += slot_meetings > 0;
+endtask
+
+task automatic test_bank_slot_race();
+  start(200000);
+  slot_rounds_met = 0;
+  setup_device_region(SLOT_REGION);
+  slot_pool.delete();
+  reg_write(REG_CTRL, 32'h3);
+  for (int round = 0; round < SLOT_ROUNDS; round++) slot_round(round);
+  check_model_counters();
+  $display("bank_slot_race: %0d snoops answered, %0d squashes, %0d poisoned, %0d evicts",
+           host.snoop_log.size(), race_squashes(), host.poison_count, host.evict_log.size());
+  if (slot_rounds_met < SLOT_ROUNDS / 2) begin
+    tb_error($sformatf("only %0d of %0d rounds met all four kinds of event", slot_rounds_met,
+                       SLOT_ROUNDS));
+  end
+  rsv_read_back(slot_pool);
+  race_end_checks();
+endtask
