@@ -533,6 +533,64 @@ Lookup ports and device memory
        in every test instead of a cover point.
      - Data array and eviction path
 
+Way reservations and bank slots
+-------------------------------
+
+A miss reserves its victim way until its fill installs or its MSHR frees,
+and fills, snoops, walk ops and port requests share the tag pipeline's slots
+of a bank. These tests check both at the ports. A reservation that ended too
+early would let a fill overwrite a valid line, which the reference model sees
+as a lost or stale value and as a dirty line that never reached the host.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 28 20
+
+   * - Feature or case
+     - Tests
+     - Cover points
+     - Requirement
+   * - Misses that free and reallocate MSHRs in two or three sets of one
+       bank, with reads, partial and full writes, host-bias and device-bias
+       lines, GO 1 to 19 cycles after the request, data-to-GO gaps of up to
+       8 cycles, a few GO-Retry and gap snoops, device-memory read errors,
+       and way masks of one to three overlapping ways per port, changed
+       twice under traffic. The test prints how many requests reached the
+       host within 16 cycles of an attempt end in their set, and fails when
+       none did. Every dirty line is snooped home at the end.
+     - ``rsv_reuse_set``
+     - ``cp_req_dirtyevict``, ``cp_way_mask_commit_fill_outstanding``,
+       ``cp_way_mask_shrink_fill_outstanding``, ``cp_dm_read_error``
+     - Two misses choosing victims in one set; way-mask commit and a
+       pending fill
+   * - A miss in a set whose invalid ways are reserved by pending fills and
+       whose other ways are dirty takes a dirty way at once. The fills are
+       held for 2,000 cycles, the later misses are answered within 48
+       cycles, and each later miss must end within 112 cycles of its AR or
+       AW handshake (``RSV_LATER_BOUND``). The test prints the wait of every
+       later miss, split into the time to its request, its attempt and its
+       completion, and checks that each later miss moved exactly one line
+       out and that no held line was evicted. Four rounds use the full 16
+       ways, 6 ways and 4 ways of a mask, with reads and writes held.
+     - ``rsv_dirty_wait`` (design review DR-17)
+     - ``cp_req_dirtyevict``
+     - Two misses choosing victims in one set
+   * - Per bank, host fills released on consecutive cycles, snoops
+       (SnpInv, SnpData, SnpCur) to M, E and S lines and to lines whose
+       fill is pending, device-memory fills released together, and reads
+       and writes of all four ports to the same bank, with back-pressure on
+       R, B, the host lanes, snoop responses and device memory. The last
+       four rounds run under a range flush, so walk ops take slots too. The
+       test prints, per round, the cycles in which a fill, a snoop, a
+       device-memory beat and a port request of the bank fell within three
+       cycles, and fails when fewer than half the rounds had one.
+     - ``bank_slot_race``
+     - ``cp_snp_inv``, ``cp_snp_data``, ``cp_snp_cur``,
+       ``cp_snpinv_upgrade``, ``cp_snoop_pending_keep``, ``cp_dm_read``,
+       ``cp_range_flush``
+     - Host coherence port (snoop order); fills, snoops and walk ops ahead
+       of port requests
+
 Reset
 -----
 
