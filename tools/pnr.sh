@@ -287,7 +287,7 @@ run_unit() {
 # Units side by side: PNR_JOBS, or as many as the cores allow at NUM_CORES
 # each and the available memory at PNR_JOB_MEMORY_MB each
 unit_count=$(echo $units | wc -w)
-job_memory_mb=${PNR_JOB_MEMORY_MB:-4096}
+job_memory_mb=${PNR_JOB_MEMORY_MB:-3072}
 if [ -n "${PNR_JOBS:-}" ]; then
   parallel=$PNR_JOBS
 else
