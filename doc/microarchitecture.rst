@@ -173,6 +173,10 @@ lowest walk candidate and the early victim choice), so no decode follows
 the victim choice, and it registers the same one-hot way for the checks of
 C3.
 
+C3 likewise takes the tag row, the hits and the hit way of C2 with the tag
+write of the op then in C4 applied, registered, and applies only the tag
+write of the op now in C4.
+
 The victim choice of C3 starts from the eligible and valid ways that C2
 computed for its own early choice, registered. C2 has already applied the
 op one stage ahead of it, which is in C5 when the choice is made in C3, so

@@ -142,6 +142,8 @@ module rdc_tag_bank
   logic       [      WAY_W-1:0] c2_vic_way;
   logic       [   NUM_WAYS-1:0] c2_vic_way_en;
   logic       [   NUM_WAYS-1:0] c2_rsv_ways;
+  tag_row_t                     c2_row_b;
+  logic       [   NUM_WAYS-1:0] c2_hit_b;
   logic       [   NUM_WAYS-1:0] c3_read_way_en_r;
   logic                         c3_direct_write_r;
   logic       [      WAY_W-1:0] c3_walk_way_r;
@@ -361,6 +363,8 @@ module rdc_tag_bank
       .i_rmw_set(c5_set_r),
       .i_rmw_way(c5_data_way_r),
       .i_rmw_data(c5_data_r),
+      .o_row(c2_row_b),
+      .o_hit(c2_hit_b),
       .o_eligible(c2_eligible),
       .o_row_valid(c2_row_valid),
       .i_vic_way(c2_vic_way),
@@ -390,9 +394,10 @@ module rdc_tag_bank
       .i_c2_valid       (c2_valid_r),
       .i_c2_op          (c2_op_r),
       .i_c2_mask        (c2_mask_r),
-      .i_c2_row         (tag_rrow),
       .i_c2_hit         (c2_hit),
       .i_c2_hit_way     (c2_hit_way),
+      .i_c2_row_b       (c2_row_b),
+      .i_c2_hit_b       (c2_hit_b),
       .i_c2_wdata       (c2_wdata),
       .i_c2_hold        (c2_hold),
       .i_c2_cancel      (i_req_cancel),

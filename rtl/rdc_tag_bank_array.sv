@@ -50,6 +50,10 @@ module rdc_tag_bank_array
     input logic [ WAY_W-1:0] i_rmw_way,
     input logic [DATA_W-1:0] i_rmw_data,
 
+    // Row and hits with the tag write of the op in C4, for the decide stage
+    output tag_entry_t [NUM_WAYS-1:0] o_row,
+    output logic       [NUM_WAYS-1:0] o_hit,
+
     // Early victim choice
     output logic [NUM_WAYS-1:0] o_eligible,
     output logic [NUM_WAYS-1:0] o_row_valid,
@@ -96,6 +100,9 @@ module rdc_tag_bank_array
       end
     end
   end
+
+  assign o_row = row;
+  assign o_hit = hit;
 
   // A fill of this line in C3 makes it hit in the fill way
   assign fill_ahead = i_ahead_fill && i_leq_a;

@@ -14,9 +14,10 @@ module rdc_tag_bank_resolve
     input  logic                     i_c2_valid,
     input  op_t                      i_c2_op,
     input  logic      [NUM_WAYS-1:0] i_c2_mask,
-    input  tag_row_t                 i_c2_row,
     input  logic      [NUM_WAYS-1:0] i_c2_hit,
     input  logic      [   WAY_W-1:0] i_c2_hit_way,
+    input  tag_row_t                 i_c2_row_b,
+    input  logic      [NUM_WAYS-1:0] i_c2_hit_b,
     input  wdata_t                   i_c2_wdata,
     input  logic                     i_c2_hold,
     input  logic                     i_c2_cancel,
@@ -162,6 +163,12 @@ module rdc_tag_bank_resolve
   tag_row_t                                 c3_row_r;
   logic       [ NUM_WAYS-1:0]               c3_hit_r;
   logic       [    WAY_W-1:0]               c3_hit_way_r;
+  logic       [    WAY_W-1:0]               c2_hit_way_b;
+  logic                                     c3_own_b_r;
+  logic                                     c3_snp_wbb_r;
+  logic                                     c4_tag_valid_r;
+  logic                                     hit_left;
+  logic                                     dec_wbb_snp_valid;
   logic                                     c3_mshr_hit_r;
   logic       [   MSHR_W-1:0]               c3_mshr_idx_r;
   logic                                     c3_merge_blocked_r;
@@ -189,7 +196,6 @@ module rdc_tag_bank_resolve
   logic                                     c3_leq_b_r;
   wdata_t                                   c3_wdata_r;
   logic                                     a_tag;
-  logic                                     b_tag;
   tag_row_t                                 row;
   logic       [ NUM_WAYS-1:0]               hit_b;
   logic       [ NUM_WAYS-1:0]               hit;
@@ -265,7 +271,6 @@ module rdc_tag_bank_resolve
   logic       [ NUM_WAYS-1:0]               c4_array_rsv_way_en_r;
   logic       [ NUM_WAYS-1:0]               c4_tag_way_en_r;
   logic       [ NUM_WAYS-1:0]               c4_array_tag_way_en_r;
-  logic       [ NUM_WAYS-1:0]               c5_tag_way_en_r;
   logic       [ NUM_WAYS-1:0]               c5_rsv_way_en_r;
   logic       [   MSHR_W-1:0]               c4_own_idx_r;
   logic       [   MSHR_W-1:0]               c4_stale_idx_r;
@@ -273,9 +278,6 @@ module rdc_tag_bank_resolve
   logic       [    WBB_W-1:0]               c4_stale_vict_idx_r;
   logic                                     c4_vict_valid_r;
   vict_t                                    c4_vict_r;
-  logic                                     c5_tag_we_r;
-  logic       [    WAY_W-1:0]               c5_tag_way_r;
-  tag_entry_t                               c5_tag_entry_r;
   logic                                     c5_rmw_r;
   logic       [    WAY_W-1:0]               c5_data_way_r;
   logic       [    SET_W-1:0]               c5_set_r;
@@ -335,15 +337,18 @@ module rdc_tag_bank_resolve
   always_ff @(posedge i_clk) begin
     c3_op_r <= i_c2_op;
     c3_mask_r <= i_c2_mask;
-    c3_row_r <= i_c2_row;
-    c3_hit_r <= i_c2_hit;
-    c3_hit_way_r <= i_c2_hit_way;
+    c3_row_r <= i_c2_row_b;
+    c3_hit_r <= i_c2_hit_b;
+    c3_hit_way_r <= c2_hit_way_b;
+    c3_own_b_r <= i_c2_seq_b && |(i_c2_hit & c4_tag_way_en_r);
     c3_mshr_hit_r <= i_cam.hit;
     c3_mshr_idx_r <= i_cam.idx;
     c3_merge_blocked_r <= i_cam.full ||
                           (i_cam.spec_full[i_c2_op.port] && i_cam.has_data && !i_cam.go);
     c3_rsv_r <= i_rsv_ways;
     c3_wbb_r <= i_wbb_cam;
+    c3_snp_wbb_r <= i_c2_valid && (i_c2_op.kind == OP_SNOOP) && i_wbb_cam.hit &&
+                    !i_wbb_cam.presented && (i_wbb_cam.kind inside {VICT_DIRTY_EVICT, VICT_CLEAN_EVICT});
     c3_bias_r <= i_bias;
     c3_hold_r <= i_c2_hold;
     c3_mshr_walk_r <= i_cam.walk;
@@ -367,20 +372,22 @@ module rdc_tag_bank_resolve
 
   // Apply the tag writes of the ops in C4 (a) and C5 (b), older first. Each
   // writer changes one way, and a non-invalid entry it writes always holds its
-  // own line, so a same-line flag from C2 gives the hit.
-  assign a_tag       = c4_tag_we_r && c3_seq_a_r;
-  assign b_tag       = c5_tag_we_r && c3_seq_b_r;
+  // own line, so a same-line flag from C2 gives the hit. The op now in C5 was
+  // the op in C4 when this one was in C2, so its write comes applied from
+  // there in the row, the hits and the hit way.
+  assign a_tag = c4_tag_we_r && c3_seq_a_r;
+
+  always_comb begin
+    c2_hit_way_b = i_c2_hit_way;
+    if (c4_tag_we_r && i_c2_seq_b && |(i_c2_hit_b & c4_tag_way_en_r)) begin
+      c2_hit_way_b = c4_tag_way_r;
+    end
+  end
 
   always_comb begin
     row   = c3_row_r;
     hit_b = c3_hit_r;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      if (b_tag && c5_tag_way_en_r[w]) begin
-        row[w]   = c5_tag_entry_r;
-        hit_b[w] = c3_leq_b_r && (c5_tag_entry_r.state != LINE_I);
-      end
-    end
-    hit = hit_b;
+    hit   = hit_b;
     for (int w = 0; w < NUM_WAYS; w++) begin
       if (a_tag && c4_tag_way_en_r[w]) begin
         row[w] = c4_tag_entry_r;
@@ -395,8 +402,6 @@ module rdc_tag_bank_resolve
     hit_way = c3_hit_way_r;
     if (a_tag && |(hit & c4_tag_way_en_r)) begin
       hit_way = c4_tag_way_r;
-    end else if (b_tag && |(hit & c5_tag_way_en_r)) begin
-      hit_way = c5_tag_way_r;
     end
   end
 
@@ -412,7 +417,7 @@ module rdc_tag_bank_resolve
 
   // Own victims not yet in the buffer lookup: this line sat in the victim way
   assign own_a_wbb = c4_vict_valid_r && c3_seq_a_r && |(hit_b & c4_tag_way_en_r);
-  assign own_b_wbb = c5_vict_valid_r && c3_seq_b_r && |(c3_hit_r & c5_tag_way_en_r);
+  assign own_b_wbb = c5_vict_valid_r && c3_own_b_r;
   assign own_wbb = own_a_wbb || own_b_wbb;
   assign own_wbb_idx = own_a_wbb ? c4_own_vict_idx_r : c5_vict_idx_r;
 
@@ -737,7 +742,7 @@ module rdc_tag_bank_resolve
       .o_snp_res_valid(o_snp_res_valid),
       .o_snp_res      (o_snp_res),
       .o_snp_wbb_data (o_snp_wbb_data),
-      .o_wbb_snp_valid(o_wbb_snp_valid),
+      .o_wbb_snp_valid(dec_wbb_snp_valid),
       .o_wbb_snp_idx  (o_wbb_snp_idx),
       .o_touch        (dec_touch),
       .o_touch_way    (dec_touch_way),
@@ -751,6 +756,16 @@ module rdc_tag_bank_resolve
   );
 
   assign o_wbb_snp_op = c3_op_r.snp;
+
+  // Snoop action on the writeback buffer, the decide stage's own choice taken
+  // apart so that the port sees only a few gates after registers: the entry
+  // was checked in C2, and only the tag write and victim of the op in C4 are
+  // left. A line sits in at most one way.
+  assign hit_left = |(c3_hit_r & ~c4_tag_way_en_r);
+  assign o_wbb_snp_valid = c3_snp_wbb_r && c3_valid_r &&
+                           (a_tag ? !hit_left && !(c3_leq_a_r && c4_tag_valid_r) : !(|c3_hit_r)) &&
+                           !(c4_vict_valid_r && c3_seq_a_r && |(c3_hit_r & c4_tag_way_en_r)) &&
+                           !(c5_vict_valid_r && c3_own_b_r);
   assign o_res_valid  = dec_res_valid;
   assign o_res        = dec_res;
   assign o_data_en    = dec_data_en;
@@ -827,6 +842,7 @@ module rdc_tag_bank_resolve
     c4_row_r          <= row;
     c4_tag_way_r      <= dec_tag_way;
     c4_tag_entry_r    <= dec_tag_entry;
+    c4_tag_valid_r    <= dec_tag_entry.state != LINE_I;
     c4_data_way_r     <= dec_data_way;
     c4_cmd_r          <= dec_cmd;
     c4_vict_r         <= dec_vict;
@@ -839,7 +855,6 @@ module rdc_tag_bank_resolve
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      c5_tag_we_r     <= 1'b0;
       c5_rmw_r        <= 1'b0;
       c5_cmd_valid_r  <= 1'b0;
       c5_alloc_r      <= 1'b0;
@@ -850,7 +865,6 @@ module rdc_tag_bank_resolve
       c6_rmw_r        <= 1'b0;
       c5_fill_r       <= 1'b0;
     end else begin
-      c5_tag_we_r <= c4_tag_we_r;
       c5_rmw_r <= c4_rmw_r;
       c5_cmd_valid_r <= c4_cmd_valid_r;
       c5_alloc_r <= c4_rsv_alloc_r;
@@ -864,13 +878,10 @@ module rdc_tag_bank_resolve
   end
 
   always_ff @(posedge i_clk) begin
-    c5_tag_way_r    <= c4_tag_way_r;
-    c5_tag_entry_r  <= c4_tag_entry_r;
     c5_data_way_r   <= c4_data_way_r;
     c5_set_r        <= c4_set_r;
     c5_cmd_idx_r    <= c4_own_idx_r;
     c5_rsv_way_en_r <= c4_rsv_way_en_r;
-    c5_tag_way_en_r <= c4_tag_way_en_r;
     c5_vict_idx_r   <= c4_vict_r.idx;
   end
 
@@ -1102,6 +1113,10 @@ module rdc_tag_bank_resolve
       c3_valid_r && c3_cancel_r |-> !dec_res_valid && !dec_tag_we && !dec_cmd_valid &&
       !dec_vict_valid && !dec_rmw && !dec_touch && !dec_data_en && !o_flush_req &&
       !dec_take_valid && (o_evt == '0));
+
+  // The snoop action on the writeback buffer is the decide stage's
+  a_wbb_snp_fast :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wbb_snp_valid == dec_wbb_snp_valid);
 
   // A tag-only fill leaves the data array alone
   a_tag_only_fill :
