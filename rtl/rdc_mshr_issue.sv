@@ -29,7 +29,8 @@ module rdc_mshr_issue
     // Issue progress of every MSHR
     output logic [MSHRS-1:0] o_queued,
     output logic [MSHRS-1:0] o_sent,
-    output logic [MSHRS-1:0] o_ev_presented,
+    output logic [MSHRS-1:0] o_ev_shown,
+    output logic [MSHRS-1:0] o_ev_waiting,
     output logic [MSHRS-1:0] o_ev_accepted,
 
     // Host read lane, taken when presented
@@ -230,10 +231,11 @@ module rdc_mshr_issue
 
   // Progress of every MSHR
   always_comb begin
-    o_queued       = '0;
-    o_sent         = '0;
-    o_ev_presented = '0;
-    o_ev_accepted  = '0;
+    o_queued      = '0;
+    o_sent        = '0;
+    o_ev_shown    = '0;
+    o_ev_waiting  = '0;
+    o_ev_accepted = '0;
     if (rd_load) begin
       o_queued[rd_pick] = 1'b1;
     end
@@ -250,11 +252,11 @@ module rdc_mshr_issue
       o_sent[dm_r.idx] = 1'b1;
     end
     if (ev_wait_r) begin
-      o_ev_presented[ev_wait_idx_r] = 1'b1;
-      o_ev_accepted[ev_wait_idx_r]  = i_ev_done;
+      o_ev_waiting[ev_wait_idx_r]  = 1'b1;
+      o_ev_accepted[ev_wait_idx_r] = i_ev_done;
     end
-    if (ev_valid_r && i_ev_take) begin
-      o_ev_presented[ev_idx_r] = 1'b1;
+    if (ev_valid_r) begin
+      o_ev_shown[ev_idx_r] = 1'b1;
     end
   end
 

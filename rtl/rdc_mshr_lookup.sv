@@ -44,8 +44,11 @@ module rdc_mshr_lookup
     // GO of this cycle and CleanEvict progress
     input logic     [MSHRS-1:0] i_go_ok,
     input go_kind_e             i_go_kind,
-    input logic     [MSHRS-1:0] i_ev_presented,
-    input logic     [MSHRS-1:0] i_ev_accepted,
+    input logic                 i_go_retry,
+    input logic     [MSHRS-1:0] i_ev_shown,
+    input logic                 i_ev_take,
+    input logic     [MSHRS-1:0] i_ev_waiting,
+    input logic                 i_ev_done,
 
     // Snoop effects on every MSHR
     output logic [MSHRS-1:0] o_snp_poison,
@@ -66,26 +69,29 @@ module rdc_mshr_lookup
   logic     [      MSHRS-1:0]             cam_match;
   logic     [      MSHRS-1:0]             line_match_r;
   logic     [      MSHRS-1:0]             snp_match;
-  logic                                   snp_hit;
   logic     [     MSHR_W-1:0]             snp_idx;
+  logic                                   snp_inv;
+  logic                                   snp_cur;
 
-  // Fields of the snooped MSHR
-  phase_e                                 s_phase;
-  logic                                   s_device;
-  logic                                   s_poisoned;
-  logic                                   s_upgrade;
-  logic                                   s_go_in;
-  go_kind_e                               s_go_kind;
-  logic                                   s_ev_drop;
-  logic                                   s_go_now;
-  logic                                   s_ev_presented;
-  logic                                   s_ev_accepted;
+  // Snoop class of every MSHR
+  logic     [      MSHRS-1:0]             k_quiet;
+  logic     [      MSHRS-1:0]             k_out;
+  logic     [      MSHRS-1:0]             k_out_upg;
+  logic     [      MSHRS-1:0]             k_fill;
+  logic     [      MSHRS-1:0]             k_owed;
+  logic     [      MSHRS-1:0]             k_evict;
+  logic     [      MSHRS-1:0]             k_upg;
 
-  // Snoop outcome before the valid
-  logic                                   poison;
-  logic                                   unupgrade;
-  logic                                   cancel_ev;
-  logic                                   drop_ev;
+  // Class of the snooped MSHR
+  logic                                   s_quiet;
+  logic                                   s_out;
+  logic                                   s_out_upg;
+  logic                                   s_fill;
+  logic                                   s_owed;
+  logic                                   s_evict;
+  logic                                   s_upg;
+  logic                                   s_ev_wait;
+  logic                                   s_ev_shown;
 
   // Operation match and snapshot marks
   logic     [      MSHRS-1:0]             valid;
@@ -98,6 +104,7 @@ module rdc_mshr_lookup
   logic     [LINE_ADDR_W-1:0]             op_mask_r;
   logic     [      MSHRS-1:0]             mark_r;
   logic     [      MSHRS-1:0]             mark_nxt;
+  logic                                   snap_busy_r;
   logic                                   match_busy_r;
 
   // Walker slots: each valid walker miss holds one, which frees with its MSHR
@@ -151,97 +158,97 @@ module rdc_mshr_lookup
     end
   end
 
-  // Select the snooped MSHR
+  // Classify every MSHR for a snoop of its line, after any GO of this cycle. The classes come
+  // from registers, so that only the select, the snoop op and the CleanEvict take and done follow
+  // the line match.
   always_comb begin
-    snp_match      = line_match_r & i_active;
-    snp_hit        = |snp_match;
-    snp_idx        = '0;
-    s_phase        = PH_IDLE;
-    s_device       = 1'b0;
-    s_poisoned     = 1'b0;
-    s_upgrade      = 1'b0;
-    s_go_in        = 1'b0;
-    s_go_kind      = GO_S;
-    s_ev_drop      = 1'b0;
-    s_go_now       = |(snp_match & i_go_ok);
-    s_ev_presented = |(snp_match & i_ev_presented);
-    s_ev_accepted  = |(snp_match & i_ev_accepted);
+    for (int i = 0; i < MSHRS; i++) begin
+      logic waiting;
+      logic outstanding;
+      logic go_seen;
+      logic ev_owed;
+      logic before_go;
+      waiting = i_ctl[i].phase == PH_WAIT && !i_info[i].device;
+      outstanding = waiting && !i_ctl[i].go_in && !i_go_ok[i];
+      go_seen = (waiting && (i_ctl[i].go_in || (i_go_ok[i] && !i_go_retry)))
+             || (i_ctl[i].phase == PH_FILL && !i_info[i].device);
+      // A poisoned GO-E or GO-M owes a CleanEvict unless a snoop already took the line
+      ev_owed = !i_ctl[i].ev_drop && (i_ctl[i].go_in ? i_ctl[i].go_kind : i_go_kind) != GO_S;
+      before_go = !i_info[i].device && !outstanding && !go_seen;
+
+      k_quiet[i]   = i_ctl[i].poisoned && (outstanding || (go_seen && !ev_owed));
+      k_out[i]     = outstanding && !i_ctl[i].poisoned && !i_ctl[i].upgrade;
+      k_out_upg[i] = outstanding && !i_ctl[i].poisoned && i_ctl[i].upgrade;
+      k_fill[i]    = go_seen && !i_ctl[i].poisoned;
+      k_owed[i]    = go_seen && i_ctl[i].poisoned && ev_owed;
+      k_evict[i]   = before_go && i_ctl[i].phase == PH_EVICT;
+      k_upg[i]     = before_go && i_ctl[i].phase != PH_EVICT && i_ctl[i].upgrade;
+    end
+  end
+
+  // Select the snooped MSHR and its class
+  always_comb begin
+    snp_match = line_match_r & i_active;
+    snp_idx   = '0;
     for (int i = 0; i < MSHRS; i++) begin
       if (snp_match[i]) begin
-        snp_idx    = snp_idx | MSHR_W'(i);
-        s_phase    = phase_e'(s_phase | i_ctl[i].phase);
-        s_device   = s_device | i_info[i].device;
-        s_poisoned = s_poisoned | i_ctl[i].poisoned;
-        s_upgrade  = s_upgrade | i_ctl[i].upgrade;
-        s_go_in    = s_go_in | i_ctl[i].go_in;
-        s_go_kind  = go_kind_e'(s_go_kind | i_ctl[i].go_kind);
-        s_ev_drop  = s_ev_drop | i_ctl[i].ev_drop;
+        snp_idx = snp_idx | MSHR_W'(i);
       end
     end
+    s_quiet    = |(snp_match & k_quiet);
+    s_out      = |(snp_match & k_out);
+    s_out_upg  = |(snp_match & k_out_upg);
+    s_fill     = |(snp_match & k_fill);
+    s_owed     = |(snp_match & k_owed);
+    s_evict    = |(snp_match & k_evict);
+    s_upg      = |(snp_match & k_upg);
+    s_ev_wait  = |(snp_match & k_evict & i_ev_waiting);
+    s_ev_shown = |(snp_match & k_evict & i_ev_shown);
   end
 
-  // Snoop check, after any GO of this cycle
+  // Snoop check
   always_comb begin
-    logic outstanding;
-    logic go_seen;
-    logic ev_owed;
-    outstanding = s_phase == PH_WAIT && !s_go_in && !s_go_now;
-    go_seen = (s_phase == PH_WAIT && (s_go_in || (s_go_now && i_go_kind != GO_RETRY)))
-           || s_phase == PH_FILL;
-    // A poisoned GO-E or GO-M owes a CleanEvict unless a snoop already took the line
-    ev_owed = !s_ev_drop && (s_go_in ? s_go_kind : i_go_kind) != GO_S;
+    logic ev_held;
+    logic ev_unsent;
+    snp_inv   = i_snp_chk_op == SNP_INV;
+    snp_cur   = i_snp_chk_op == SNP_CUR;
+    // A CleanEvict taken by the host holds RspI until the host has accepted it
+    ev_held   = (s_ev_wait && !i_ev_done) || (s_ev_shown && i_ev_take);
+    ev_unsent = !s_ev_wait && !(s_ev_shown && i_ev_take);
 
-    o_snp_chk.action = SCHK_LOOKUP;
-    o_snp_chk.rsp = RSP_I;
     o_snp_chk.idx = snp_idx;
-    poison = 1'b0;
-    unupgrade = 1'b0;
-    cancel_ev = 1'b0;
-    drop_ev = 1'b0;
-    if (!snp_hit || s_device) begin
-      o_snp_chk.action = SCHK_LOOKUP;
-    end else if (outstanding) begin
-      o_snp_chk.action = SCHK_ANSWERED;
-      if (s_poisoned) begin
-        o_snp_chk.rsp = RSP_I;
-      end else if (i_snp_chk_op == SNP_INV) begin
-        poison = 1'b1;
-        if (s_upgrade) begin
-          o_snp_chk.action = SCHK_INV_TAGS;
-          unupgrade = 1'b1;
-        end
-      end else if (s_upgrade) begin
-        o_snp_chk.rsp = RSP_S;
-      end
-    end else if (go_seen && !s_poisoned) begin
-      o_snp_chk.action = SCHK_WAIT_FILL;
-    end else if (go_seen) begin
-      // The owed CleanEvict answers like a clean E writeback entry
-      o_snp_chk.action = SCHK_ANSWERED;
-      if (ev_owed && i_snp_chk_op != SNP_INV) begin
-        o_snp_chk.rsp = RSP_S;
-      end
-      drop_ev = ev_owed && i_snp_chk_op != SNP_CUR;
-    end else if (s_phase == PH_EVICT && s_ev_presented && !s_ev_accepted) begin
-      // Hold RspI until the host has accepted the CleanEvict
+    if (s_evict && ev_held) begin
       o_snp_chk.action = SCHK_WAIT_EVICT;
-    end else if (s_phase == PH_EVICT) begin
-      o_snp_chk.action = SCHK_ANSWERED;
-      if (!s_ev_presented && i_snp_chk_op != SNP_INV) begin
-        o_snp_chk.rsp = RSP_S;
-      end
-      cancel_ev = !s_ev_presented && i_snp_chk_op != SNP_CUR;
-    end else if (s_upgrade && i_snp_chk_op == SNP_INV) begin
-      // Not yet sent: drop the S copy here so that later checks stop answering RspS
+    end else if ((s_out_upg || s_upg) && snp_inv) begin
+      // A request not yet sent drops its S copy here, so that later checks stop answering RspS
       o_snp_chk.action = SCHK_INV_TAGS;
-      unupgrade = 1'b1;
+    end else if (s_fill) begin
+      o_snp_chk.action = SCHK_WAIT_FILL;
+    end else if (s_quiet || s_out || s_out_upg || s_owed || s_evict) begin
+      o_snp_chk.action = SCHK_ANSWERED;
+    end else begin
+      o_snp_chk.action = SCHK_LOOKUP;
+    end
+    // The owed CleanEvict answers like a clean E writeback entry
+    if (!snp_inv && (s_out_upg || s_owed || (s_evict && ev_unsent))) begin
+      o_snp_chk.rsp = RSP_S;
+    end else begin
+      o_snp_chk.rsp = RSP_I;
     end
   end
 
-  assign o_snp_poison    = (poison && i_snp_chk_valid) ? snp_match : '0;
-  assign o_snp_unupgrade = (unupgrade && i_snp_chk_valid) ? snp_match : '0;
-  assign o_snp_cancel_ev = (cancel_ev && i_snp_chk_valid) ? snp_match : '0;
-  assign o_snp_drop_ev   = (drop_ev && i_snp_chk_valid) ? snp_match : '0;
+  // Apply the snoop to its MSHR
+  always_comb begin
+    for (int i = 0; i < MSHRS; i++) begin
+      logic hit;
+      hit = i_snp_chk_valid && snp_match[i];
+      o_snp_poison[i]    = hit && snp_inv && (k_out[i] || k_out_upg[i]);
+      o_snp_unupgrade[i] = hit && snp_inv && (k_out_upg[i] || k_upg[i]);
+      o_snp_drop_ev[i]   = hit && !snp_cur && k_owed[i];
+      o_snp_cancel_ev[i] = hit && !snp_cur && k_evict[i] && !i_ev_waiting[i]
+                        && !(i_ev_shown[i] && i_ev_take);
+    end
+  end
 
   // Register the operation before the compares. It changes only at a commit, and its snapshot
   // window moves a cycle later as a whole.
@@ -279,14 +286,16 @@ module rdc_mshr_lookup
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       mark_r       <= '0;
+      snap_busy_r  <= 1'b0;
       match_busy_r <= 1'b0;
     end else begin
       mark_r       <= mark_nxt;
+      snap_busy_r  <= |mark_nxt;
       match_busy_r <= (|(stay & op_match)) || (i_alloc_valid && alloc_match);
     end
   end
 
-  assign o_snap_busy  = |mark_r;
+  assign o_snap_busy  = snap_busy_r;
   assign o_match_busy = match_busy_r;
 
   // Walker slots: a new walker miss takes the first slot not held after this cycle's frees

@@ -104,6 +104,7 @@ module rdc_mshr_slice
   go_kind_e                                    go_kind_r;
   go_kind_e                                    go_kind_read_r;
   logic                                        go_retry_r;
+  logic     [      MSHRS-1:0]                  go_fit;
   logic     [      MSHRS-1:0]                  go_sel_r;
   logic                                        data_valid_r;
   logic     [     MSHR_W-1:0]                  data_idx_r;
@@ -139,7 +140,8 @@ module rdc_mshr_slice
   logic     [      MSHRS-1:0]                  queued;
   logic                                        alloc_queued;
   logic     [      MSHRS-1:0]                  sent;
-  logic     [      MSHRS-1:0]                  ev_presented;
+  logic     [      MSHRS-1:0]                  ev_shown;
+  logic     [      MSHRS-1:0]                  ev_waiting;
   logic     [      MSHRS-1:0]                  ev_accepted;
   logic     [      MSHRS-1:0]                  snp_poison;
   logic     [      MSHRS-1:0]                  snp_unupgrade;
@@ -207,9 +209,19 @@ module rdc_mshr_slice
   // Error pulses
   logic                                        proto_err_r;
   logic                                        dm_rd_err_r;
-  logic     [     MSHR_W-1:0]                  dm_rd_err_idx_r;
+  logic     [BANK_LINE_W-1:0]                  dm_rd_err_line_r;
   logic     [LINE_ADDR_W-1:0]                  dm_rd_err_line;
   logic                                        retry_evt_r;
+
+  // Check the GO kind against the request before the register. An MSHR allocated at this edge
+  // does not wait for a GO in the next cycle, so its old request fields do no harm.
+  always_comb begin
+    for (int i = 0; i < MSHRS; i++) begin
+      go_fit[i] = i_go_valid && i_go_idx == MSHR_W'(i)
+               && !(i_go_kind == GO_S && info[i].rd_op != REQ_RD_SHARED)
+               && !(i_go_kind == GO_M && info[i].rd_op == REQ_RD_SHARED);
+    end
+  end
 
   // Register the host messages before they touch the table
   always_ff @(posedge i_clk) begin
@@ -221,7 +233,7 @@ module rdc_mshr_slice
       go_other_r   <= 1'b0;
     end else begin
       go_valid_r   <= i_go_valid;
-      go_sel_r     <= i_go_valid ? (MSHRS'(1) << i_go_idx) : '0;
+      go_sel_r     <= go_fit;
       data_valid_r <= i_data_valid;
       data_sel_r   <= i_data_valid ? (MSHRS'(1) << i_data_idx) : '0;
       go_other_r   <= i_go_valid && !(i_data_valid && i_go_idx == i_data_idx);
@@ -332,8 +344,11 @@ module rdc_mshr_slice
       .o_snp_chk        (o_snp_chk),
       .i_go_ok          (go_ok),
       .i_go_kind        (go_kind_r),
-      .i_ev_presented   (ev_presented),
-      .i_ev_accepted    (ev_accepted),
+      .i_go_retry       (go_retry_r),
+      .i_ev_shown       (ev_shown),
+      .i_ev_take        (i_ev_take),
+      .i_ev_waiting     (ev_waiting),
+      .i_ev_done        (i_ev_done),
       .o_snp_poison     (snp_poison),
       .o_snp_unupgrade  (snp_unupgrade),
       .o_snp_cancel_ev  (snp_cancel_ev),
@@ -366,7 +381,8 @@ module rdc_mshr_slice
       .i_ev_cancel   (snp_cancel_ev),
       .o_queued      (queued),
       .o_sent        (sent),
-      .o_ev_presented(ev_presented),
+      .o_ev_shown    (ev_shown),
+      .o_ev_waiting  (ev_waiting),
       .o_ev_accepted (ev_accepted),
       .o_rd_valid    (o_rd_valid),
       .o_rd          (o_rd),
@@ -598,14 +614,14 @@ module rdc_mshr_slice
     end
   end
 
-  // Keep the index and read the line in the cycle of the pulse, while the MSHR still holds it
+  // Keep the line of the failed read, so that the error register reads it from a flop
   always_ff @(posedge i_clk) begin
     if (|dm_err) begin
-      dm_rd_err_idx_r <= dm_head_idx;
+      dm_rd_err_line_r <= info[dm_head_idx].line;
     end
   end
 
-  assign dm_rd_err_line = {info[dm_rd_err_idx_r].line, BANK};
+  assign dm_rd_err_line = {dm_rd_err_line_r, BANK};
 
   assign o_wake_mshr = wake_r;
   assign o_free_count = free_count_r;

@@ -11,7 +11,7 @@ module rdc_mshr_table
     input logic      i_cmd_valid,
     input mshr_cmd_t i_cmd,
 
-    // Host messages of this cycle, one-hot by MSHR
+    // Host messages of this cycle, one-hot by MSHR; a GO only where its kind fits the request
     input logic     [MSHRS-1:0] i_go_sel,
     input go_kind_e             i_go_kind,
     input logic                 i_go_retry,
@@ -218,9 +218,7 @@ module rdc_mshr_table
     for (int i = 0; i < MSHRS; i++) begin
       logic waiting;
       waiting = ctl_r[i].phase == PH_WAIT && !info_r[i].device;
-      o_go_ok[i] = i_go_sel[i] && waiting && !ctl_r[i].go_in
-                && !(i_go_kind == GO_S && info_r[i].rd_op != REQ_RD_SHARED)
-                && !(i_go_kind == GO_M && info_r[i].rd_op == REQ_RD_SHARED);
+      o_go_ok[i] = i_go_sel[i] && waiting && !ctl_r[i].go_in;
       o_data_ok[i] = i_data_sel[i] && waiting && o_expect_data[i] && !ctl_r[i].data_in;
     end
     for (int i = 0; i < MSHRS; i++) begin
@@ -313,6 +311,7 @@ module rdc_mshr_table
       logic pop_now;
       logic drop_spec;
       logic [ATTEMPT_W-1:0] attempt_inc;
+      logic [OUT_CNT_W-1:0] cnt_add;
       c = ctl_r[i];
       attempt_inc = ctl_r[i].attempt + 1'b1;
 
@@ -328,15 +327,8 @@ module rdc_mshr_table
       if (byp_now) begin
         c.ent[o_ent_wait[i]].state = o_epoch_go[i] ? ENT_FREE : ENT_SPEC;
       end
-      case ({
-        dlv_now, byp_now, pop_now
-      })
-        3'b001:         c.out_cnt = ctl_r[i].out_cnt - 1'b1;
-        3'b010, 3'b100: c.out_cnt = ctl_r[i].out_cnt + 1'b1;
-        3'b110:         c.out_cnt = ctl_r[i].out_cnt + 2'd2;
-        3'b111:         c.out_cnt = ctl_r[i].out_cnt + 1'b1;
-        default:        c.out_cnt = ctl_r[i].out_cnt;
-      endcase
+      cnt_add = ctl_r[i].out_cnt + OUT_CNT_W'(dlv_now) + OUT_CNT_W'(byp_now);
+      c.out_cnt = cnt_add;
 
       // Merge a reader
       if (cmd_merge && i_cmd.idx == MSHR_W'(i)) begin
@@ -491,6 +483,11 @@ module rdc_mshr_table
       end
 
       ctl_nxt[i] = c;
+
+      // Count the pop of the delivery output last, because the crossbar's ready comes late
+      if (pop_now && !(cmd_alloc && i_cmd.idx == MSHR_W'(i))) begin
+        ctl_nxt[i].out_cnt = cnt_add - 1'b1;
+      end
     end
   end
 
