@@ -567,8 +567,12 @@ fill (the end of a walker upgrade) writes the tag entry and leaves the data.
 Host GO and data are registered in ``rdc_host_req`` and again in the slice
 before they change an MSHR. The slice decodes GO-Retry into a register of its
 own and keeps a separate copy of the GO kind for the fill it builds, so the
-kind reaches no wide enable. Host data is written into the MSHR's host-data
-row of the fill buffer with one write and never waits. The first waiting requester receives it straight
+kind reaches no wide enable. It also checks the GO kind against the MSHR's
+request ahead of that register, and the table takes a GO only where the kind
+fits. An MSHR allocated at the same edge cannot be waiting for a GO in the
+next cycle, so the check may read its old request fields. Host data is
+written into the MSHR's host-data row of the fill buffer with one write and
+never waits. The first waiting requester receives it straight
 from the arriving data in the next cycle, and later requesters are served
 from the fill buffer, merged with the write-data row under the write mask.
 Before GO these deliveries are speculative. When GO and the expected data
@@ -1136,6 +1140,13 @@ acceptance. Otherwise the snoop runs as an operation in the bank's tag
 pipeline, issued from a per-bank register, which applies the snoop table to
 the tags or the writeback buffer and reads RspFwdM data in C4. Responses
 leave in arrival order.
+
+The slice compares the snoop line with its MSHRs one cycle ahead of the
+check. In the cycle of the check it sorts every MSHR into the outcome it
+would give from its registers and the GO of that cycle, and selects the
+outcome of the matching MSHR. Only the snoop op and the host's take and
+acceptance of the CleanEvict act after that select, which keeps
+``o_snp_chk`` within its budget (valid 960 ps after the edge).
 
 A write can hit the S line and allocate an upgrade after the snoop's MSHR
 check, for example a write that was parked on the miss whose fill the snoop
