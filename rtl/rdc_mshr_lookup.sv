@@ -28,6 +28,7 @@ module rdc_mshr_lookup
     input logic [     MSHR_W-1:0] i_alloc_idx,
     input logic [BANK_LINE_W-1:0] i_alloc_line,
     input logic                   i_alloc_walk,
+    input logic                   i_alloc_upgrade,
     input logic [      MSHRS-1:0] i_free_now,
     input logic [      MSHRS-1:0] i_settled,
     input logic                   i_fill_done_valid,
@@ -66,6 +67,7 @@ module rdc_mshr_lookup
 );
 
   logic     [      MSHRS-1:0]             cam_match;
+  logic     [      MSHRS-1:0]             way_held_r;
   logic     [      MSHRS-1:0]             line_match_r;
   logic     [      MSHRS-1:0]             snp_match;
   logic     [     MSHR_W-1:0]             snp_idx;
@@ -140,12 +142,24 @@ module rdc_mshr_lookup
     end
   end
 
-  // A walker miss that is not an upgrade installs nothing, so it holds no way
-  always_comb begin
-    for (int i = 0; i < MSHRS; i++) begin
-      o_way_held[i] = i_active[i] && !(i_info[i].walk && !i_ctl[i].upgrade);
+  // Drive the held ways from a register. An allocation shows in the next cycle, and an MSHR that
+  // frees now drops its way at once, because it can be offered in the next cycle. Every other end
+  // of a hold shows a cycle late, which only keeps the way reserved longer. A walker miss that is
+  // not an upgrade installs nothing, so it holds no way.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      way_held_r <= '0;
+    end else begin
+      for (int i = 0; i < MSHRS; i++) begin
+        way_held_r[i] <= (i_alloc_valid && i_alloc_idx == MSHR_W'(i)
+                          && !(i_alloc_walk && !i_alloc_upgrade))
+                      || (i_active[i] && !(i_info[i].walk && !i_ctl[i].upgrade)
+                          && !i_free_now[i]);
+      end
     end
   end
+
+  assign o_way_held = way_held_r;
 
   // Compare the snoop line a cycle ahead, including an MSHR allocated now
   always_ff @(posedge i_clk) begin
@@ -346,6 +360,14 @@ module rdc_mshr_lookup
 `ifndef SYNTHESIS
   a_one_line_cam :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(cam_match));
+
+  // A held way never shows its end early
+  for (genvar i = 0; i < MSHRS; i++) begin : g_held
+    a_held_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_active[i] && !(i_info[i].walk && !i_ctl[i].upgrade) |-> way_held_r[i]);
+  end
+
   a_one_line_snp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_chk_valid |-> $onehot0(snp_match));
 

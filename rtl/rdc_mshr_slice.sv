@@ -331,6 +331,7 @@ module rdc_mshr_slice
       .i_alloc_idx      (i_cmd.idx),
       .i_alloc_line     (i_cmd.line),
       .i_alloc_walk     (i_cmd.walk),
+      .i_alloc_upgrade  (i_cmd.upgrade),
       .i_free_now       (free_now),
       .i_settled        (settled),
       .i_fill_done_valid(i_fill_done_valid),
