@@ -562,10 +562,12 @@ write, and clean S or clean device-bias lines are dropped.
 The tag bank keeps the reserved ways itself (``rdc_tag_bank_rsv``). For
 every MSHR it records the set and the one-hot way of its last allocation,
 written from the command in C4, and it clears the way at the tag write of
-the MSHR's fill. The slice drives ``o_way_held``, one bit per MSHR, from its
-registers through a few gates. A bit is 1 while the MSHR is active and is no
-walker miss that installs nothing, and it is 0 in every cycle in which the
-slice offers the MSHR as free. The bank registers these bits, and an entry
+the MSHR's fill. The slice drives ``o_way_held``, one bit per MSHR, from a
+register. A bit is 1 from the cycle after the allocation while the MSHR is
+active and is no walker miss that installs nothing. It is 0 from the cycle
+after the MSHR frees, so it is 0 in every cycle in which the slice offers the
+MSHR as free. Any other end of a hold, such as a walker miss losing its
+upgrade, shows one cycle late. The bank registers these bits, and an entry
 counts as held in the two cycles after it is written whatever its bit says,
 because the slice shows an allocation only from the cycle after its
 command. C2 ORs the ways of the entries of its set that are held, and adds
