@@ -167,7 +167,7 @@ module rdc_port
   logic      [     SLOT_W-1:0]                 id_pred;
 
   // Dispatch
-  logic                                        bypass_ok;
+  logic      [  NUM_BANKS-1:0]                 beat_offer;
   logic      [  NUM_BANKS-1:0]                 bypass_req;
   logic                                        bypass_grant;
   logic                                        cancel_r;
@@ -185,6 +185,8 @@ module rdc_port
   logic      [  NUM_BANKS-1:0]                 bank_claimed;
   logic      [  NUM_BANKS-1:0]                 bank_parked;
   logic      [  NUM_BANKS-1:0][   YIELD_W-1:0] yield_wait_r;
+  logic      [  NUM_BANKS-1:0][   YIELD_W-1:0] yield_wait_nxt;
+  logic      [  NUM_BANKS-1:0]                 yield_armed_r;
   logic      [      SLOTS-1:0]                 take_vec;
   logic      [      SLOTS-1:0]                 grant_vec;
 
@@ -335,7 +337,9 @@ module rdc_port
       .i_axi_awsize     (i_axi_awsize),
       .i_axi_awburst    (i_axi_awburst),
       .i_free_avail     (free_avail_r),
+      .i_free_avail_nxt (free_avail_nxt),
       .o_alloc          (alloc),
+      .o_beat_offer     (beat_offer),
       .i_unfinished     (unfinished),
       .i_occupied       (occupied),
       .i_line_tail      (line_tail),
@@ -367,11 +371,9 @@ module rdc_port
   assign id_live = |(id_hit & ~retire_vec);
 
   // Dispatch straight from the split register when the bank queue is empty
-  assign bypass_ok = alloc && !beat_err && !beat_write;
-
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      bypass_req[b] = bypass_ok && queue_empty[b] && (alloc_bank == BANK_W'(b));
+      bypass_req[b] = beat_offer[b] && queue_empty[b];
       new_valid[b] = alloc && !beat_err && !beat_write && !line_found
                      && (alloc_bank == BANK_W'(b));
       alloc_here[b] = alloc && !beat_err && (alloc_bank == BANK_W'(b));
@@ -475,8 +477,8 @@ module rdc_port
   // Let a bank with MSHR claimants parked in any port yield the port to the other
   // banks, since a new miss of that bank parks behind them. A request that has waited
   // YIELD_LIMIT cycles no longer yields, so that a claimant still takes its MSHR soon.
-  // Take the reports of the other ports through a register, so that no port input
-  // reaches the request valids
+  // Take the reports of the other ports and the wait limit through registers, so that
+  // the request valids pass only the offers and a few gates
   always_comb begin
     bank_claimed = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -497,22 +499,31 @@ module rdc_port
       req_fresh[b] = req_offer[b] && !bank_parked[b];
     end
     for (int b = 0; b < NUM_BANKS; b++) begin
-      req_yield[b] = bank_parked[b] && (yield_wait_r[b] != YIELD_W'(YIELD_LIMIT))
-                     && (|(req_fresh & ~(NUM_BANKS'(1) << b)));
+      req_yield[b] = yield_armed_r[b] && (|(req_fresh & ~(NUM_BANKS'(1) << b)));
       o_req_valid[b] = req_offer[b] && !req_yield[b];
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (!req_offer[b] || i_req_grant[b]) begin
+        yield_wait_nxt[b] = '0;
+      end else if (yield_wait_r[b] != YIELD_W'(YIELD_LIMIT)) begin
+        yield_wait_nxt[b] = yield_wait_r[b] + 1'b1;
+      end else begin
+        yield_wait_nxt[b] = yield_wait_r[b];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      yield_wait_r <= '0;
+      yield_wait_r  <= '0;
+      yield_armed_r <= '0;
     end else begin
+      yield_wait_r <= yield_wait_nxt;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (!req_offer[b] || i_req_grant[b]) begin
-          yield_wait_r[b] <= '0;
-        end else if (yield_wait_r[b] != YIELD_W'(YIELD_LIMIT)) begin
-          yield_wait_r[b] <= yield_wait_r[b] + 1'b1;
-        end
+        yield_armed_r[b] <= bank_claimed[b] && (yield_wait_nxt[b] != YIELD_W'(YIELD_LIMIT));
       end
     end
   end
@@ -550,11 +561,10 @@ module rdc_port
     end
   end
 
-  // Load result data (not reset)
+  // Load result data in every cycle (not reset). The valid arrives late and would
+  // otherwise enable all 512 bits, and the data is read only with the registered valid.
   always_ff @(posedge i_clk) begin
-    if (i_res_valid) begin
-      res_data_r <= i_res_data;
-    end
+    res_data_r <= i_res_data;
   end
 
   // Decode results
@@ -847,6 +857,9 @@ module rdc_port
     a_yield_limit :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       req_offer[b] && yield_wait_r[b] == YIELD_W'(YIELD_LIMIT) |-> o_req_valid[b]);
+    a_yield_armed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      yield_armed_r[b] == (bank_parked[b] && (yield_wait_r[b] != YIELD_W'(YIELD_LIMIT))));
   end
   a_head_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (head_valid & ~head_ok) == '0);

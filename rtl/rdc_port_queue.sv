@@ -39,6 +39,10 @@ module rdc_port_queue
   localparam int REQ_PAD_W = REQ_ROW_W - $bits(bank_req_t);
 
   logic                      head_valid_r;
+  logic                      head_valid_nxt;
+  logic                      empty_r;
+  logic                      fifo_empty_nxt;
+  logic      [  COUNT_W-1:0] claim_count_nxt;
   logic                      head_new_r;
   logic      [   SLOT_W-1:0] head_slot_r;
   bank_req_t                 new_req_r;
@@ -83,7 +87,7 @@ module rdc_port_queue
   // waits behind the new read for one cycle, and after that the bypass is no longer
   // offered, so it cannot starve.
   assign claim_empty = claim_count_r == '0;
-  assign o_empty = load && fifo_empty && claim_empty && !any_ready_r;
+  assign o_empty = empty_r;
   assign take_claim = load && !claim_empty;
   assign take_new = load && fifo_empty && claim_empty && i_new_valid
                     && (!any_ready_r || !any_ready);
@@ -101,6 +105,18 @@ module rdc_port_queue
       any_ready_r <= 1'b0;
     end else begin
       any_ready_r <= any_ready;
+    end
+  end
+
+  // Register the empty queue for the next cycle, so that the port's offer to the bank
+  // passes no count compare
+  assign fifo_empty_nxt = fifo_empty ? !push : (fifo_count == COUNT_W'(1)) && take_fifo && !push;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      empty_r <= 1'b1;
+    end else begin
+      empty_r <= !head_valid_nxt && fifo_empty_nxt && (claim_count_nxt == '0) && !any_ready;
     end
   end
 
@@ -131,6 +147,9 @@ module rdc_port_queue
   );
 
   // Queue woken claimants, two a cycle at most
+  assign claim_count_nxt = claim_count_r + COUNT_W'(i_retry_valid)
+                           + COUNT_W'(i_claim_valid && !take_woken) - COUNT_W'(take_claim);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       claim_wr_r    <= '0;
@@ -139,8 +158,7 @@ module rdc_port_queue
     end else begin
       claim_wr_r <= claim_wr_r + SLOT_W'(i_retry_valid) + SLOT_W'(i_claim_valid && !take_woken);
       claim_rd_r <= claim_rd_r + SLOT_W'(take_claim);
-      claim_count_r <= claim_count_r + COUNT_W'(i_retry_valid)
-                       + COUNT_W'(i_claim_valid && !take_woken) - COUNT_W'(take_claim);
+      claim_count_r <= claim_count_nxt;
     end
   end
 
@@ -174,20 +192,32 @@ module rdc_port_queue
   );
 
   // Load the head
+  always_comb begin
+    if (load) begin
+      head_valid_nxt = take_claim || take_woken || take_pick || take_fifo
+                       || (take_new && !i_bypass_grant);
+    end else begin
+      head_valid_nxt = !i_grant;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       head_valid_r <= 1'b0;
+    end else begin
+      head_valid_r <= head_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       head_new_r   <= 1'b0;
       head_claim_r <= 1'b0;
       head_slot_r  <= '0;
     end else if (load) begin
-      head_valid_r <= take_claim || take_woken || take_pick || take_fifo
-                      || (take_new && !i_bypass_grant);
       head_new_r <= take_new;
       head_claim_r <= take_claim || take_woken;
       head_slot_r <= take_new ? i_new_req.slot : load_slot;
-    end else if (i_grant) begin
-      head_valid_r <= 1'b0;
     end
   end
 
@@ -216,6 +246,9 @@ module rdc_port_queue
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_held |=> head_valid_r);
   a_head_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) head_held |=> $stable(o_head));
+  a_empty_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    empty_r == (load && fifo_empty && claim_empty && !any_ready_r));
   a_no_push_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> !fifo_full);
   a_grant_needs_head :

@@ -34,9 +34,13 @@ module rdc_port_split
     input  logic [         2:0] i_axi_awsize,
     input  logic [         1:0] i_axi_awburst,
 
-    // Free slot for the line in the split register
+    // Free slot for the line in the split register, now and in the next cycle
     input  logic i_free_avail,
+    input  logic i_free_avail_nxt,
     output logic o_alloc,
+
+    // Line in the split register is a read that takes its slot, by bank
+    output logic [NUM_BANKS-1:0] o_beat_offer,
 
     // Slot table view for the predecessor search
     input logic [SLOTS-1:0]                 i_unfinished,
@@ -101,6 +105,7 @@ module rdc_port_split
   logic                   beat_valid_nxt;
   logic                   alloc;
   logic [LINE_ADDR_W-1:0] step_line;
+  logic [  NUM_BANKS-1:0] offer_r;
 
   // Address channels
   logic                   aw_valid_r;
@@ -240,6 +245,19 @@ module rdc_port_split
     end
   end
 
+  // Decode the bank of a read that will take its slot in the next cycle, so that the
+  // port offers it to the bank from this register alone
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_r <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        offer_r[b] <= beat_valid_nxt && i_free_avail_nxt && !beat_nxt.write && !beat_nxt.err
+                      && (line_bank(beat_nxt.line) == BANK_W'(b));
+      end
+    end
+  end
+
   // Find the youngest unfinished request to the same line and the ID tail of the line in
   // the split register. Both run in the cycle the line takes its slot.
   always_comb begin
@@ -252,6 +270,7 @@ module rdc_port_split
   end
 
   assign o_alloc        = alloc;
+  assign o_beat_offer   = offer_r;
   assign o_beat_write   = beat_r.write;
   assign o_beat_err     = beat_r.err;
   assign o_beat_err_acc = beat_r.err_acc;
@@ -288,6 +307,9 @@ module rdc_port_split
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid_r |-> $onehot0(line_hit));
   a_id_cam_unique :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) beat_valid_r |-> $onehot0(id_hit));
+  a_offer_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    offer_r == (alloc && !beat_r.write && !beat_r.err ? NUM_BANKS'(1) << line_bank(beat_r.line) : '0));
   a_split_burst_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc && !beat_r.last |=> beat_valid_r);
 `endif
