@@ -70,9 +70,10 @@ module rdc_dispatch
   port_res_t [NUM_BANKS-1:0]                                pipe_form;
   port_res_t [NUM_BANKS-1:0]                                dlv_form;
   logic      [NUM_PORTS-1:0][ NUM_BANKS-1:0]                dlv_req;
-  logic      [NUM_PORTS-1:0][ NUM_BANKS-1:0]                dlv_arb_req;
+  logic      [NUM_PORTS-1:0][ NUM_BANKS-1:0]                dlv_mask_r;
+  logic      [NUM_PORTS-1:0][ NUM_BANKS-1:0][NUM_BANKS-1:0] dlv_beats;
+  logic      [NUM_PORTS-1:0][ NUM_BANKS-1:0]                dlv_pick;
   logic      [NUM_PORTS-1:0][ NUM_BANKS-1:0]                dlv_grant;
-  logic      [NUM_PORTS-1:0][    BANK_W-1:0]                dlv_bank;
   logic      [NUM_PORTS-1:0]                                dlv_any;
   logic      [NUM_PORTS-1:0]                                dlv_valid;
   logic      [NUM_PORTS-1:0][DLV_WAIT_W-1:0]                dlv_wait_r;
@@ -214,23 +215,41 @@ module rdc_dispatch
         pipe_hit[p][b] = i_bank_res_valid[b] && (i_bank_res[b].port == PORT_W'(p));
         dlv_req[p][b] = i_dlv_valid[b] && (i_dlv[b].port == PORT_W'(p)) && (!dlv_spec[b] || i_spec_avail[p]);
       end
-      pipe_valid[p]  = |pipe_hit[p];
-      dlv_any[p]     = |dlv_req[p];
-      dlv_arb_req[p] = pipe_valid[p] ? '0 : dlv_req[p];
+      pipe_valid[p] = |pipe_hit[p];
+      dlv_any[p]    = |dlv_req[p];
     end
   end
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_dlv_arb
-    rdc_rr_arb #(
-        .N(NUM_BANKS)
-    ) u_dlv_arb (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_req      (dlv_arb_req[p]),
-        .i_advance  (1'b1),
-        .o_grant    (dlv_grant[p]),
-        .o_grant_idx(dlv_bank[p])
-    );
+  // Pick round robin, starting above the bank taken last. Each bank's rank against
+  // every other comes from the mask register alone, and a pipeline result of the port
+  // only gates the pick, so the bank results meet the deliveries one gate before the
+  // outputs.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        for (int other = 0; other < NUM_BANKS; other++) begin
+          dlv_beats[p][b][other] = (dlv_mask_r[p][other] && !dlv_mask_r[p][b])
+                                   || ((dlv_mask_r[p][other] == dlv_mask_r[p][b]) && (other < b));
+        end
+        dlv_pick[p][b] = dlv_req[p][b] && !(|(dlv_req[p] & dlv_beats[p][b]));
+      end
+      dlv_grant[p] = pipe_valid[p] ? '0 : dlv_pick[p];
+    end
+  end
+
+  // Move the start above the bank taken
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dlv_mask_r <= '1;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (!pipe_valid[p] && (|dlv_req[p])) begin
+          for (int b = 0; b < NUM_BANKS; b++) begin
+            dlv_mask_r[p][b] <= |(dlv_pick[p] & ((NUM_BANKS'(1) << b) - 1'b1));
+          end
+        end
+      end
+    end
   end
 
   // Put every bank result and delivery in the form of a port result
@@ -309,9 +328,19 @@ module rdc_dispatch
   end
 
 `ifndef SYNTHESIS
+  logic [NUM_PORTS-1:0][   BANK_W-1:0] dlv_bank;
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] grant_by_bank;
   logic [NUM_PORTS-1:0]                grant_write;
   logic [NUM_PORTS-1:0]                grant_write_r;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      dlv_bank[p] = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        dlv_bank[p] |= dlv_grant[p][b] ? BANK_W'(b) : '0;
+      end
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -339,6 +368,10 @@ module rdc_dispatch
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (pipe_hit[p] == '0) || (dlv_grant[p] == '0));
     a_delivery_bank :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) dlv_valid[p] |-> dlv_grant[p][dlv_bank[p]]);
+    a_delivery_one :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(dlv_grant[p]));
+    a_delivery_any :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (|dlv_req[p]) |-> (|dlv_pick[p]));
     a_delivery_granted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (dlv_any[p] && !pipe_valid[p]) == dlv_valid[p]);
     a_port_one_bank :
