@@ -32,6 +32,13 @@ export MACRO_PLACEMENT_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))rdc_d
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 0
 endif
 
+# Port and dispatch: a balanced clock tree. Their port paths are timed against
+# a port clock that spans the earliest and latest arrival at their registers,
+# so skew that the tree builder spends on internal paths is lost at every port.
+ifneq ($(filter $(UNIT),rdc_port rdc_dispatch),)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 0
+endif
+
 # Floorplan: the data bank's die fits its quads of macros, another unit's die
 # is sized by the pins where UNIT_DIE_AREA is given
 ifeq ($(UNIT),rdc_data_bank)
