@@ -256,6 +256,11 @@ queued and no slot ready in the cycle before) is offered straight from the
 split register instead, which keeps the hit latency and lets a stream of new
 reads to one bank dispatch every cycle.
 
+The port decides every offer from registers. The split register keeps, for
+each bank, whether its line is a read that takes its slot in the next cycle,
+and each queue registers whether it will be empty then, so ``o_req_valid``
+passes only a few gates after the queue heads and these flags.
+
 This early offer is made in the cycle of the search, before its outcome is
 known. When the bank grants it and the search has found an unfinished
 request of the same line, the port registers a cancel. In the next cycle
@@ -431,7 +436,9 @@ that bank only when no bank without parked claimants has one. A new miss of
 that bank would park behind the claimants, and each such request takes the
 port's one grant of the cycle from the other banks. A request that has been
 offered for 4 cycles without a grant no longer yields, so a woken claimant
-still reaches the bank soon.
+still reaches the bank soon. The port registers the other ports' reports
+together with the wait limit, so the yield adds only a few gates to the
+offers.
 
 The other wait conditions wake every matching request. A hold is released
 by a phase change, which comes once per phase. ``WAIT_LINE`` carries no key
@@ -456,8 +463,12 @@ result with the one-hot pipeline hits and delivery grants, which never
 overlap, and adds the number of the bank that sent it. Requests that
 allocate or merge into an MSHR are answered later by a delivery from the miss tracker slice, with
 valid and ready. ``rdc_dispatch`` gives each port one delivery per cycle when
-no pipeline result arrives for it. A speculative delivery also takes a spec
-ID from ``rdc_spec`` in the same cycle.
+no pipeline result arrives for it. It picks among the banks round robin,
+starting above the bank it took last. The rank of each bank against the
+others comes from a register, and a pipeline result for the port only gates
+the pick, so the bank results and the deliveries meet just before the
+outputs. A speculative delivery also takes a spec ID from ``rdc_spec`` in
+the same cycle.
 
 A speculative delivery that finds no free ID waits at ``rdc_dispatch``. Once
 the MSHR's current epoch shows GO for the attempt that the delivery was read
@@ -507,20 +518,26 @@ runs from a block input to a block output through logic alone.
        the OR over the four ports. ``rdc_tag_bank``, 100 ps into its input
        register
      - 1049 ps
-   * - C1 request (``o_req_valid``, ``o_req`` to the tag SRAM address)
-     - ``rdc_port``, 400 ps from its queue heads and split register
+   * - C1 request valid (``o_req_valid`` to ``i_req_valid``)
+     - ``rdc_port``, 400 ps from its queue heads and registered offer flags
      - 2 x 120 ps
-     - ``rdc_dispatch``, 500 ps for the 4x4 match and the select of the
-       granted request. ``rdc_tag_bank``, 450 ps for its input choice and
-       the tag SRAM address, with the macro's 50 ps setup
-     - 149 ps
+     - ``rdc_dispatch``, 360 ps for the 4x4 match. ``rdc_tag_bank``, 639 ps
+       for its input choice, the tag SRAM address and its C2 registers
+     - 100 ps
+   * - C1 request fields (``o_req`` to ``i_req``)
+     - ``rdc_port``, 600 ps from its queue heads and split register
+     - 2 x 120 ps
+     - ``rdc_dispatch``, 260 ps for the select of the granted request.
+       ``rdc_tag_bank``, 339 ps for its input choice and the tag SRAM
+       address
+     - 300 ps
    * - C1 grant (``o_port_grant`` to the port)
-     - ``rdc_dispatch``, 920 ps: the port's 400 ps and 120 ps of wire, then
+     - ``rdc_dispatch``, 880 ps: the port's 400 ps and 120 ps of wire, then
        the match
      - 120 ps
      - ``rdc_port``, 599 ps into the slot table, the queue heads, the cancel
        register and the write data buffer's read address
-     - 100 ps
+     - 140 ps
    * - Live partition ID (``i_part`` of a port)
      - ``rdc_regs``, 150 ps from its live register
      - 120 ps
@@ -537,16 +554,8 @@ runs from a block input to a block output through logic alone.
 The read cancel and the C1 request pass through ``rdc_dispatch`` without a
 register, so its share is counted from its input pins. ``o_port_grant`` is
 decided late in C1, and every port register that depends on it takes it
-through at most a select.
-
-Only the port has been synthesized against these figures, alone and with
-its own delays set to them. With ideal clocks it meets the offers and the R
-beat report. On the synthesis estimate of the layout it does not yet meet
-them, because the estimate counts the port delays from the clock edge ahead
-of the clock tree, and it also misses the grant into the slot table
-narrowly. The shares of ``rdc_dispatch``, ``rdc_tag_bank``, ``rdc_regs``
-and ``rdc_spec`` have not been checked by synthesis, and the unit layout
-constraints still take 520 ps at every port.
+through at most a select. The layout constraints of every unit
+(``syn/pnr/rdc_unit.sdc``) take the figures of this table.
 
 Miss handling
 -------------
