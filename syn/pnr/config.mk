@@ -38,6 +38,13 @@ export MACRO_PLACEMENT_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))rdc_d
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 0
 endif
 
+# Miss tracker slice: a tree without skew, because the port clock spans the
+# earliest to the last arrival of the tree, and the MSHR CAM runs from its
+# line input to its result output within that window
+ifeq ($(UNIT),rdc_mshr_slice)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 0
+endif
+
 # Floorplan: the data bank's die fits its quads of macros, another unit's die
 # is sized by the pins where UNIT_DIE_AREA is given
 ifeq ($(UNIT),rdc_data_bank)
