@@ -38,10 +38,12 @@ export MACRO_PLACEMENT_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))rdc_d
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 0
 endif
 
-# Port and dispatch: a balanced clock tree. Their port paths are timed against
-# a port clock that spans the earliest and latest arrival at their registers,
-# so skew that the tree builder spends on internal paths is lost at every port.
-ifneq ($(filter $(UNIT),rdc_port rdc_dispatch),)
+# Port, dispatch and miss tracker slice: a balanced clock tree. Their port
+# paths are timed against a port clock that spans the earliest and latest
+# arrival at their registers, so skew that the tree builder spends on internal
+# paths is lost at every port, and twice on a path from an input to an output
+# such as the MSHR CAM.
+ifneq ($(filter $(UNIT),rdc_port rdc_dispatch rdc_mshr_slice),)
 export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 0
 endif
 
