@@ -20,6 +20,7 @@ rtl/rdc_tag_bank_lookup.sv
 rtl/rdc_tag_bank_resolve.sv
 rtl/rdc_tag_bank_result.sv
 rtl/rdc_tag_bank.sv
+rtl/rdc_data_bank_group.sv
 rtl/rdc_data_bank.sv
 rtl/rdc_mshr_pkg.sv
 rtl/rdc_mshr_fbuf.sv

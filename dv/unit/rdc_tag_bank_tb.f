@@ -1,5 +1,6 @@
 rtl/rdc_pkg.sv
 rtl/rdc_sram_sp.sv
+rtl/rdc_data_bank_group.sv
 rtl/rdc_data_bank.sv
 rtl/rdc_tag_bank_pkg.sv
 rtl/rdc_tag_bank_victim.sv
