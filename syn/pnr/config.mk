@@ -35,7 +35,8 @@ export GDS_ALLOW_EMPTY = fakeram.*|fakeregfile.*
 # widens the window that the read ports and the write data must fit.
 ifeq ($(UNIT),rdc_data_bank)
 export MACRO_PLACEMENT_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))rdc_data_bank_macros.tcl)
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 0
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -max_skew 0 -sink_clustering_buffer BUFx24_ASAP7_75t_R -buf_list {BUFx12f_ASAP7_75t_R BUFx16f_ASAP7_75t_R BUFx24_ASAP7_75t_R}
+export POST_DETAIL_ROUTE_TCL := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../../tools/pnr_routed_repair.tcl)
 endif
 
 # Floorplan: the data bank's die fits its quads of macros, another unit's die
