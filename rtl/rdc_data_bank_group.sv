@@ -1,9 +1,10 @@
 // Read select of one group of data bank ways
 
-// The ways of a group sit in one quad of macros. Synthesis keeps this module
-// whole, so that each read bit is gated and ORed within its quad and only the
-// quad's result crosses the die. Flattened, half of the first gates took ways
-// of two quads and paid a long wire ahead of the gate.
+// The ways of a group face each other across the channel of one quad of
+// macros. Synthesis keeps this module whole, so that each read bit is gated
+// and ORed right at the macro pins and only the group's result crosses the
+// die. Flattened, half of the first gates took ways of two quads and paid a
+// long wire ahead of the gate.
 (* keep_hierarchy *)
 module rdc_data_bank_group #(
     parameter int WAYS   = 4,
