@@ -1222,10 +1222,11 @@ is not built on this branch.
        takes that way in C2, and C3 picks another, so the request replays
        for the whole fill.
      - medium
-     - Unchanged by this round: C2 takes the reserved ways of the slice's
-       lookup and the bank's own allocations in C4 and C5, so its early
-       victim choice already skips reserved ways. The bank-local reserved
-       way state of the interface timing plan is not built.
+     - The bank keeps the set and way of each of its allocations per MSHR
+       (``rdc_tag_bank_rsv``) and builds the reserved ways of the C2 set
+       from registers: an entry counts from its allocation until its fill's
+       tag write, or until the slice's registered ``o_way_held`` bit of the
+       MSHR falls. C2's early victim choice skips them.
      - Unit test ``rdc_tag_bank_tb`` (reserved ways and own allocations,
        victim choice behind a touch). Top-level test ``rsv_dirty_wait``
        measures the wait of each later miss in such a set, with the fills

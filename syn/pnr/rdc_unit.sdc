@@ -19,9 +19,11 @@ set reset_arrival [expr {$block_delay + $reset_tree}]
 
 # Hold side of every data port. A sender's outputs must hold for
 # unit_delay_min after the edge, the minimum that its receivers assume, and
-# block ports keep the 0 ps of the block constraints. The margin is 0 ps
-# because layout times ports against a virtual clock that spans the trees of
-# both corners, which a margin at the outputs would add to.
+# block ports keep the 0 ps of the block constraints. Layout times each
+# corner's ports against a virtual clock that runs from the earliest to the
+# last arrival of the unit's own tree at that corner, so an output already
+# holds past the clock edge at the last register of a neighbour on a tree
+# like this one.
 set unit_delay_min 0
 set block_delay_min 0
 
