@@ -111,9 +111,10 @@ Cycle names follow a read hit. Every bank runs the same stages.
    * - C1
      - Slot allocation, same-line and ID search and slot linking at the
        port, which offers the new read to its bank at the same time. 4x4
-       match in ``rdc_dispatch``. The bank issues the fill, snoop or forced
-       walk op that claimed the slot in the cycle before, else the matched
-       port request or an idle walk op, and drives the tag SRAM address
+       match in ``rdc_dispatch``. The bank issues the fill or snoop that
+       claimed the slot in the cycle before, or a forced walk op, else the
+       matched port request or an idle walk op, and drives the tag SRAM
+       address
    * - C2
      - Tag row out of the SRAM, 16-way compare, 16-way range compare of the
        walk, reserved ways of the set, MSHR CAM, writeback-buffer CAM, bias
@@ -125,8 +126,9 @@ Cycle names follow a read hit. Every bank runs the same stages.
      - Decision (hit, miss with allocation and victim, merge, park), victim
        choice, commands to the miss tracker and the writeback buffer
    * - C4
-     - Data macro outputs, gated by the one-hot read select and merged in
-       groups of four ways, then the write merge into the result register
+     - Data macro outputs, gated by the one-hot read select and ORed in
+       pairs of facing ways, then across the pairs, then the write merge
+       into the result register
    * - C5
      - Result through the crossbar into the port's result register
    * - C6
@@ -155,8 +157,9 @@ macro pins see no decision logic and no decode. The data bank keeps the
 one-hot way of the last read in registers next to the macros (one copy for
 every 64 bits of a way) and loads them only on a read. A macro that was not
 read keeps its last output, so every way but the one read is gated to zero,
-and the gated outputs are ORed in groups of four ways and then across the
-groups. The bank's output therefore crosses only an AND-OR tree from the
+and the gated outputs of the two ways that face each other across a
+channel are ORed in one kept module (``rdc_data_bank_group``), then across
+the eight pairs. The bank's output therefore crosses only an AND-OR tree from the
 macros, and the tag bank registers it in its C5 result register after the
 write merge. C2
 chooses the way from the tag row with the tag write of the operation in C4

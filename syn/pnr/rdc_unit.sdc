@@ -115,12 +115,12 @@ if {$unit eq "rdc_tag_bank"} {
   # bank_request: request fields from the 4x4 match
   arrival_at i_req 1300
   # request_valid: valid of the 4x4 match
-  arrival_at i_req_valid 1000
+  arrival_at i_req_valid 1100
   # read_cancel: cancel of an offered read, through the dispatch grants
-  arrival_at i_req_cancel 590
+  arrival_at i_req_cancel 690
   # bank_write_data: write data through the dispatch crossbar
   arrival_at i_wdata 1080
-  # snoop_ready: tag slot free for a snoop, from the fill valid
+  # snoop_ready: tag slot free for a snoop, from the bank's claim register
   valid_by o_snp_ready 700 $clock_period
   # snoop_new_line: line of the snoop being accepted, from the block inputs
   arrival_at {i_snp_new_valid i_snp_new_line} 920
@@ -143,7 +143,7 @@ if {$unit eq "rdc_snoop"} {
   arrival_at i_bias 1260
   # mshr_snoop_check: MSHR check of a new snoop
   arrival_at i_chk 1180
-  # snoop_ready: tag slot free for a snoop, from the fill valid
+  # snoop_ready: tag slot free for a snoop, from the bank's claim register
   arrival_at i_op_ready 920
 }
 
