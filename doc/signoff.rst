@@ -778,16 +778,30 @@ The data bank has layout settings of its own in ``syn/pnr/config.mk``. Its
 32 macros are placed by ``syn/pnr/rdc_data_bank_macros.tcl`` in quads of
 four on a die of 384 by 386 µm, with two columns and two rows of quads for
 each tile. The macros of a quad face a channel and are flipped so that
-their read pins meet at its centre, which keeps each 16-way read OR short.
-The clock tree is built without skew on purpose (``-max_skew 0``), so that
-repair keeps it as built. Left to the macro placer on a 451 µm die, with a
-tree that spent skew on timing, the tree reached 630 ps at the slow corner
-and the unit missed setup by 717 ps.
+their read pins meet at its centre. The two ways that face each other
+across a channel are gated and ORed in a module that synthesis keeps whole
+(``rdc_data_bank_group``), so each read bit leaves such a pair as one
+signal and only the OR of the eight pairs crosses the die. Flattened, half
+of the first gates of the read OR took ways of two quads, with a long wire
+ahead of the gate.
 
-The port clock of each corner runs from the earliest to the last arrival
-of that corner's tree, so the skew of the data bank's tree narrows the time
-in which the read data (``o_rdata``, valid by 600 ps, held for 0 ps) must
-settle at the slow corner and widens the hold padding at the fast corner.
+The port clock of each corner runs from the earliest to the last arrival of
+that corner's tree, so the read data (``o_rdata``, valid by 600 ps, held for
+0 ps) loses the skew between the earliest register and the macro that
+launches it. The macro's 218 ps from clock to data, the read OR and about
+240 µm of wire to the pin leave little beside it. The clock tree is
+therefore built without skew on purpose (``-max_skew 0``), so that repair
+keeps it as built, from large buffers (``BUFx12f`` to ``BUFx24``) that each
+drive a few macro clock pins. Routing still adds skew to it, about 40 ps at
+the slow corner, and the stock flow repairs timing last on global routes.
+After detailed routing, the hook ``tools/pnr_routed_repair.tcl`` evens out
+the routed tree against the worst slack and repairs timing on extracted
+wires, which took the worst slack from -18 ps to 0 ps. With these settings
+the data bank meets setup at the slow corner by 0.4 ps and hold at the fast
+corner by 65 ps, and a second layout of the same netlist gave the same
+figures. That margin is well within the 20 ps or so by which layouts of
+similar settings differ, so a change to the unit or its settings can make
+it fail again.
 
 Gate-level checks
 -----------------
