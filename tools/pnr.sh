@@ -73,8 +73,12 @@ synth_unit() {
 
 # Size the die by the pins where the edges at the set utilization are too short
 die_for_pins() {
-  local dir=$1
-  awk '/ port bits$/ {bits = $1} / cells$/ && !area {area = $2}
+  local unit=$1 dir=$2
+  # The unit's own ports, and the cells of the whole hierarchy where
+  # synthesis kept modules apart
+  awk -v unit="$unit" '/^=== / {section = $2}
+    section == unit && / port bits$/ {bits = $1}
+    (section == unit || section == "design") && / cells$/ {area = $2}
     END {
       pin_side = bits * 0.05 * 1.25 / 4 + 4
       area_side = sqrt(area / 0.45) + 4
@@ -101,7 +105,7 @@ layout_unit() {
     echo "pnr: $unit: found ${#hooks[@]} stage hooks in the flow's scripts, too few to time each corner on its own"
     return 1
   fi
-  side=$(die_for_pins "$dir")
+  side=$(die_for_pins "$unit" "$dir")
   if [ -n "$side" ]; then
     die_area="0 0 $side $side"
     core_area="2 2 $(awk -v side="$side" 'BEGIN {printf "%.2f %.2f", side - 2, side - 2}')"
