@@ -324,11 +324,11 @@ below were measured by ``make test`` in the four-state simulator, seed 1.
 ===============================================  ============  ============
 Figure                                           Clean         Dirty
 ===============================================  ============  ============
-Sustained miss bandwidth (target 18 GB/s)        19.11 GB/s    19.11 GB/s
-Whole run, ramp and drain included               18.67 GB/s    18.39 GB/s
-Mean open read-lane requests                     120.1         120.1
-Attempt end to reuse of its tag, mean            15.2 cycles   15.3 cycles
-Attempt end to reuse of its tag, least           11 cycles     11 cycles
+Sustained miss bandwidth (target 18 GB/s)        18.73 GB/s    18.77 GB/s
+Whole run, ramp and drain included               18.27 GB/s    18.26 GB/s
+Mean open read-lane requests                     117.7         117.8
+Attempt end to reuse of its tag, mean            20.2 cycles   20.1 cycles
+Attempt end to reuse of its tag, least           12 cycles     12 cycles
 ===============================================  ============  ============
 
 Flip impact

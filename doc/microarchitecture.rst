@@ -523,29 +523,29 @@ runs from a block input to a block output through logic alone.
      - ``rdc_port``, 200 ps from its cancel register
      - 2 x 120 ps
      - ``rdc_dispatch``, 150 ps for the AND with its registered grants and
-       the OR over the four ports. ``rdc_tag_bank``, 100 ps into its input
-       register
-     - 1049 ps
+       the OR over the four ports. ``rdc_tag_bank``, up to 1049 ps (about
+       100 ps into its input register)
+     - 100 ps, before the bank
    * - C1 request valid (``o_req_valid`` to ``i_req_valid``)
      - ``rdc_port``, 400 ps from its queue heads and registered offer flags
      - 2 x 120 ps
      - ``rdc_dispatch``, 360 ps for the 4x4 match. ``rdc_tag_bank``, 639 ps
        for its input choice, the tag SRAM address and its C2 registers
-     - 100 ps
+     - 100 ps, before the bank
    * - C1 request fields (``o_req`` to ``i_req``)
      - ``rdc_port``, 600 ps from its queue heads and split register
      - 2 x 120 ps
      - ``rdc_dispatch``, 260 ps for the select of the granted request.
-       ``rdc_tag_bank``, 339 ps for its input choice and the tag SRAM
+       ``rdc_tag_bank``, 439 ps for its input choice and the tag SRAM
        address
-     - 300 ps
+     - 200 ps, 100 ps before each receiver
    * - C1 grant (``o_port_grant`` to the port)
      - ``rdc_dispatch``, 880 ps: the port's 400 ps and 120 ps of wire, then
        the match
      - 120 ps
-     - ``rdc_port``, 599 ps into the slot table, the queue heads, the cancel
+     - ``rdc_port``, 639 ps into the slot table, the queue heads, the cancel
        register and the write data buffer's read address
-     - 140 ps
+     - 100 ps, before the port
    * - Live partition ID (``i_part`` of a port)
      - ``rdc_regs``, 150 ps from its live register
      - 120 ps
@@ -563,7 +563,9 @@ The read cancel and the C1 request pass through ``rdc_dispatch`` without a
 register, so its share is counted from its input pins. ``o_port_grant`` is
 decided late in C1, and every port register that depends on it takes it
 through at most a select. The layout constraints of every unit
-(``syn/pnr/rdc_unit.sdc``) take the figures of this table.
+(``syn/pnr/rdc_unit.sdc``) take the figures of this table, with the spare
+put before a receiver: its input arrives 100 ps after the wire would bring
+it, and the last receiver of a path may use the rest of the period.
 
 Miss handling
 -------------
