@@ -1489,6 +1489,66 @@ the fixes now in the design are listed here.
        ``range_flush_write_traffic`` (the reference model checks every
        dirty line).
 
+Review of the interface timing changes
+--------------------------------------
+
+The bank's readiness became registered (fills and snoops claim their slot
+a cycle ahead), the bank keeps the reserved ways of its own allocations,
+the port offers requests from registered flags, the dispatch picks
+deliveries by a registered bank rank, the data bank ORs its read ways in
+pairs, and the top level takes the accepted snoop's line from the block
+inputs (see Pipeline, Bank readiness and Interface timing in the
+microarchitecture). A reviewer who had no part in these changes worked
+cases through them cycle by cycle: fills, snoops, forced and idle walk ops
+and port requests in adjacent cycles, claims during the reset walk and
+across a reset, an MSHR freed with and without its fill and allocated again,
+a fill and an allocation in one cycle, the slice's snoop check class by
+class against the old priority chain, the delivery count and pick, the
+port's offer flags against pushes, pops, claimants and full queues, and the
+cancel of an offered read. No case lost or duplicated data, left stale data,
+hung or broke the host protocol. The findings are listed here.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - I1
+     - The budgets of the C1 request valid and the read cancel left no
+       time unused between the dispatch and the bank, and the table of
+       budgets in the microarchitecture gave other shares than the
+       constraints for the C1 request fields and the grant.
+     - medium
+     - The bank now receives the match valid at 1100 ps and the cancel at
+       690 ps, so each path keeps 100 ps of the period unused. The table
+       gives the shares of the constraints and says where the spare lies.
+     - ``make pnr`` (``rdc_tag_bank`` at the new arrivals).
+   * - I2
+     - A demand flush now issues with the writeback buffer's free flag of
+       the cycle before. The victim of a port miss issued up to three
+       cycles before it, one more than before, can take the freed entry,
+       which the wait bound of a request to a dirty copy did not allow for.
+     - low
+     - The flush is issued again for the next free entry, so it cannot
+       hang. The interface specification states the case in the bound
+       (Flips).
+     - Unit test ``rdc_tag_bank_tb`` (demand flushes). Top-level tests
+       ``flip_req_dirty``, ``flip_region_traffic_dirty``.
+   * - I3
+     - Documents disagreed with the RTL: the data read ORed in groups of
+       four ways, forced walk ops said to claim their slot a cycle ahead,
+       and the miss bandwidth figures of a version whose fills took one
+       cycle less.
+     - low
+     - The microarchitecture describes the pairs and the walker's own
+       claim, and the interface specification gives the figures measured
+       on this version.
+     - ``measure_miss_bw_clean``, ``measure_miss_bw_dirty``.
+
 Faults found by the tests
 -------------------------
 

@@ -797,7 +797,9 @@ request in eight into the region brings.
      - Until the flush acts: about 8 cycles when a writeback entry is
        free and no other flush is waiting, at most 4 x 6 cycles more for
        the flushes ahead of it (a bank lists four), and at most *L_dw* + 10
-       cycles more while all four entries of the bank are busy. With more
+       cycles more while all four entries of the bank are busy. A freed
+       entry can go first to the victim of a port miss issued up to three
+       cycles before the flush, which then waits for the next. With more
        than four lines of a bank waiting at once, the line's set is walked
        next instead (four such sets are listed), and beyond that the line
        waits for the walk to reach its set.

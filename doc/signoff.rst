@@ -80,106 +80,105 @@ worst slack before buffering at registers and at macro pins. It comes from
      - Slack at registers (ps)
      - Slack at macros (ps)
    * - top-level glue
-     - 36,967
+     - 37,217
      - 0
      - 0
-     - 2,438
+     - 2,446
      - none
      - none
    * - ``rdc_data_bank`` x4
-     - 2,894
-     - 288
+     - 19,048
+     - 64
      - 128
-     - 352,443
-     - -1740
-     - -85
+     - 354,310
+     - -2090
+     - -70
    * - ``rdc_mshr_slice`` x4
-     - 222,389
-     - 51,615
+     - 224,996
+     - 51,996
      - 8
-     - 41,519
-     - -557
-     - 107
+     - 41,896
+     - -496
+     - 235
    * - ``rdc_tag_bank`` x4
-     - 187,651
-     - 40,399
+     - 177,530
+     - 42,451
      - 12
-     - 57,192
-     - -372
-     - -390
+     - 56,659
+     - -451
+     - -286
    * - ``rdc_wbb`` x4
-     - 21,439
+     - 21,406
      - 9,360
      - 0
      - 3,801
-     - -164
+     - -1
      - none
    * - ``rdc_port`` x4
-     - 344,970
-     - 49,249
+     - 345,539
+     - 49,281
      - 88
-     - 59,201
-     - -773
-     - -646
+     - 59,033
+     - -993
+     - -531
    * - ``rdc_dispatch``
-     - 463
+     - 493
      - 64
      - 0
-     - 52
-     - 70
+     - 54
+     - 238
      - none
    * - ``rdc_dmem_master``
-     - 9,152
+     - 9,167
      - 1,687
      - 0
-     - 1,200
-     - 49
+     - 1,203
+     - 110
      - none
    * - ``rdc_host_req``
-     - 14,692
+     - 14,651
      - 1,706
      - 0
-     - 1,670
-     - -57
+     - 1,669
+     - -181
      - none
    * - ``rdc_own``
-     - 3,753
+     - 4,339
      - 1,225
      - 0
-     - 570
-     - 131
+     - 591
+     - 56
      - none
    * - ``rdc_regs``
-     - 13,160
+     - 9,501
      - 1,866
      - 0
-     - 1,454
-     - -383
+     - 1,122
+     - -395
      - none
    * - ``rdc_snoop``
-     - 17,781
+     - 18,581
      - 4,839
      - 0
-     - 2,774
-     - -135
+     - 2,843
+     - -204
      - none
    * - ``rdc_spec``
-     - 38,811
+     - 38,672
      - 4,976
      - 0
-     - 4,128
-     - -407
+     - 4,137
+     - -404
      - none
 
-The whole design has 914,122 cells, 167,274 of them registers, and an area
-of 528,444 µm² with its macros (140 ``fakeram7_256x256``, 8
+The whole design has 921,140 cells, 169,515 of them registers, and an area
+of 529,763 µm² with its macros (140 ``fakeram7_256x256``, 8
 ``fakeram7_64x256`` and 88 ``fakeregfile_64x64``). The synthesis estimate
-meets the clock by 1 ps, on a path inside a tag bank from its C2 op register
-(``c2_op_r``) to the data write enable of its array unit. The previous
-version missed by 330 ps, on a path inside a tag bank from the C3 same-set
-flags to the C4 tag write enables, and the estimate moves by about 100 ps
-between nearby versions. The worst path from the reset before buffering
-ends at a stamp register of a port, at -189 ps. The figures before
+meets the clock by 6 ps, on a path inside a tag bank from its C2 op register
+(``c2_op_r``) to the direct-write flag of its array unit, and the estimate
+moves by about 100 ps between nearby versions. The worst path from the
+reset before buffering ends at a read data register of the register block,
+at -124 ps. The figures before
 buffering are dominated
 by single gates that drive large unbuffered nets. The worst of them, in
 ``rdc_data_bank``, is the inverter of the write enable, which drives the
@@ -242,10 +241,9 @@ through that unit leave at least 100 ps of the period unused. That reserve
 covers the port buffers and the clock tree of layout, which the synthesis
 estimate puts at 30 to 100 ps on a port path.
 
-The figures below were measured by unit synthesis at the slow corner
-(``make pnr-synth``) on the version before the port's registered address
-handshake and the device-to-host request rule, and only ``rdc_port`` was
-measured again after them. The target runs the layout script with
+The figures below were measured by unit synthesis at the slow corner,
+most of them on an earlier version by ``make pnr-synth`` and some on this
+version (see below the table). The target runs the layout script with
 ``--synth``, which stops after synthesis and
 writes the timing of each port signal to ``build/pnr/<unit>/ports.txt`` and
 the time through the unit between port signals to ``through.txt``. A sender
@@ -346,13 +344,13 @@ gives the worst path of its budget.
      - valid 860, arrives 1080
      - met
    * - ``snoop_ready``
-     - ``rdc_mshr_slice`` (``o_fill_valid``)
+     - ``rdc_tag_bank`` (``o_snp_ready``, from its claim register)
      - ``rdc_snoop`` (``i_op_ready``)
-     - 113
-     - 240
-     - 44 in ``rdc_tag_bank``
-     - 509
-     - 833
+     - 288
+     - 120
+     -
+     - 505
+     - 826
      - valid 700, arrives 920
      - met
    * - ``snoop_new_line``
@@ -360,9 +358,9 @@ gives the worst path of its budget.
      - ``rdc_host_req`` (``i_snp_new_line``)
      - 520 outside the block
      - 120
-     - 22 in ``rdc_snoop``
-     - 663
-     - 414
+     -
+     - 682
+     - 417
      - valid 700, arrives 920
      - met
    * - ``data_read``
@@ -428,13 +426,13 @@ gives the worst path of its budget.
    * - ``port_grant``
      - ``rdc_port`` (``o_req_valid``)
      - ``rdc_port`` (``i_req_grant``)
-     - 515
+     - 270
      - 240
-     - 273 in ``rdc_dispatch``
-     - 538
-     - 173
+     - 281 in ``rdc_dispatch``
+     - 549
+     - 399
      - valid 880, arrives 1100
-     - met, though the sender misses its default (``request_valid``)
+     - met
    * - ``read_beat``
      - ``rdc_port`` (``o_rbeat_valid``)
      - ``rdc_spec`` (``i_rbeat_valid``)
@@ -455,36 +453,46 @@ gives the worst path of its budget.
      - 793
      - valid 220, arrives 340, then as ``port_request``
      - met
-   * - ``reserved_ways``
-     - ``rdc_tag_bank`` (``o_rsv_set``)
-     - ``rdc_tag_bank`` (``i_rsv_ways``)
-     - 306
-     - 240
-     - 391 in ``rdc_mshr_slice``
-     - 810
-     - -8
+   * - ``way_held``
+     - ``rdc_mshr_slice`` (``o_way_held``)
+     - ``rdc_tag_bank`` (``i_way_held``)
+     - 84
+     - 120
+     -
+     - 63
+     - 1472
      - default
-     - miss
+     - met
    * - ``request_valid``
      - ``rdc_port`` (``o_req_valid``)
      - ``rdc_tag_bank`` (``i_req_valid``)
-     - 515
+     - 270
      - 240
-     - 221 in ``rdc_dispatch``
-     - 849
-     - -86
-     - default
-     - miss
+     - 288 in ``rdc_dispatch``
+     - 338
+     - 603
+     - valid 400, arrives 520, valid 880, arrives 1100
+     - met
    * - ``request_ready``
-     - ``rdc_snoop`` (``o_op_valid``)
+     - ``rdc_tag_bank`` (``o_req_ready``)
      - ``rdc_tag_bank`` (``i_req_valid``)
-     - 209
-     - 360
-     - 51 in ``rdc_tag_bank``, 234 in ``rdc_dispatch``
-     - 849
-     - 36
-     - default
-     - miss
+     - 308
+     - 240
+     - 287 in ``rdc_dispatch``
+     - 338
+     - 566
+     - default, then as ``request_valid``
+     - met
+   * - ``read_cancel``
+     - ``rdc_port`` (``o_req_cancel``)
+     - ``rdc_tag_bank`` (``i_req_cancel``)
+     - 89
+     - 240
+     - 67 in ``rdc_dispatch``
+     - 73
+     - 1270
+     - valid 200, arrives 320, valid 470, arrives 690
+     - met
    * - AR handshake
      - block input (``i_axi_arvalid``)
      - ``rdc_port`` (burst split register)
@@ -496,61 +504,41 @@ gives the worst path of its budget.
      - block port
      - met (1247 and -28 before the handshake was registered)
 
-Four borders missed on the version measured first, and no split of the
-period fits them. Their ports keep the
-default budgets, so the units that hold them fail layout until the RTL
-changes:
+The rows ``snoop_ready``, ``snoop_new_line``, ``port_grant``, ``way_held``,
+``request_valid``, ``request_ready`` and ``read_cancel`` were measured on
+this version, by the unit synthesis of its ``make pnr`` run (the tag bank's
+shares after the last change of its constraints, by ``make pnr
+PNR_UNITS=rdc_tag_bank``); the other rows come from the earlier version. In
+that run no unit printed a port signal that misses its budget.
 
-- ``reserved_ways``: the tag bank sends the C2 set to the miss tracker, which
-  looks up the reserved ways and returns them to the C2 way choice. The path
-  misses the period by 8 ps, and from the miss tracker's registers alone
-  (737 ps to the pin) only 72 ps remain. The bank must keep the reserved
-  ways itself.
-- ``request_valid``: the valid of the 4x4 match needs 849 ps in the bank to
-  its C2 registers. From the match registers of ``rdc_dispatch`` (653 ps to
-  the pin) 117 ps remain, but the ports' offers (515 ps in ``rdc_port``,
-  which misses its own default of 400 ps) run through the match in the same
-  cycle and miss by 86 ps.
-- ``request_ready``: the bank's readiness comes from its fill and snoop
-  valids and runs through the match into the request valid, back into the
-  bank. From the snoop engine's op valid 36 ps remain, and from the bank's
-  own registers (341 ps to the pin) 75 ps.
-- AR handshake, on the version measured first: ``i_axi_arvalid`` needed
-  1247 ps into the burst split register, 28 ps more than the 1219 ps that a
-  block input has, and reached ``o_axi_arready`` and ``o_axi_awready``
-  without a register. The port now registers the request at the handshake
-  and drives both readies from registers. Measured again with
-  ``make pnr-synth PNR_UNITS=rdc_port`` after that change, the input needs
-  957 ps (262 ps to spare) and ``o_axi_arready`` is valid at 235 ps, but the
-  port's offer ``o_req_valid`` is valid only at 633 ps, 233 ps after its
-  budget, so the request valid border above still misses.
+Four borders missed on earlier versions, and no split of the period fitted
+them until the RTL changed:
+
+- The reserved ways: the tag bank sent the C2 set to the miss tracker, which
+  looked up the reserved ways and returned them to the C2 way choice, 8 ps
+  beyond the period. The bank now keeps the set and way of its own
+  allocations per MSHR and takes from the slice only a registered bit per
+  MSHR that still holds its way (``way_held``).
+- The request valid: the ports' offers took 515 to 633 ps, against the
+  default of 400 ps, and the bank needed 849 ps from the match valid to its
+  C2 registers. The port now offers from registered bank, queue empty and
+  yield flags (270 ps), and the bank only selects the port request with the
+  valid at the end of its C1 path (338 ps). The match valid has a named
+  budget through ``rdc_dispatch``, as the C1 request fields had.
+- The request ready: the bank's readiness came from the fill and snoop
+  valids of its neighbours and passed through the match into the request
+  valid. Fills and snoops now claim their slot a cycle ahead, and the ready
+  outputs come from the bank's registers.
+- The AR handshake: ``i_axi_arvalid`` needed 1247 ps into the burst split
+  register, 28 ps more than a block input has. The port registers the
+  request at the handshake and drives both readies from registers (957 ps,
+  262 ps to spare).
 
 ``rdc_wbb`` also missed in the first pass, which had only the default
 budgets, on the victim fields from the tag bank (1395 ps in the buffer). That
 figure came from a unit that synthesis had relaxed around its CAM path. With
 the ``wbb_cam`` budget in place it is 1075 ps, and the victim fields keep the
 default with 237 ps left.
-
-With these constraints, eight units meet every budget in synthesis:
-``rdc_data_bank``, ``rdc_dmem_master``, ``rdc_host_req``, ``rdc_own``,
-``rdc_regs``, ``rdc_snoop``, ``rdc_spec`` and ``rdc_wbb``. ``rdc_port`` missed
-on ``o_req_valid`` and the AR handshake (now only on ``o_req_valid``), ``rdc_dispatch`` on the request
-valid, ``rdc_tag_bank`` on its request ready and ``rdc_mshr_slice`` on the
-reserved ways. With those signals untimed, the last three meet all their
-other budgets, also by the synthesis estimate of the layout (2 ps, 10 ps and
-19 ps to spare). The layouts were not rerun with these constraints, so the
-layout results below still stand for the earlier constraints.
-
-The unit synthesis of the ``make pnr`` run of this version printed these
-misses. ``rdc_port`` misses on ``o_req_valid`` by 216 ps. ``rdc_dispatch``
-misses on the request valid and ready of the match by 331 ps, and, because
-synthesis relaxed the unit around that path, on its delivery ready,
-cancels, grants and results by 4 to 160 ps. ``rdc_tag_bank`` misses on its
-request ready, from the fill, snoop and writeback-free inputs, by 178 ps.
-``rdc_mshr_slice`` misses on the reserved ways by 505 ps, and around it on
-the CAM result (76 ps), the delivery ready (36 ps), the snoop check (27 ps)
-and the read error line (17 ps). The table above comes from the earlier
-version.
 
 Layout
 ------
@@ -614,18 +602,14 @@ corner, and the equivalence checker proves the routed netlist equal to the
 RTL. Cells and area count the placed cells with the buffers of layout and
 the macros, without fill and tap cells. Slacks are in ps, as WNS / TNS.
 
-The table gives the layouts of this version, with the constraints above.
-``rdc_port``, ``rdc_dispatch``, ``rdc_tag_bank``, ``rdc_mshr_slice`` and
-``rdc_snoop`` were laid out by one run of ``make pnr`` with those units in
-``PNR_UNITS``, which also ran the gate-level checks below. The other seven,
-whose RTL that run did not change, were laid out by the layout script on the
-same RTL and constraints, several side by side, before it. Six units pass.
-``rdc_port``, ``rdc_dispatch``, ``rdc_tag_bank`` and ``rdc_mshr_slice`` fail
-setup on the border misses of "Interface budgets", and ``rdc_port`` and
-``rdc_tag_bank`` also fail hold at both corners. ``rdc_snoop`` misses setup
-at the slow corner by 72 ps and hold at the fast corner by 19 ps. It passed
-with the earlier constraints, which gave every port 520 ps on both sides and
-50 ps of minimum input delay. ``rdc_data_bank`` fails as described below.
+The table gives the layouts of this version, with the constraints above,
+from one run of ``make synth`` and then ``make pnr`` on a clean clone, on
+8 cores with four units side by side (2.5 minutes and 15 minutes). Every
+unit passes. ``rdc_tag_bank`` was laid out again by ``make pnr
+PNR_UNITS=rdc_tag_bank`` after its budgets for the match valid and the read
+cancel were moved 100 ps later, and its row comes from that run; no other
+unit's constraints, settings or RTL changed after the first run. The
+margin of ``rdc_data_bank`` is described below.
 
 .. list-table::
    :header-rows: 1
@@ -642,136 +626,136 @@ with the earlier constraints, which gave every port 520 ps on both sides and
      - Hold BC
      - Equivalence
    * - ``rdc_port``
-     - 118,123
+     - 107,061
      - 22
-     - 19,105
+     - 18,242
      - yes
      - 0
-     - -139 / -11,193
-     - -19 / -57
-     - -15 / -125
-     - -88 / -1,089
+     - 51.8 / 0
+     - 46.4 / 0
+     - 125.5 / 0
+     - 9.8 / 0
      - proved
    * - ``rdc_dispatch``
-     - 40,122
+     - 29,255
      - 0
-     - 4,106
+     - 3,071
      - yes
      - 0
-     - -422 / -4,098
-     - 36 / 0
-     - -296 / -2,160
-     - 12 / 0
+     - 12.5 / 0
+     - 46.7 / 0
+     - 78.2 / 0
+     - 18.2 / 0
      - proved
    * - ``rdc_tag_bank``
-     - 69,127
+     - 56,489
      - 3
-     - 16,561
+     - 15,684
      - yes
      - 0
-     - -341 / -115,564
-     - -72 / -72
-     - -294 / -409
-     - -98 / -98
+     - 54.1 / 0
+     - 7.4 / 0
+     - 173.7 / 0
+     - 7.0 / 0
      - proved
    * - ``rdc_data_bank``
-     - 21,857
+     - 21,130
      - 32
-     - 91,656
+     - 91,715
      - yes
      - 0
-     - -200 / -72,856
-     - 48 / 0
-     - 125 / 0
-     - -13 / -255
+     - 0.4 / 0
+     - 122.7 / 0
+     - 165.8 / 0
+     - 65.0 / 0
      - proved
    * - ``rdc_mshr_slice``
-     - 97,354
+     - 81,066
      - 2
-     - 14,892
+     - 13,545
      - yes
      - 0
-     - -673 / -21,417
-     - 40 / 0
-     - -462 / -7,245
-     - 4 / 0
+     - 43.6 / 0
+     - 19.5 / 0
+     - 255.1 / 0
+     - 2.3 / 0
      - proved
    * - ``rdc_wbb``
-     - 16,657
+     - 15,062
      - 0
-     - 2,056
+     - 1,911
      - yes
      - 0
-     - 34 / 0
-     - 27 / 0
-     - 251 / 0
-     - 11 / 0
+     - 75.8 / 0
+     - 16.9 / 0
+     - 289.2 / 0
+     - 3.0 / 0
      - proved
    * - ``rdc_host_req``
-     - 22,167
+     - 17,893
      - 0
-     - 2,410
+     - 2,041
      - yes
      - 0
-     - 118 / 0
-     - 25 / 0
-     - 292 / 0
-     - 12 / 0
+     - 185.9 / 0
+     - 16.9 / 0
+     - 298.5 / 0
+     - 4.2 / 0
      - proved
    * - ``rdc_dmem_master``
-     - 13,740
+     - 11,155
      - 0
-     - 1,599
+     - 1,341
      - yes
      - 0
-     - 120 / 0
-     - 36 / 0
-     - 293 / 0
-     - 10 / 0
+     - 185.1 / 0
+     - 16.2 / 0
+     - 296.1 / 0
+     - 4.1 / 0
      - proved
    * - ``rdc_spec``
-     - 42,671
+     - 41,066
      - 0
-     - 5,200
+     - 5,038
      - yes
      - 0
-     - 34 / 0
-     - 45 / 0
-     - 268 / 0
-     - 16 / 0
+     - 240.7 / 0
+     - 24.5 / 0
+     - 322.7 / 0
+     - 10.7 / 0
      - proved
    * - ``rdc_snoop``
-     - 37,208
+     - 29,920
      - 0
-     - 4,764
+     - 4,157
      - yes
      - 0
-     - -72 / -13,591
-     - 29 / 0
-     - 19 / 0
-     - -19 / -726
+     - 18.7 / 0
+     - 24.0 / 0
+     - 212.3 / 0
+     - 7.7 / 0
      - proved
    * - ``rdc_own``
-     - 9,417
+     - 8,738
      - 0
-     - 1,189
+     - 1,124
      - yes
      - 0
-     - 24 / 0
-     - 23 / 0
-     - 240 / 0
-     - 10 / 0
+     - 53.3 / 0
+     - 44.8 / 0
+     - 279.8 / 0
+     - 17.4 / 0
      - proved
    * - ``rdc_regs``
-     - 12,892
+     - 11,868
      - 0
-     - 1,555
+     - 1,456
      - yes
      - 0
-     - 9 / 0
-     - 24 / 0
-     - 142 / 0
-     - 1 / 0
+     - 66.0 / 0
+     - 19.2 / 0
+     - 144.3 / 0
+     - 6.5 / 0
      - proved
 
 The data bank has layout settings of its own in ``syn/pnr/config.mk``. Its
@@ -818,7 +802,7 @@ walk of the tag banks. The second check runs the top-level test
 ``read_hit_miss`` (seed 1) on the netlist in place of the RTL. The synthesis
 for these checks turns register bits that no reset sets and that never
 change into constants. The results below come from the ``make pnr`` run
-of this version that laid out the units it changed.
+of this version that laid out every unit.
 
 .. list-table::
    :header-rows: 1

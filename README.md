@@ -81,7 +81,12 @@ tracker slice, then their harnesses in the simulator) side by side, and then `ma
 tests' Verilator runs. `make model` runs the protocol models, `make synth`
 the full-size synthesis, `make pnr-synth` the synthesis of each unit against
 the interface budgets and `make pnr` the layout and gate-level checks
-described in [doc/signoff.rst](doc/signoff.rst). The tools behind
+described in [doc/signoff.rst](doc/signoff.rst). The design, about 920,000
+cells, is far past the size that is laid out whole, so `make pnr` lays out
+each of its twelve leaf units on its own (one instance of each banked unit
+and port), several side by side, from one set of layout settings and one
+constraint file that gives every signal between units a budget, and times
+each corner in a mode of its own. The tools behind
 these targets are listed in [tools/README.rst](tools/README.rst).
 
 Every test starts from an unknown state. The four-state simulator starts
@@ -114,20 +119,20 @@ at 8, and figures at a width of 1 were not measured here.
 | Miss first beat, host data handshake to RVALID | at most 4 cycles | 4 cycles | `make test` (`measure_miss_first_beat`) |
 | First beat of the n-th merged read | at most 7 + n cycles | 7 + n cycles | `make test` (`measure_merged_first_beat`) |
 | Hit throughput, uniform random hits, 4 ports | at least 2.6 lines/cycle | 3.80 lines/cycle | `make test` (`measure_hit_throughput`) |
-| Miss bandwidth, 400 ns request-to-GO, clean victims | at least 18 GB/s | 18.82 GB/s | `make test` (`measure_miss_bw_clean`) |
-| Miss bandwidth, 400 ns request-to-GO, dirty victims | at least 18 GB/s | 18.84 GB/s | `make test` (`measure_miss_bw_dirty`) |
+| Miss bandwidth, 400 ns request-to-GO, clean victims | at least 18 GB/s | 18.73 GB/s | `make test` (`measure_miss_bw_clean`) |
+| Miss bandwidth, 400 ns request-to-GO, dirty victims | at least 18 GB/s | 18.77 GB/s | `make test` (`measure_miss_bw_dirty`) |
 | Squash to replayed AR, ordinary line | under 10 cycles | 7 cycles | `make test` (`hit_pending_go`) |
 | Squash to replayed AR, hot line, 4 ports merged | under 10 cycles | 7 cycles | `make test` (`measure_squash_replay_hot`) |
-| Hit throughput to other regions, drop during a host-to-device flip | at most 10 % | 0.7 % | `make test` (`measure_flip_impact_to_device`) |
-| Hit throughput to other regions, drop during a device-to-host flip | at most 10 % | 7.4 % | `make test` (`measure_flip_impact_to_host`) |
-| The same during a host-to-device flip, one request in eight to the flipping region | at most 10 % | no drop (5.3 % rise) | `make test` (`flip_region_traffic`) |
-| The same during a device-to-host flip, one request in eight to the flipping region | at most 10 % | 20.8 % (missed) | `make test` (`flip_region_traffic`) |
-| The same with dirty lines in the region and 50-cycle device-memory writes, host-to-device flip | at most 10 % | no drop (5.3 % rise) | `make test` (`flip_region_traffic_dirty`) |
-| The same with dirty lines in the region and 50-cycle device-memory writes, device-to-host flip | at most 10 % | 24.0 % (missed) | `make test` (`flip_region_traffic_dirty`) |
+| Hit throughput to other regions, drop during a host-to-device flip | at most 10 % | 1.9 % | `make test` (`measure_flip_impact_to_device`) |
+| Hit throughput to other regions, drop during a device-to-host flip | at most 10 % | 7.1 % | `make test` (`measure_flip_impact_to_host`) |
+| The same during a host-to-device flip, one request in eight to the flipping region | at most 10 % | no drop (3.9 % rise) | `make test` (`flip_region_traffic`) |
+| The same during a device-to-host flip, one request in eight to the flipping region | at most 10 % | 20.9 % (missed) | `make test` (`flip_region_traffic`) |
+| The same with dirty lines in the region and 50-cycle device-memory writes, host-to-device flip | at most 10 % | no drop (3.9 % rise) | `make test` (`flip_region_traffic_dirty`) |
+| The same with dirty lines in the region and 50-cycle device-memory writes, device-to-host flip | at most 10 % | 24.7 % (missed) | `make test` (`flip_region_traffic_dirty`) |
 | Line and branch coverage of `rtl/` in the Verilator runs | at least 90 % each | 99.7 % of lines, 99.1 % of branches | `make coverage` |
-| Worst setup slack at 575 MHz, synthesis estimate after layout | at least 0 ps | 1 ps | `make synth` |
-| Unit borders within their interface budgets, unit synthesis | every border | 4 units miss (missed) | `make pnr-synth` |
-| Units laid out with no negative setup or hold slack at both corners, routed netlist proved equal | 12 of 12 | 6 of 12 (missed) | `make pnr` |
+| Worst setup slack at 575 MHz, synthesis estimate after layout | at least 0 ps | 6 ps | `make synth` |
+| Unit borders within their interface budgets, unit synthesis | every border | every border | `make pnr` (its unit synthesis, as `make pnr-synth`) |
+| Units laid out with no negative setup or hold slack at both corners, routed netlist proved equal | 12 of 12 | 12 of 12 | `make pnr` |
 | Gate-level checks: reset from X with every control output known, `read_hit_miss` on the netlist | pass | pass | `make pnr` |
 
 The miss bandwidth is the rate between the 10th and the 90th percentile
@@ -144,40 +149,21 @@ their per-unit tables are in [doc/signoff.rst](doc/signoff.rst).
 
 ## Known issues
 
-- Timing closure at 575 MHz is not shown. `make synth` meets the clock by
-  1 ps on the synthesis estimate, on a path inside the tag bank from its C2
-  op register to the data write enable, but the estimate moves by about
-  100 ps between nearby versions (-330 ps on the previous version), and
-  the units that hold the border misses below fail layout.
-- Three unit borders miss their interface budgets in unit synthesis
-  ([doc/signoff.rst](doc/signoff.rst), "Interface budgets"): the reserved
-  ways that the miss tracker returns to the tag bank's C2 (505 ps), the
-  request valid of the 4x4 match (the port's offer `o_req_valid` misses by
-  216 ps and the match by 331 ps), and the tag bank's request ready, which
-  comes from its fill, snoop and writeback-free inputs (178 ps). Synthesis
-  relaxes the miss tracker slice and `rdc_dispatch` around these paths, so
-  some of their other borders miss by 4 to 160 ps as well. Registered bank
-  readiness, registered lookups in the miss tracker, writeback buffer and
-  ownership unit, and reserved ways kept in the bank are not built. The
-  microarchitecture describes how the readiness would be registered.
-- Six of the twelve units fail layout with the interface budgets (`make
-  pnr`, [doc/signoff.rst](doc/signoff.rst), "Layout"; only `BANK` = 0 of
-  the banked units is laid out). `rdc_port`, `rdc_dispatch`, `rdc_tag_bank`
-  and `rdc_mshr_slice` fail setup on the borders above, by up to 673 ps at
-  the slow corner, and `rdc_port` and `rdc_tag_bank` also fail hold by up to
-  98 ps at the fast corner. `rdc_snoop` misses setup by 72 ps at the slow
-  corner and hold by 19 ps at the fast corner. `rdc_data_bank` misses setup
-  by 200 ps at the slow corner and hold by 13 ps at the fast corner after two
-  attempts at its layout settings: layout times its ports against a clock
-  that spans the trees of both corners, a window of about 200 ps for a tree
-  that reaches macros spread over 380 µm, which its read data loses. The
-  other six pass at both corners, and every routed netlist is proved equal
-  to its RTL. The top-level reset tree is given a budget of 300 ps in the
-  unit constraints, which no layout checks, because the top level is not
-  laid out.
+- The top level is not laid out. Its paths between units are covered by the
+  interface budgets, which `make pnr` checks unit by unit, and by the
+  estimate of `make synth` on the whole netlist, but the top-level reset
+  tree has a budget of 300 ps in the unit constraints that no layout checks,
+  and the skew between the clock trees of two units is left to a top-level
+  tree that is not built.
+- `rdc_data_bank` meets setup at the slow corner by 0.4 ps (`make pnr`),
+  which is within the spread of about 20 ps between its layouts with nearby
+  settings, so a change to the unit or its layout settings can make it fail
+  again ([doc/signoff.rst](doc/signoff.rst), "Layout"). The estimate of
+  `make synth` meets the clock by 6 ps and moves by about 100 ps between
+  nearby versions.
 - With one request in eight to a region in a device-to-host flip, hit
-  throughput to other regions drops by 20.8 % (`make test`,
-  `flip_region_traffic`, four-state simulator, seed 1), and by 24.0 % with
+  throughput to other regions drops by 20.9 % (`make test`,
+  `flip_region_traffic`, four-state simulator, seed 1), and by 24.7 % with
   dirty lines in the region and 50-cycle device-memory writes
   (`flip_region_traffic_dirty`), so the 10 % target is missed for that mix
   (68.5 % before requests waited only for their own line). In these tests
