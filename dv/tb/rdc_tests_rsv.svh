@@ -430,6 +430,7 @@ endtask
 
 localparam int SLOT_REGION = 7;
 localparam int SLOT_ROUNDS = 16;
+localparam int SLOT_OP_ROUNDS = 5;
 localparam int SLOT_HOST_MISSES = 5;
 localparam int SLOT_DEVICE_MISSES = 4;
 
@@ -553,9 +554,11 @@ task automatic slot_round(int round);
   longint op_cycles;
   bit seen;
   bit range_op;
+  bit flip_op;
   bank = round % NUM_PORTS;
   slot_choose(round, bank, lines);
-  range_op = round >= SLOT_ROUNDS - 4;
+  range_op = round >= SLOT_ROUNDS - SLOT_OP_ROUNDS && round < SLOT_ROUNDS - 1;
+  flip_op = round == SLOT_ROUNDS - 1;
 
   // Bring the lines to hit and snoop into the bank, without back-pressure
   set_backpressure(100);
@@ -611,17 +614,21 @@ task automatic slot_round(int round);
   end
   for (int waited = 0; waited < 100; waited++) begin
     seen = 1'b1;
-    for (int index = 0; index < 4; index++) seen &= host.data_went(line_of(lines.host_miss[index]));
+    for (int index = 0; index < 4; index++) begin
+      seen &= host.data_went(line_of(lines.host_miss[index]));
+    end
     if (seen) break;
     @(posedge clk);
   end
   set_host_latency(2, 8, 3, 50);
 
-  // Start a range flush for the walk ops of the last rounds
+  // Start a range flush or, in the last round, a flip of the device-bias
+  // region to host, so that walk ops and demand flushes take slots too
   if (range_op) begin
     if (round % 2 == 0) range_start(region_addr(SLOT_REGION, 0), 21, OP_FLUSH_CODE);
     else range_start(52'h0, 28, OP_FLUSH_CODE);
   end
+  if (flip_op) flip_start(SLOT_REGION, 1'b0);
 
   // Release the fills on consecutive cycles, with snoops and port requests among them
   slot_bank = bank;
@@ -631,7 +638,7 @@ task automatic slot_round(int round);
   race = cycle + 4 + longint'(trand(4));
   spacing = int'(trand(2));
   $display("%0d: bank_slot_race round %0d in bank %0d, fills from cycle %0d%s", cycle, round, bank,
-           race, pick(range_op, " under a range flush", ""));
+           race, pick(range_op, " under a range flush", pick(flip_op, " under a flip", "")));
   for (int index = 0; index < SLOT_HOST_MISSES; index++) begin
     void'(host.release_go(line_of(lines.host_miss[index]), int'(race - cycle) + index * spacing));
   end
@@ -658,7 +665,7 @@ task automatic slot_round(int round);
         slot_port_burst(3, lines);
       join
     end
-    if (range_op) op_wait(op_cycles, 20000, 1'b1);
+    if (range_op || flip_op) op_wait(op_cycles, 20000, 1'b1);
   join
   wait_quiet();
   slot_watch = 1'b0;
@@ -670,7 +677,8 @@ endtask
 task automatic test_bank_slot_race();
   start(200000);
   slot_rounds_met = 0;
-  setup_device_region(SLOT_REGION);
+  op_setup(2);
+  set_region_bias(SLOT_REGION, 1'b1);
   slot_pool.delete();
   reg_write(REG_CTRL, 32'h3);
   for (int round = 0; round < SLOT_ROUNDS; round++) slot_round(round);
