@@ -579,15 +579,17 @@ as a lost or stale value and as a dirty line that never reached the host.
        (SnpInv, SnpData, SnpCur) to M, E and S lines and to lines whose
        fill is pending, device-memory fills released together, and reads
        and writes of all four ports to the same bank, with back-pressure on
-       R, B, the host lanes, snoop responses and device memory. The last
-       four rounds run under a range flush, so walk ops take slots too. The
+       R, B, the host lanes, snoop responses and device memory. Four rounds
+       run under a range flush and the last under a device-to-host flip of
+       the device-bias region, so walk ops and demand flushes take slots
+       too. The
        test prints, per round, the cycles in which a fill, a snoop, a
        device-memory beat and a port request of the bank fell within three
        cycles, and fails when fewer than half the rounds had one.
      - ``bank_slot_race``
      - ``cp_snp_inv``, ``cp_snp_data``, ``cp_snp_cur``,
        ``cp_snpinv_upgrade``, ``cp_snoop_pending_keep``, ``cp_dm_read``,
-       ``cp_range_flush``
+       ``cp_range_flush``, ``cp_flip_to_host_misses_outstanding``
      - Host coherence port (snoop order); fills, snoops and walk ops ahead
        of port requests
 
@@ -768,3 +770,17 @@ COMMIT write of a range command with ``RANGE_CMD.OP`` 0 or 3, and reads
 test checks this as the interface specification gives it for every
 operation: ``BUSY`` is 1 from the first access after the COMMIT write until
 the operation ends.
+
+The way reservation and bank slot tests passed with their list seeds in both
+simulators (``dv/run_tests.sh sim`` and ``dv/run_tests.sh verilator`` with
+their names). In the four-state simulator they also passed with seeds 2 to
+11 of ``rsv_reuse_set``, 2 to 4 of ``rsv_dirty_wait`` and 2, 3, 5 and 6 of
+``bank_slot_race``, and in Verilator with seeds 2 and 3 of ``rsv_reuse_set``
+and 2 of ``bank_slot_race``. On an unloaded machine they take about 8, 12
+and 15 seconds in the four-state simulator. In ``rsv_dirty_wait``, seed 1,
+the longest waits of the later misses in its four rounds were 91, 72, 90 and
+44 cycles, against the bound of 112. Writes wait longest: 16 to 30 cycles
+pass between their AW handshake and the host request, which covers the W
+beat, and about 20 between the attempt end and the B. In ``rsv_reuse_set``,
+seed 1, 360 of the 804 host requests of the bank came within 16 cycles of an
+attempt end in their set, 24 of them on the host tag of that attempt.
