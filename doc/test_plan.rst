@@ -552,7 +552,7 @@ as a lost or stale value and as a dirty line that never reached the host.
      - Requirement
    * - Misses that free and reallocate MSHRs in two or three sets of one
        bank, with reads, partial and full writes, host-bias and device-bias
-       lines, GO 1 to 19 cycles after the request, data-to-GO gaps of up to
+       lines, GO 1 to 15 cycles after the request, data-to-GO gaps of up to
        8 cycles, a few GO-Retry and gap snoops, device-memory read errors,
        and way masks of one to three overlapping ways per port, changed
        twice under traffic. The test prints how many requests reached the
