@@ -784,3 +784,6 @@ pass between their AW handshake and the host request, which covers the W
 beat, and about 20 between the attempt end and the B. In ``rsv_reuse_set``,
 seed 1, 360 of the 804 host requests of the bank came within 16 cycles of an
 attempt end in their set, 24 of them on the host tag of that attempt.
+With the three tests in the list, the whole list of 103 runs passed in the
+four-state simulator (``JOBS=2 dv/run_tests.sh sim``). The rest of the list
+was not run in Verilator with them.
