@@ -23,7 +23,7 @@ known_unmet = {}
 UNITS = [
     ("Port front end", r"rdc_(port\w*|dispatch)\.sv"),
     ("Tag pipeline", r"rdc_tag_bank\w*\.sv"),
-    ("Data array", r"rdc_data_bank\.sv"),
+    ("Data array", r"rdc_data_bank(_group)?\.sv"),
     ("Miss tracker", r"rdc_(mshr_\w+|host_req|dmem_master)\.sv"),
     ("Speculation tracker", r"rdc_spec(_port)?\.sv"),
     ("Snoop engine", r"rdc_snoop\.sv"),
