@@ -129,7 +129,7 @@ at 8, and figures at a width of 1 were not measured here.
 | The same during a device-to-host flip, one request in eight to the flipping region | at most 10 % | 20.9 % (missed) | `make test` (`flip_region_traffic`) |
 | The same with dirty lines in the region and 50-cycle device-memory writes, host-to-device flip | at most 10 % | no drop (3.9 % rise) | `make test` (`flip_region_traffic_dirty`) |
 | The same with dirty lines in the region and 50-cycle device-memory writes, device-to-host flip | at most 10 % | 24.7 % (missed) | `make test` (`flip_region_traffic_dirty`) |
-| Line and branch coverage of `rtl/` in the Verilator runs | at least 90 % each | 99.7 % of lines, 99.1 % of branches | `make coverage` |
+| Line and branch coverage of `rtl/` in the Verilator runs | at least 90 % each | 99.7 % of lines, 99.2 % of branches | `make coverage` |
 | Worst setup slack at 575 MHz, synthesis estimate after layout | at least 0 ps | 6 ps | `make synth` |
 | Unit borders within their interface budgets, unit synthesis | every border | every border | `make pnr` (its unit synthesis, as `make pnr-synth`) |
 | Units laid out with no negative setup or hold slack at both corners, routed netlist proved equal | 12 of 12 | 12 of 12 | `make pnr` |
@@ -143,7 +143,7 @@ gives as met is a required check of its test, so a regression fails
 `make test`. The two missed figures are reported by their tests and do not
 fail them. The coverage figures were
 measured by `make coverage` in a run of `.ci/run` on a clean clone of this
-version, and count 3,702 lines and 1,280 branches, after
+version, and count 3,779 lines and 1,287 branches, after
 one exclusion, with every one of the 173 cover points hit. The synthesis, interface budget and layout methods and
 their per-unit tables are in [doc/signoff.rst](doc/signoff.rst).
 
@@ -187,10 +187,11 @@ their per-unit tables are in [doc/signoff.rst](doc/signoff.rst).
   response slots. When a port's 64 slots fill with them, it stops accepting
   ARs for the other banks too. A limit on one bank's slots would only hold
   the in-order AR channel sooner (design review P5).
-- `make ci` is just above its half-hour aim. A run of `.ci/run` on a clean
-  clone of this version, with an empty HOME, took 31 minutes on this 8-core
-  machine. Its top-level Verilator build took 643 s and its Verilator tests
-  856 s. The Verilator model is built without Verilator's
+- `make ci` is above its half-hour aim. A run of `.ci/run` on a clean
+  clone of this version, with an empty HOME, took 50 minutes on this 8-core
+  machine. Its top-level Verilator build took 993 s and its Verilator tests
+  1,445 s, against 643 s and 856 s on the previous version; the cause of
+  the slowdown was not looked into. The Verilator model is built without Verilator's
   own optimisations, because its dataflow and gate passes took tens of CPU
   minutes on this design, and the flip and reconfiguration tests take
   minutes each in it.
