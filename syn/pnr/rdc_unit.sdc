@@ -11,6 +11,17 @@ set unit_output_valid 400
 set unit_wire 120
 set unit_input_arrival [expr {$unit_output_valid + $unit_wire}]
 
+# Spare of every named budget, before its last receiver
+set budget_spare 100
+
+# Gates of the top level between units: the AND that accepts a snoop, the AND
+# of the banks' init_done, the ORs of the ports' MSHR reports and the error
+# collection. They take up to 100 ps ahead of the wire, and a receiver of
+# their nets has them that much and the spare later than the wire alone
+# would bring them.
+set top_logic 100
+set top_logic_arrival [expr {$unit_input_arrival + $top_logic + $budget_spare}]
+
 # Reset distribution. The block input is valid at 520 ps, and the top-level
 # buffer tree from the block pin to the 27 unit instances may take 300 ps of
 # the rest, so every unit pin has the reset by 820 ps.
@@ -122,8 +133,11 @@ if {$unit eq "rdc_tag_bank"} {
   arrival_at i_wdata 1080
   # snoop_ready: tag slot free for a snoop, from the bank's claim register
   valid_by o_snp_ready 700 $clock_period
-  # snoop_new_line: line of the snoop being accepted, from the block inputs
+  # snoop_new_line: line of the snoop being accepted, from the block inputs,
+  # and its valid, the AND of the block input with the snoop engine's ready
   arrival_at {i_snp_new_valid i_snp_new_line} 920
+  # mshr_report: ORs of the ports' MSHR claimant reports
+  arrival_at {i_mshr_waiting i_mshr_claimant} $top_logic_arrival
   # data_read: way read from the data bank macros
   arrival_at i_data_rdata 820
 }
@@ -136,6 +150,8 @@ if {$unit eq "rdc_data_bank"} {
 if {$unit eq "rdc_own"} {
   # bias_lookup: region bias of the C2 line and of a snoop line
   valid_by {o_bank_bias o_snp_bias} 1040 $clock_period
+  # error_report: device-memory write errors ORed over the banks
+  arrival_at i_dm_wr_err $top_logic_arrival
 }
 
 if {$unit eq "rdc_snoop"} {
@@ -145,6 +161,11 @@ if {$unit eq "rdc_snoop"} {
   arrival_at i_chk 1180
   # snoop_ready: tag slot free for a snoop, from the bank's claim register
   arrival_at i_op_ready 920
+  # snoop_new_line: the ready leaves the AND with the block input its share,
+  # 120 ps of wire and 100 ps before the receivers' 920 ps
+  valid_by o_snp_ready [expr {920 - $budget_spare - $unit_wire - $top_logic}] $clock_period
+  # init_done: AND of the banks' flags
+  arrival_at i_init_done $top_logic_arrival
 }
 
 if {$unit eq "rdc_mshr_slice"} {
@@ -167,6 +188,8 @@ if {$unit eq "rdc_wbb"} {
   valid_by {o_ev o_ev_data} 520 $clock_period
   # victim_valid: victim handed to the writeback buffer
   arrival_at i_vict_valid 470
+  # snoop_ready: tag slot free for a snoop, from the bank's claim register
+  arrival_at i_snp_op_ready 920
 }
 
 if {$unit eq "rdc_dmem_master"} {
@@ -216,6 +239,8 @@ if {$unit eq "rdc_port"} {
   valid_by o_rbeat_valid 1000 $clock_period
   # partition_id: the port's partition register into the request fields
   arrival_at i_part 340
+  # init_done: AND of the banks' flags
+  arrival_at i_init_done $top_logic_arrival
 }
 
 if {$unit eq "rdc_spec"} {
@@ -226,8 +251,12 @@ if {$unit eq "rdc_spec"} {
 }
 
 if {$unit eq "rdc_regs"} {
-  # read_error_line: line of a device-memory read error, to the error register
-  arrival_at i_dm_rd_err_line 980
+  # read_error_line: line of a device-memory read error, valid at 760 ps,
+  # through the select of the error collection to the error register
+  arrival_at i_dm_rd_err_line [expr {760 + $top_logic + $unit_wire + $budget_spare}]
+  # error_report: error flags and the write error line through the error
+  # collection, and init_done through the AND of the banks' flags
+  arrival_at {i_proto_err i_dm_rd_err i_dm_wr_err i_dm_wr_err_line i_init_done} $top_logic_arrival
   # partition_id: the port's partition register into the request fields
   valid_by o_cfg 220 $clock_period
 }
