@@ -1506,7 +1506,9 @@ a fill and an allocation in one cycle, the slice's snoop check class by
 class against the old priority chain, the delivery count and pick, the
 port's offer flags against pushes, pops, claimants and full queues, and the
 cancel of an offered read. No case lost or duplicated data, left stale data,
-hung or broke the host protocol. The findings are listed here.
+hung or broke the host protocol. The findings are listed here. I4 was
+found after these changes had landed, by a check of every net between
+units in the top level against the layout constraints.
 
 .. list-table::
    :header-rows: 1
@@ -1548,6 +1550,22 @@ hung or broke the host protocol. The findings are listed here.
        claim, and the interface specification gives the figures measured
        on this version.
      - ``measure_miss_bw_clean``, ``measure_miss_bw_dirty``.
+   * - I4
+     - The banks and the host request unit take the valid of the snoop
+       being accepted at 920 ps, but it is the AND, in the top level, of
+       a block input and the snoop engine's ``o_snp_ready``, which the
+       engine's constraints held only to the block output budget
+       (1219 ps). A snoop engine that passed layout could therefore bring
+       the valid about 450 ps late. The other gates of the top level
+       between units had no share of their own, and the tag bank's
+       ``o_snp_ready`` (valid by 700 ps) reached the writeback buffer,
+       which took it at the default 520 ps.
+     - medium
+     - The gates of the top level between units have a share of 100 ps
+       and their nets the spare of a named budget. The snoop engine
+       drives its ready by 600 ps, and the writeback buffer takes the
+       bank's ready at 920 ps (Interface timing).
+     - ``make pnr`` (the six units whose constraints changed).
 
 Faults found by the tests
 -------------------------

@@ -499,11 +499,22 @@ the 1739 ps period.
 
 By default a unit drives its outputs from registers through a few gates,
 valid 400 ps after the clock edge, and receives its inputs 520 ps after the
-edge, which leaves 120 ps for the wire and up to 1119 ps for the receiver.
-A signal that cannot meet the default has a named budget in the table
-below, and the layout constraints of its units take the named figures. The
-block's own ports keep 520 ps outside the block on each side, and no path
-runs from a block input to a block output through logic alone.
+edge, which leaves 120 ps for the wire. The receiver should take no more
+than 1119 ps, to leave 100 ps of the period unused, but the layout
+constraints time a default input against the whole period, so they do not
+hold it to that share. A signal that cannot meet the default has a named
+budget in the table below, and the layout constraints of its units take the
+named figures. The block's own ports keep 520 ps outside the block on each
+side, and no path runs from a block input to a block output through logic
+alone.
+
+A few nets pass through gates of the top level between units: the AND that
+accepts a snoop (``i_snp_valid`` with the snoop engine's ``o_snp_ready``),
+the AND of the banks' ``o_init_done``, the ORs of the ports' MSHR claimant
+reports and the error collection. These gates have a share of 100 ps of
+their own between the sender and the wire, and their nets keep the 100 ps
+of spare of a named budget, so the receivers of such a net take it at
+720 ps where its senders keep the default.
 
 .. list-table::
    :header-rows: 1
@@ -518,7 +529,14 @@ runs from a block input to a block output through logic alone.
      - Any unit, 400 ps from its registers
      - 120 ps
      - Any unit, up to 1119 ps to its register
-     - 100 ps or more
+     - 100 ps, if the receiver keeps to its share
+   * - Snoop acceptance valid (``o_snp_ready`` to ``i_snp_new_valid``)
+     - ``rdc_snoop``, 600 ps from its ready register. ``rdc_top``, 100 ps
+       for the AND with the block input ``i_snp_valid``
+     - 120 ps
+     - ``rdc_tag_bank`` and ``rdc_host_req`` at 920 ps, with the snoop's
+       line from the block input ``i_snp_addr``
+     - 100 ps, before the receivers
    * - Read cancel (``o_req_cancel`` to ``i_req_cancel``)
      - ``rdc_port``, 200 ps from its cancel register
      - 2 x 120 ps

@@ -195,9 +195,21 @@ two units a budget that adds up across the border, so that a set of units
 that all pass ``make pnr`` also meets the 1739 ps clock between units. By
 default the sender must have the signal valid 400 ps after the clock edge
 (an output delay of 1339 ps), and the receiver gets it at 520 ps, which
-leaves 120 ps for the wire and the few gates of the top level between units
-(the error collection and ``init_done``). The block's own ports keep
-520 ps outside the block on each side. The unit is named by
+leaves 120 ps for the wire. The block's own ports keep 520 ps outside the
+block on each side.
+
+The gates of the top level between units (the AND that accepts a snoop, the
+AND of the banks' ``init_done``, the ORs of the ports' MSHR claimant reports
+and the error collection) have a share of their own, ``top_logic``, of
+100 ps ahead of the wire, and their nets keep the 100 ps of spare of a
+named budget. The receivers of their nets get them at 720 ps where the
+senders keep the default, and at 1080 ps for the read error line, whose
+sender has it valid at 760 ps. The snoop engine's ready is a block output and also feeds the AND
+that accepts a snoop, whose output the banks and the host request unit take
+at 920 ps. Its constraint is the tighter of the two, valid by 600 ps, which
+leaves the AND its share, 120 ps of wire and 100 ps before the receivers.
+The top level is not laid out, so ``top_logic`` is a budget for its gates
+rather than a measured figure. The unit is named by
 ``DESIGN_NAME``, which the layout flow and the synthesis script both set, and
 the constraints list the block ports of each unit by name.
 
@@ -345,12 +357,13 @@ gives the worst path of its budget.
      - met
    * - ``snoop_ready``
      - ``rdc_tag_bank`` (``o_snp_ready``, from its claim register)
-     - ``rdc_snoop`` (``i_op_ready``)
-     - 288
+     - ``rdc_snoop`` (``i_op_ready``), also ``rdc_wbb``
+       (``i_snp_op_ready``)
+     - 278
      - 120
      -
-     - 505
-     - 826
+     - 517
+     - 824
      - valid 700, arrives 920
      - met
    * - ``snoop_new_line``
@@ -361,7 +374,49 @@ gives the worst path of its budget.
      -
      - 682
      - 417
-     - valid 700, arrives 920
+     - arrives 920
+     - met
+   * - ``snoop_new_line`` (valid)
+     - ``rdc_snoop`` (``o_snp_ready``)
+     - ``rdc_host_req`` (``i_snp_new_valid``)
+     - 443
+     - 120
+     - 100 in ``rdc_top`` (AND with ``i_snp_valid``)
+     - 581
+     - 495
+     - valid 600, arrives 920
+     - met
+   * - ``init_done``
+     - ``rdc_tag_bank`` (``o_init_done``)
+     - ``rdc_regs`` (``i_init_done``), also ``rdc_port`` and
+       ``rdc_snoop``
+     - 302
+     - 120
+     - 100 in ``rdc_top`` (AND of the banks)
+     - 160
+     - 1057
+     - valid 400, arrives 720
+     - met
+   * - ``mshr_report``
+     - ``rdc_port`` (``o_mshr_oldest_valid``)
+     - ``rdc_tag_bank`` (``i_mshr_claimant``)
+     - 85
+     - 120
+     - 100 in ``rdc_top`` (OR of the ports)
+     - 507
+     - 927
+     - valid 400, arrives 720
+     - met
+   * - ``error_report``
+     - ``rdc_mshr_slice`` (``o_dm_rd_err``)
+     - ``rdc_regs`` (``i_dm_rd_err``), also ``rdc_own``
+       (``i_dm_wr_err``)
+     - 84
+     - 120
+     - 100 in ``rdc_top`` (OR of the banks)
+     - 457
+     - 978
+     - valid 400, arrives 720
      - met
    * - ``data_read``
      - ``rdc_data_bank`` (``o_rdata``)
@@ -386,12 +441,12 @@ gives the worst path of its budget.
    * - ``read_error_line``
      - ``rdc_mshr_slice`` (``o_dm_rd_err_line``)
      - ``rdc_regs`` (``i_dm_rd_err_line``)
-     - 653
+     - 102
      - 120
-     -
+     - 100 in ``rdc_top`` (select of the error collection)
      - 73
-     - 893
-     - valid 760, arrives 980
+     - 1344
+     - valid 760, arrives 1080
      - met
    * - ``delivery_ready``
      - ``rdc_spec`` (``o_id_avail``)
@@ -504,12 +559,15 @@ gives the worst path of its budget.
      - block port
      - met (1247 and -28 before the handshake was registered)
 
-The rows ``snoop_ready``, ``snoop_new_line``, ``port_grant``, ``way_held``,
-``request_valid``, ``request_ready`` and ``read_cancel`` were measured on
-this version, by the unit synthesis of its ``make pnr`` run (the tag bank's
-shares after the last change of its constraints, by ``make pnr
-PNR_UNITS=rdc_tag_bank``); the other rows come from the earlier version. In
-that run no unit printed a port signal that misses its budget.
+The rows ``snoop_ready``, ``snoop_new_line``, ``init_done``,
+``mshr_report``, ``error_report`` and ``read_error_line`` were measured on
+this version, by the unit synthesis of its ``make pnr`` run for the units
+whose constraints changed (see "Layout") and by ``make pnr-synth`` for
+``rdc_host_req`` and ``rdc_mshr_slice``. The rows ``port_grant``,
+``way_held``, ``request_valid``, ``request_ready`` and ``read_cancel`` come
+from the version before, whose RTL is the same, and the other rows from
+earlier versions. In the ``make pnr-synth`` run of this version no unit
+printed a port signal that misses its budget.
 
 Four borders missed on earlier versions, and no split of the period fitted
 them until the RTL changed:
@@ -592,7 +650,9 @@ the parasitics extracted after routing, and these figures are judged.
 
 Because the budgets add up across every border, a set of units that all pass
 also meets the clock on the paths between units, within the 100 ps reserve
-of each named budget. The estimate of ``make synth`` times those paths in
+of each named budget, as long as the top level's wires keep to their
+120 ps and its gates between units to their 100 ps. The top level is not
+laid out, so no run checks those two shares. The estimate of ``make synth`` times those paths in
 one netlist and remains the figure for the whole design.
 
 A unit passes when its flow finishes, every net is routed, the router
@@ -602,14 +662,16 @@ corner, and the equivalence checker proves the routed netlist equal to the
 RTL. Cells and area count the placed cells with the buffers of layout and
 the macros, without fill and tap cells. Slacks are in ps, as WNS / TNS.
 
-The table gives the layouts of this version, with the constraints above,
-from one run of ``make synth`` and then ``make pnr`` on a clean clone, on
-8 cores with four units side by side (2.5 minutes and 15 minutes). Every
-unit passes. ``rdc_tag_bank`` was laid out again by ``make pnr
-PNR_UNITS=rdc_tag_bank`` after its budgets for the match valid and the read
-cancel were moved 100 ps later, and its row comes from that run; no other
-unit's constraints, settings or RTL changed after the first run. The
-margin of ``rdc_data_bank`` is described below.
+The table gives the layouts of this version, with the constraints above.
+Every unit passes. The rows of ``rdc_port``, ``rdc_tag_bank``, ``rdc_wbb``,
+``rdc_snoop``, ``rdc_own`` and ``rdc_regs``, the units whose constraints
+changed with the budgets of the top level's gates, come from one run of
+``make synth`` and then ``make pnr PNR_UNITS="rdc_snoop rdc_port rdc_regs
+rdc_own rdc_tag_bank rdc_wbb"`` on a clean clone, on 8 cores with four
+units side by side (2.7 minutes, and 11 minutes with the gate-level
+checks). The other six rows come from the ``make pnr`` run of the version
+before, which had the same RTL, layout settings and constraints for those
+six units. The margin of ``rdc_data_bank`` is described below.
 
 .. list-table::
    :header-rows: 1
@@ -626,15 +688,15 @@ margin of ``rdc_data_bank`` is described below.
      - Hold BC
      - Equivalence
    * - ``rdc_port``
-     - 107,061
+     - 107,248
      - 22
-     - 18,242
+     - 18,212
      - yes
      - 0
-     - 51.8 / 0
-     - 46.4 / 0
-     - 125.5 / 0
-     - 9.8 / 0
+     - 59.8 / 0
+     - 28.4 / 0
+     - 130.3 / 0
+     - 8.4 / 0
      - proved
    * - ``rdc_dispatch``
      - 29,255
@@ -648,15 +710,15 @@ margin of ``rdc_data_bank`` is described below.
      - 18.2 / 0
      - proved
    * - ``rdc_tag_bank``
-     - 56,489
+     - 56,880
      - 3
-     - 15,684
+     - 15,725
      - yes
      - 0
-     - 54.1 / 0
-     - 7.4 / 0
-     - 173.7 / 0
-     - 7.0 / 0
+     - 57.9 / 0
+     - 12.4 / 0
+     - 162.4 / 0
+     - 6.7 / 0
      - proved
    * - ``rdc_data_bank``
      - 21,130
@@ -681,15 +743,15 @@ margin of ``rdc_data_bank`` is described below.
      - 2.3 / 0
      - proved
    * - ``rdc_wbb``
-     - 15,062
+     - 15,148
      - 0
-     - 1,911
+     - 1,926
      - yes
      - 0
-     - 75.8 / 0
-     - 16.9 / 0
-     - 289.2 / 0
-     - 3.0 / 0
+     - 65.3 / 0
+     - 18.1 / 0
+     - 290.6 / 0
+     - 5.0 / 0
      - proved
    * - ``rdc_host_req``
      - 17,893
@@ -725,37 +787,37 @@ margin of ``rdc_data_bank`` is described below.
      - 10.7 / 0
      - proved
    * - ``rdc_snoop``
-     - 29,920
+     - 29,691
      - 0
-     - 4,157
+     - 4,153
      - yes
      - 0
-     - 18.7 / 0
-     - 24.0 / 0
-     - 212.3 / 0
-     - 7.7 / 0
+     - 19.4 / 0
+     - 17.1 / 0
+     - 209.3 / 0
+     - 4.8 / 0
      - proved
    * - ``rdc_own``
-     - 8,738
+     - 8,705
      - 0
      - 1,124
      - yes
      - 0
-     - 53.3 / 0
-     - 44.8 / 0
-     - 279.8 / 0
-     - 17.4 / 0
+     - 52.7 / 0
+     - 43.2 / 0
+     - 282.2 / 0
+     - 18.7 / 0
      - proved
    * - ``rdc_regs``
-     - 11,868
+     - 11,979
      - 0
-     - 1,456
+     - 1,464
      - yes
      - 0
-     - 66.0 / 0
-     - 19.2 / 0
-     - 144.3 / 0
-     - 6.5 / 0
+     - 70.4 / 0
+     - 18.0 / 0
+     - 147.4 / 0
+     - 4.0 / 0
      - proved
 
 The data bank has layout settings of its own in ``syn/pnr/config.mk``. Its
@@ -802,7 +864,7 @@ walk of the tag banks. The second check runs the top-level test
 ``read_hit_miss`` (seed 1) on the netlist in place of the RTL. The synthesis
 for these checks turns register bits that no reset sets and that never
 change into constants. The results below come from the ``make pnr`` run
-of this version that laid out every unit.
+of this version described in "Layout".
 
 .. list-table::
    :header-rows: 1

@@ -153,8 +153,16 @@ their per-unit tables are in [doc/signoff.rst](doc/signoff.rst).
   interface budgets, which `make pnr` checks unit by unit, and by the
   estimate of `make synth` on the whole netlist, but the top-level reset
   tree has a budget of 300 ps in the unit constraints that no layout checks,
-  and the skew between the clock trees of two units is left to a top-level
-  tree that is not built.
+  and so have the wires between units (120 ps) and the top level's gates
+  between units (100 ps). The skew between the clock trees of two units is
+  left to a top-level tree that is not built.
+- A signal between units on the default budget keeps 100 ps of the period
+  unused only if its receiver takes no more than 1,119 ps, but the layout
+  constraints time a default input against the whole period. In the unit
+  synthesis of this version (`make pnr-synth`), `rdc_port` takes 1,215 ps
+  from `i_mshr_oldest_age` (the other ports' oldest claimant ages) to its
+  registers, which leaves 4 ps with the sender's 400 ps and the 120 ps of
+  wire. Every other default input takes at most 1,119 ps there.
 - `rdc_data_bank` meets setup at the slow corner by 0.4 ps (`make pnr`),
   which is within the spread of about 20 ps between its layouts with nearby
   settings, so a change to the unit or its layout settings can make it fail
