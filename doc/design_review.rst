@@ -1556,7 +1556,7 @@ units in the top level against the layout constraints.
        a block input and the snoop engine's ``o_snp_ready``, which the
        engine's constraints held only to the block output budget
        (1219 ps). A snoop engine that passed layout could therefore bring
-       the valid about 450 ps late. The other gates of the top level
+       the valid more than 400 ps late. The other gates of the top level
        between units had no share of their own, and the tag bank's
        ``o_snp_ready`` (valid by 700 ps) reached the writeback buffer,
        which took it at the default 520 ps.

@@ -222,10 +222,10 @@ assumes that the top level drives the reset from the block pin through one
 buffer tree with no logic in it, and that the tree ends at the unit pins,
 because the top level has no registers of its own. The top level is not
 laid out, so the share is a budget for its tree rather than a measured
-figure. In unit synthesis every unit meets the budget, with the least room
-in ``rdc_regs`` (811 ps from the pin to its latest register, 108 ps to
-spare) and the most in ``rdc_dmem_master`` (117 ps from the pin, 802 ps to
-spare). No unit has a path from the reset to an output.
+figure. In the unit synthesis of this version (``make pnr-synth``) every
+unit meets the budget, with the least room in ``rdc_port`` (750 ps from the
+pin to its latest register, 169 ps to spare) and the most in
+``rdc_dmem_master`` (117 ps from the pin, 802 ps to spare). No unit has a path from the reset to an output.
 
 Hold is budgeted the same way, with a minimum delay of 0 ps on every port.
 A receiver must hold against an input that changes right at its clock edge,
@@ -668,7 +668,7 @@ Every unit passes. The rows of ``rdc_port``, ``rdc_tag_bank``, ``rdc_wbb``,
 changed with the budgets of the top level's gates, come from one run of
 ``make synth`` and then ``make pnr PNR_UNITS="rdc_snoop rdc_port rdc_regs
 rdc_own rdc_tag_bank rdc_wbb"`` on a clean clone, on 8 cores with four
-units side by side (2.7 minutes, and 11 minutes with the gate-level
+units side by side (2.8 minutes, and 11 minutes with the gate-level
 checks). The other six rows come from the ``make pnr`` run of the version
 before, which had the same RTL, layout settings and constraints for those
 six units. The margin of ``rdc_data_bank`` is described below.

@@ -145,7 +145,10 @@ fail them. The coverage figures were
 measured by `make coverage` in a run of `.ci/run` on a clean clone of this
 version, and count 3,779 lines and 1,287 branches, after
 one exclusion, with every one of the 173 cover points hit. The synthesis, interface budget and layout methods and
-their per-unit tables are in [doc/signoff.rst](doc/signoff.rst).
+their per-unit tables are in [doc/signoff.rst](doc/signoff.rst). Six of
+the twelve layouts were run on this version and six on the version before,
+which had the same RTL, layout settings and constraints for those units
+([doc/signoff.rst](doc/signoff.rst), "Layout").
 
 ## Known issues
 
